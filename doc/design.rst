@@ -1,0 +1,159 @@
+Kullu-AVC design
+================
+
+Kullu-AVC is one macroblock pipeline on a single clock. This document describes the
+units, the channels between them and the state they share. The port-level behaviour is
+in the interface specification (``interface.rst``) and every coding decision is in the
+encoder specification (``encoder.rst``).
+
+Pipeline
+--------
+
+.. code-block:: none
+
+   kul_regs -> kul_mb_ctrl -> kul_fetch -+-> kul_ime -> kul_fme -+-> kul_rec -+-> kul_ec -> kul_nal -> DMA (bitstream)
+                   ^   ^                 +-> kul_ipe ------------+             +-> kul_dbf -> DMA (reconstruction)
+                   |   +-- kul_rc <------------------- commits ------------------------+
+                   +------ final bus from kul_rec (interlock)
+   kul_refwin feeds kul_ime (search copy) and kul_fme (refine copy) from the reference picture
+
+=============  ===================================================================
+Unit           Job
+=============  ===================================================================
+kul_regs       APB registers, command queue, done queue, interrupts, ring pointers
+kul_mb_ctrl    Picture start and end, macroblock issue with the row interlock
+kul_rc         CPB model, picture and macroblock QP, filler requests
+kul_fetch      NV12 source reads, padding, source macroblocks with their upper row
+kul_refwin     Reference strips, search and refine window copies
+kul_ime        Integer full search and partition choice
+kul_ipe        Intra estimation on source pixels
+kul_fme        Half and quarter refinement, inter prediction, skip candidate
+kul_rec        Mode decision, transforms, quantization, reconstruction, record
+kul_ec         Macroblock syntax and CAVLC
+kul_nal        Parameter sets, SEI, slice headers, emulation prevention, ring writes
+kul_dbf        Deblocking filter and reconstruction write-back
+kul_dma        AXI4 master shared by two read and two write clients
+=============  ===================================================================
+
+Pictures do not overlap. ``kul_mb_ctrl`` pulses ``pic_start`` with the picture context
+``pic_t`` and holds the context stable until the picture's done record is written. A
+unit clears its per-picture state on ``pic_start``. The next picture starts only after
+the bitstream and every reconstruction write of this one have their write responses, so
+the reference read of a picture never races the write-back of the one before.
+
+Channels
+--------
+
+Every channel between stages is valid/ready. Valid never waits for ready, and data is
+stable while valid is high and ready is low. A stage channel carries one macroblock as a
+run of 128-bit beats. The header struct of the channel (a token or a result) is held
+constant on every beat of the macroblock, and ``last`` marks its final beat. A
+consumer's ready never depends on its own valid.
+
+Pixel beats hold 16 bytes, byte 0 in bits 7:0 and the leftmost pixel first.
+
+============  ==============================================================
+Beats         Content
+============  ==============================================================
+0 to 15       Luma rows 0 to 15 of the macroblock
+16 to 23      Chroma rows 0 to 7, Cb and Cr interleaved (Cb in byte 0)
+24            Source luma row above, pixels 0 to 15
+25            Bytes 0 to 7: luma row above, pixels 16 to 23. Byte 8: luma pixel
+              above-left. Bytes 9 to 15: zero
+26            Source chroma row above, 8 Cb/Cr pairs
+27            Bytes 0 and 1: chroma above-left Cb and Cr. Bytes 2 to 15: zero
+============  ==============================================================
+
+The fetch output carries all 28 beats. Beats 24 to 27 hold source pixels whenever the
+macroblock is not in row 0 (replicated into the padding like every source pixel), and
+zero in row 0. Which of them may be used is decided by availability, never by content.
+``kul_ime`` forwards beats 0 to 23 only. ``kul_fme`` sends 72 beats on P pictures
+(source 0 to 23, inter prediction 24 to 47, skip prediction 48 to 71, each in the source
+beat layout) and the 24 source beats alone on I pictures. The skip beats are don't-care
+when ``skip_valid`` is low. ``kul_rec`` sends ``kul_dbf`` 24 beats of unfiltered
+reconstruction in the same layout.
+
+The fetch output forks in lock-step into ``kul_ime`` and ``kul_ipe``: a beat moves when
+both are ready. ``kul_ipe`` sends one result header per macroblock and no beats, and
+``kul_rec`` joins it with the refine channel by order.
+
+``kul_rec`` sends ``kul_ec`` a record on one channel and the coefficient blocks on
+another. The blocks are exactly those that the syntax codes, in syntax order, each as a
+``coef_blk_t`` of 16 levels in scan order (15 for an AC block in entries 0 to 14, 4 for
+chroma DC in entries 0 to 3). A block of an 8x8 transform goes as its four interleaved
+4x4 blocks, ``level[k]`` of block ``i`` being coefficient ``4k + i`` of the 8x8 scan.
+An I_PCM macroblock goes as 24 ``BlkPcm`` blocks of 16 samples in ``pcm_sample`` order.
+``last`` marks the macroblock's final block. A macroblock without blocks sends none.
+
+``kul_ec`` sends ``kul_nal`` bit fields of up to 32 bits, right-aligned. A
+``FieldSliceStart`` field (length 0) opens a slice with ``first_mb_in_slice`` in bits
+15:0 and the slice QP in bits 21:16. Data fields follow. ``FieldMbEnd`` (length 0, the
+macroblock address in bits 15:0) closes each macroblock, including each skipped one, so
+``kul_nal`` can commit it. ``FieldSliceEnd`` closes the slice after any pending
+``mb_skip_run``, and ``kul_nal`` adds the trailing bits.
+
+The final bus
+-------------
+
+``kul_rec`` pulses ``final_valid`` with the record of each macroblock when it is
+finished, after the I_PCM and P_Skip decisions. The bus has no ready. Each reader keeps
+what it needs in its own row store: ``kul_ime`` and ``kul_fme`` the bottom vectors,
+``kul_ipe`` the bottom intra modes, ``kul_mb_ctrl`` the finished address for the issue
+interlock. Every store keeps the entry of the upper-left macroblock until the macroblock
+to its right has read it, so a store indexed by column holds ``W + 1`` entries.
+
+``kul_rec`` also pulses ``md_valid`` with an ``md_notice_t`` when mode decision of a
+macroblock is done. ``kul_fme`` waits for the notice of the left macroblock before it
+builds the skip candidate.
+
+``kul_ec`` and ``kul_dbf`` take their neighbour state from the records they receive in
+order and keep their own stores.
+
+Commits
+-------
+
+``kul_nal`` pulses ``commit_valid`` with a ``commit_t`` when a macroblock's bits are
+accepted into the slice. ``bits`` counts the bits that ``kul_ec`` emitted for that
+macroblock (a pending ``mb_skip_run`` is counted with the macroblock that writes it,
+slice headers and trailing bits are not counted). ``kul_rc`` uses commits for the QP
+feedback and ``kul_dbf`` filters only committed macroblocks.
+
+Reference window
+----------------
+
+The reference picture is read by 16-column strips. A strip holds luma rows
+``16y - 35`` to ``16y + 50`` and chroma rows ``8y - 17`` to ``8y + 24`` of one
+macroblock column, and rows outside the picture read as the nearest picture row. Columns
+outside the picture read as the nearest picture column, so a strip left of column 0
+holds copies of pixel column 0.
+
+A client locks the window for macroblock ``(x, y)`` with ``lock_valid`` and waits for
+``lock_ready``. The lock handshake also releases the client's previous lock. While
+locked, the search client may read strips ``x - 4`` to ``x + 4`` and the refine client
+strips ``x - 5`` to ``x + 5``. A read names the leftmost of three strips (``col``) and a
+picture row (``row``, chroma rows when ``chroma`` is set), and the 48 bytes return
+``WinRdLatency`` cycles later, leftmost first. A chroma read returns 24 Cb/Cr pairs.
+Reads have no backpressure.
+
+DMA clients
+-----------
+
+A DMA command names a 16-byte aligned address and ``len + 1`` beats. Read data returns
+in command order for each client with ``data_last`` on the final beat of a command and
+``data_err`` on every beat of a burst that had an error response. A write client sends a
+command and then its beats in order, and receives one response for each command after
+every burst of it has its write response. ``kul_dma`` splits commands into INCR bursts of
+at most 16 beats that never cross a 4 KB boundary.
+
+Budgets
+-------
+
+============================================  =============
+Item                                          Figure
+============================================  =============
+Cycles per macroblock at 3840x2160, 30 fps    395
+Average cycles per macroblock, 720p P         at most 370
+Design budget of every stage                  330
+Search stage                                  316 plus pipeline
+Coder, largest non-I_PCM macroblock           about 230
+============================================  =============

@@ -1,0 +1,460 @@
+Encoder specification
+=====================
+
+This document fixes what Kullu-AVC writes and every choice it makes, so that the C
+reference model and the RTL produce the same bytes for the same input. Where it says "as
+the standard", the clause of ITU-T H.264 named there applies without change. Where it
+gives a formula, both implementations compute exactly that formula in integers.
+
+Notation
+--------
+
+``ue_len(k)`` is the length of the Exp-Golomb code of ``k``, ``2 * floor(log2(k + 1)) + 1``.
+``se_len(v)`` is ``ue_len(2v - 1)`` for ``v > 0`` and ``ue_len(-2v)`` otherwise.
+``bitlen(v)`` is the number of bits of a non-negative ``v`` without leading zeros
+(``bitlen(0) = 0``). ``>>>`` is an arithmetic shift right, which rounds towards minus
+infinity. ``clip3(a, b, v)`` limits ``v`` to ``[a, b]``. Vectors are in quarter luma
+samples. ``QP`` of a macroblock is the QP in its token, and ``lambda`` is the table of
+the package ``kul_pkg::lambda`` (a function of ``QP``):
+
+=========  ======  =========  ======  =========  ======
+QP         lambda  QP         lambda  QP         lambda
+=========  ======  =========  ======  =========  ======
+0 to 16    1       33         10      43         33
+17 to 20   2       34         12      44         37
+21 to 23   3       35         13      45         42
+24, 25     4       36         15      46         47
+26, 27     5       37         17      47         53
+28         6       38         19      48         59
+29, 30     7       39         21      49         66
+31         8       40         23      50         74
+32         9       41, 42     26, 30  51         83
+=========  ======  =========  ======  =========  ======
+
+The table is ``round(sqrt(0.85 * 2^((QP - 12) / 3)))``, at least 1.
+
+Coded subset
+------------
+
+Kullu-AVC writes the High profile at level 5.1 with this subset: I and P slices, one
+reference frame, frame coding, CAVLC, the 4x4 and 8x8 transforms with flat scaling,
+partitions of 16x16, 16x8, 8x16 and 8x8 (every ``sub_mb_type`` is ``P_L0_8x8``), P_Skip,
+Intra4x4, Intra8x8, Intra16x16, I_PCM and the deblocking filter. Every picture is a
+reference picture. An I picture is always an IDR picture. P pictures contain no intra
+macroblock other than I_PCM.
+
+Byte stream
+-----------
+
+Every NAL unit starts with the four-byte start code ``00 00 00 01``, and emulation
+prevention is applied to every NAL unit payload as the standard. An access unit holds, in
+this order:
+
+==============================  ======================  ============  =============
+NAL unit                        When                    nal_ref_idc   nal_unit_type
+==============================  ======================  ============  =============
+Sequence parameter set          IDR                     3             7
+Picture parameter set           IDR                     3             8
+SEI (buffering period, timing)  IDR, rate control on    0             6
+SEI (picture timing)            P, rate control on      0             6
+Slices                          every picture           3             5 (IDR), 1 (P)
+Filler data                     when rate control asks  0             12
+==============================  ======================  ============  =============
+
+Sequence parameter set
+~~~~~~~~~~~~~~~~~~~~~~
+
+``W`` and ``H`` are the coded width and height in macroblocks, the picture width and
+height rounded up to 16.
+
+======================================  ==========================================
+Field                                   Value
+======================================  ==========================================
+profile_idc                             100
+constraint_set flags, reserved bits     0 (eight bits)
+level_idc                               51
+seq_parameter_set_id                    0
+chroma_format_idc                       1
+bit_depth_luma_minus8, chroma           0, 0
+qpprime_y_zero_transform_bypass_flag    0
+seq_scaling_matrix_present_flag         0
+log2_max_frame_num_minus4               0
+pic_order_cnt_type                      2
+max_num_ref_frames                      1
+gaps_in_frame_num_value_allowed_flag    0
+pic_width_in_mbs_minus1                 W - 1
+pic_height_in_map_units_minus1          H - 1
+frame_mbs_only_flag                     1
+direct_8x8_inference_flag               1
+frame_cropping_flag                     1 when the width or height is not a multiple of 16
+frame_crop_left, top_offset             0, 0
+frame_crop_right_offset                 (16W - width) / 2
+frame_crop_bottom_offset                (16H - height) / 2
+vui_parameters_present_flag             1
+======================================  ==========================================
+
+The VUI has ``aspect_ratio_info_present_flag``, ``overscan_info_present_flag``,
+``video_signal_type_present_flag`` and ``chroma_loc_info_present_flag`` at 0, then
+``timing_info_present_flag`` 1 with ``num_units_in_tick`` = FPS_DEN, ``time_scale`` =
+2 x FPS_NUM and ``fixed_frame_rate_flag`` 1. ``nal_hrd_parameters_present_flag`` equals
+the rate-control enable. With it set, the HRD parameters are ``cpb_cnt_minus1`` 0,
+``bit_rate_scale`` 0, ``cpb_size_scale`` 0, ``bit_rate_value_minus1`` = BITRATE / 64 - 1,
+``cpb_size_value_minus1`` = CPB_SIZE / 16 - 1, ``cbr_flag`` 1, the three delay lengths
+minus one at 23 each and ``time_offset_length`` 24, followed by ``low_delay_hrd_flag`` 0.
+``vcl_hrd_parameters_present_flag``, ``pic_struct_present_flag`` and
+``bitstream_restriction_flag`` are 0.
+
+Picture parameter set
+~~~~~~~~~~~~~~~~~~~~~
+
+All identifiers are 0, ``entropy_coding_mode_flag`` 0,
+``bottom_field_pic_order_in_frame_present_flag`` 0, ``num_slice_groups_minus1`` 0, both
+``num_ref_idx_default_active_minus1`` 0, ``weighted_pred_flag`` 0,
+``weighted_bipred_idc`` 0, ``pic_init_qp_minus26`` 0, ``pic_init_qs_minus26`` 0,
+``chroma_qp_index_offset`` from the DEBLOCK register,
+``deblocking_filter_control_present_flag`` 1, ``constrained_intra_pred_flag`` 0,
+``redundant_pic_cnt_present_flag`` 0, ``transform_8x8_mode_flag`` 1,
+``pic_scaling_matrix_present_flag`` 0 and ``second_chroma_qp_index_offset`` equal to
+``chroma_qp_index_offset``.
+
+SEI
+~~~
+
+With rate control on, an IDR access unit has one SEI NAL unit holding a buffering-period
+message and then a picture-timing message, and a P access unit has one holding only the
+picture-timing message. The buffering period (payload type 0, 7 bytes) is
+``seq_parameter_set_id`` 0, ``initial_cpb_removal_delay`` as rate control gives it, and
+``initial_cpb_removal_delay_offset`` 0, followed by the payload alignment bits (a one and
+zeros). The picture timing (payload type 1, 6 bytes) is ``cpb_removal_delay`` =
+``2 * n mod 2^24``, where ``n`` counts pictures since the last IDR picture (0 at the IDR
+picture), and ``dpb_output_delay`` 0.
+
+Slice header
+~~~~~~~~~~~~
+
+====================================  =============================================
+Field                                 Value
+====================================  =============================================
+first_mb_in_slice                     address of the slice's first macroblock
+slice_type                            2 (I) or 0 (P)
+pic_parameter_set_id                  0
+frame_num                             0 at an IDR picture, then +1 modulo 16
+idr_pic_id (IDR)                      0 after reset, +1 modulo 65536 at each IDR
+num_ref_idx_active_override_flag (P)  0
+ref_pic_list_modification_flag_l0 (P) 0
+no_output_of_prior_pics_flag (IDR)    0
+long_term_reference_flag (IDR)        0
+adaptive_ref_pic_marking_mode (P)     0
+slice_qp_delta                        SliceQP - 26
+disable_deblocking_filter_idc         DEBLOCK.disable (0 or 1)
+slice_alpha_c0_offset_div2            DEBLOCK register, when the filter is on
+slice_beta_offset_div2                DEBLOCK register, when the filter is on
+====================================  =============================================
+
+SliceQP is the QP in the token of the slice's first macroblock.
+
+Slice data follows the standard's syntax for CAVLC. A P slice writes ``mb_skip_run``
+before every coded macroblock and, when the slice ends in skipped macroblocks, once more
+before the trailing bits. ``mb_type`` of an intra macroblock in a P slice is offset by 5.
+Every P_8x8 macroblock has four ``sub_mb_type`` 0. ``transform_size_8x8_flag`` is written
+for I_NxN and for inter macroblocks with luma coefficients. ``coded_block_pattern`` uses
+the standard's mapping for chroma format 1 (the intra column for I_NxN, the inter column
+for inter macroblocks). ``mb_qp_delta`` is written when the coded block pattern is
+nonzero or the macroblock is Intra16x16, as ``((QP - QPpred + 26) mod 52) - 26``.
+
+Filler data
+~~~~~~~~~~~
+
+A filler NAL unit of ``S`` bytes (``S >= 6``) is the start code, the header byte
+``0x0C``, ``S - 6`` bytes of ``0xFF`` and the trailing byte ``0x80``.
+
+Costs
+-----
+
+``mvbits(v, p) = se_len(v.x - p.x) + se_len(v.y - p.y)``.
+
+``SATD4(D)`` of a 4x4 block of differences is ``(sum |H D H^T|) >> 1`` with
+``H = [[1,1,1,1],[1,1,-1,-1],[1,-1,-1,1],[1,-1,1,-1]]``. The SATD of a larger block is the
+sum of the ``SATD4`` of its 4x4 blocks.
+
+``SA8D(D)`` of an 8x8 block is ``(sum |H8 D H8^T| + 2) >> 2`` with ``H8`` the 8x8
+Hadamard matrix of Sylvester order (``H8[i][j] = (-1)^popcount(i & j)``).
+
+The mode bits of an inter macroblock are 1 for 16x16, 3 for 16x8 and 8x16, and 9 for
+8x8.
+
+Neighbours and predictors
+-------------------------
+
+A neighbouring macroblock is available when it is inside the picture and its address is
+at least the address of the first macroblock of the current slice (the functions
+``avail_left``, ``avail_up``, ``avail_up_right`` and ``avail_up_left`` of ``kul_pkg``).
+Every stage that reads a neighbour reads one of three things:
+
+* Final state: the record of a finished macroblock as ``kul_rec`` publishes it.
+* The left estimate: a result of the same stage for the left macroblock, whatever
+  ``kul_rec`` later decides for it.
+* The current macroblock's own earlier partitions or blocks, in decoding order.
+
+The quadrant vectors ``Q[0..3]`` (8x8 quadrants in raster order) of a partition result
+are ``mv[0]`` everywhere for 16x16, ``mv[0], mv[0], mv[1], mv[1]`` for 16x8,
+``mv[0], mv[1], mv[0], mv[1]`` for 8x16 and ``mv[0..3]`` for 8x8. For motion vector
+prediction an intra macroblock (including I_PCM) has reference index -1 and a zero
+vector.
+
+Integer search
+--------------
+
+``kul_ime`` runs on P pictures. Every candidate ``d = (dx, dy)`` with
+``-64 <= dx <= 63`` and ``-32 <= dy <= 31`` (integer samples) places the reference
+block at ``(16x + dx, 16y + dy)``. Reference samples outside the coded picture take the
+value of the nearest sample inside it.
+
+The estimated predictor ``p_est`` is the standard's 16x16 motion vector predictor
+(8.4.1.3 with its rule for B and C unavailable) with these neighbours: A is ``Q[1]`` of
+the left macroblock's search result (reference index 0, vector ``4 * d``) when the left
+macroblock is available. B is ``Q[2]`` of the upper macroblock's final record. C is
+``Q[2]`` of the upper-right macroblock's final record, or when that macroblock is not
+available, D is ``Q[3]`` of the upper-left macroblock's final record.
+
+For each of the nine partitions (16x16, two 16x8, two 8x16 and four 8x8) the cost of a
+candidate is ``SAD(d) + lambda * mvbits(4d, p_est)``, and the partition keeps the
+candidate of lowest cost. Ties go to the smallest ``|dx| + |dy|``, then the smallest
+``dy``, then the smallest ``dx``. The mode cost is the sum of its partitions' costs plus
+``lambda`` times its mode bits. The mode of lowest cost is chosen, and ties go to the
+order 16x16, 16x8, 8x16, 8x8. The result is the mode, its vectors ``4d`` and its cost.
+
+Refinement
+----------
+
+``kul_fme`` refines the partitions of the chosen mode in partition order. The predictor
+``p_i`` of partition ``i`` is the standard's (8.4.1.3, with the directional rules for
+16x8 and 8x16 and the neighbour partitions of 6.4.11.7), using the refined vectors of the
+earlier partitions of this macroblock, the refine result of the left macroblock as its
+estimate (reference index 0), and final records for the upper row.
+
+The candidates of the half-sample step are ``c + (hx, hy)`` for
+``hx, hy in {-2, 0, 2}``, where ``c`` is the search vector. The candidates of the
+quarter-sample step are ``h + (qx, qy)`` for ``qx, qy in {-1, 0, 1}``, where ``h`` is the
+best half-sample candidate. A candidate is evaluated only when
+``-259 <= v.x <= 255`` and ``-131 <= v.y <= 127``. The cost is
+``SATD(src - pred(v)) + lambda * mvbits(v, p_i)`` over the partition, where ``pred`` is
+the standard's luma sample interpolation (8.4.2.2.1) with the reference clamped at the
+picture edge. Ties go to the smallest ``|v.x| + |v.y|``, then the smallest ``v.y``, then
+the smallest ``v.x``. The inter cost ``J_inter`` is the sum of the partitions' final
+costs plus ``lambda`` times the mode bits. The inter prediction of the macroblock is
+built from the final vectors, luma by 8.4.2.2.1 and chroma by 8.4.2.2.2.
+
+Skip candidate
+~~~~~~~~~~~~~~
+
+Once the mode decision of the left macroblock is known (``md_notice``), or at once when
+the left macroblock is not available, the stage derives the skip vector by the standard's
+P_Skip rule (8.4.1.1). A is ``Q[1]`` of the left macroblock's mode decision (reference
+index -1 when it chose intra), and B, C and D come from final records as in the integer
+search. The skip candidate exists when ``-259 <= x <= 255`` and ``-131 <= y <= 127`` for
+the skip vector. Its cost ``J_skip`` is the SATD of the 16x16 luma difference against
+its prediction, and its prediction is built like the inter prediction.
+
+Intra estimation
+----------------
+
+``kul_ipe`` runs on I pictures and evaluates the intra modes on source samples. Its
+neighbouring samples are source samples too: the row above with its upper-left and
+upper-right samples from the fetch, the left macroblock's right column, and the blocks of
+the current macroblock. A mode is evaluated only when the standard allows it with the
+availability of the reconstruction (picture and slice edges, and inside the macroblock
+the standard's availability of the upper-right blocks), and upper-right samples that are
+not available are substituted as the standard does.
+
+Intra4x4 blocks are taken in decoding order. The cost of mode ``m`` of a block is
+``SATD4(src - pred_m) + lambda * (m == predMode ? 1 : 4)``, where ``predMode`` follows
+8.3.1.1 with these neighbour modes: earlier blocks of this macroblock as chosen here,
+the left macroblock as Intra4x4 with its estimated Intra4x4 modes, the upper macroblock
+from its final record. The block keeps the mode of lowest cost, ties to the lower mode
+number. ``J_I4`` is the sum of the block costs plus ``6 * lambda``.
+
+Intra8x8 works the same on the four 8x8 blocks, with the reference sample filtering of
+8.3.2.2.1 applied to the source neighbours, ``SATD`` over the four 4x4 blocks of the
+block, the left macroblock taken as Intra8x8 with its estimated Intra8x8 modes, and
+``predMode`` by 8.3.2.1. ``J_I8`` is the sum plus ``6 * lambda``.
+
+``J_I16`` is the lowest ``SATD`` over the 16x16 block among the allowed Intra16x16 modes,
+ties to the lower mode number. The chroma mode is the allowed mode of lowest ``SATD``
+over the eight chroma 4x4 blocks of both components, ties to the lower mode number.
+
+Mode decision
+-------------
+
+On an I picture the intra type of lowest cost among ``J_I16``, ``J_I8`` and ``J_I4`` is
+chosen, ties in that order, with the modes of the estimate.
+
+On a P picture the skip candidate is chosen when it exists and ``J_skip <= J_inter``, and
+the macroblock is then a 16x16 inter macroblock with the skip vector and the skip
+prediction. Otherwise the refined mode is chosen.
+
+An inter macroblock uses the 8x8 transform when the sum of ``SA8D`` over its four luma
+8x8 residual blocks is lower than the sum of ``SATD4`` over its sixteen luma 4x4 residual
+blocks. ``transform_size_8x8_flag`` is coded, and recorded, as 0 when no luma
+coefficient remains.
+
+The motion vector predictors and differences of the coded macroblock come from final
+neighbours (8.4.1.3). A 16x16 inter macroblock whose vector equals the P_Skip vector
+from final neighbours (8.4.1.1) and whose coded block pattern is zero becomes P_Skip.
+
+Transform and quantization
+--------------------------
+
+The residual is the source minus the prediction. The forward 4x4 transform is
+``Cf X Cf^T`` with ``Cf = [[1,1,1,1],[2,1,-1,-2],[1,-1,-1,1],[1,-2,2,-1]]``. The forward
+8x8 transform applies this one-dimensional transform to each row and then to each column
+of the result::
+
+   s07 = x0 + x7   s16 = x1 + x6   s25 = x2 + x5   s34 = x3 + x4
+   a0 = s07 + s34  a1 = s16 + s25  a2 = s07 - s34  a3 = s16 - s25
+   d07 = x0 - x7   d16 = x1 - x6   d25 = x2 - x5   d34 = x3 - x4
+   a4 = d16 + d25 + (d07 + (d07 >>> 1))
+   a5 = d07 - d34 - (d25 + (d25 >>> 1))
+   a6 = d07 + d34 - (d16 + (d16 >>> 1))
+   a7 = d16 - d25 + (d34 + (d34 >>> 1))
+   y0 = a0 + a1          y1 = a4 + (a7 >>> 2)  y2 = a2 + (a3 >>> 1)  y3 = a5 + (a6 >>> 2)
+   y4 = a0 - a1          y5 = a6 - (a5 >>> 2)  y6 = (a2 >>> 1) - a3  y7 = (a4 >>> 2) - a7
+
+The quantized level of a coefficient ``w`` is ``sign(w) * ((|w| * MF + f) >> qbits)``.
+For 4x4 blocks ``qbits = 15 + QP / 6`` and for 8x8 blocks ``qbits = 16 + QP / 6``. The
+rounding offset ``f`` is ``floor(2^qbits / 3)`` in intra macroblocks and
+``floor(2^qbits / 6)`` in inter macroblocks. ``MF`` depends on ``QP mod 6`` and on the
+position class:
+
+====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+QP%6  4x4 0  4x4 1  4x4 2  8x8 0  8x8 1  8x8 2  8x8 3  8x8 4  8x8 5
+====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+0     13107  5243   8066   13107  11428  20972  12222  16777  15481
+1     11916  4660   7490   11916  10826  19174  11058  14980  14290
+2     10082  4194   6554   10082  8943   15978  9675   12710  11985
+3     9362   3647   5825   9362   8228   14913  8931   11984  11259
+4     8192   3355   5243   8192   7346   13159  7740   10486  9777
+5     7282   2893   4559   7282   6428   11570  6830   9118   8640
+====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+
+For a 4x4 block at row ``i`` and column ``j``, class 0 has ``i`` and ``j`` even, class 1
+has both odd, and class 2 the rest. For an 8x8 block, class 0 has ``i mod 4 = 0`` and
+``j mod 4 = 0``, class 1 has ``i`` and ``j`` odd, class 2 has ``i mod 4 = 2`` and
+``j mod 4 = 2``, class 3 has ``i mod 4 = 0`` with ``j`` odd or ``i`` odd with
+``j mod 4 = 0``, class 4 has ``i mod 4 = 0`` with ``j mod 4 = 2`` or ``i mod 4 = 2`` with
+``j mod 4 = 0``, and class 5 the rest. These are the classes of the standard's
+normAdjust8x8.
+
+Intra16x16 takes the DC coefficients of its sixteen 4x4 blocks into a 4x4 matrix ``X``
+(by block position), computes ``Y = H X H`` with the matrix ``H`` of the costs and then
+``(y + 1) >>> 1`` for each entry, and quantizes each with ``MF`` of class 0,
+``qbits + 1`` and ``2f``. Chroma takes the four DC coefficients of each component into a
+2x2 Hadamard transform (unscaled) and quantizes them the same way with the chroma QP.
+The AC levels of these blocks use the 4x4 rule at positions 1 to 15.
+
+The chroma QP is the standard's ``QPc`` for ``clip3(0, 51, QP + chroma_qp_index_offset)``.
+Dequantization, the inverse transforms and the reconstruction are exactly the standard's
+(8.5) with flat scaling.
+
+The coded block pattern follows from the levels: bit ``b`` of the luma pattern is set
+when the 8x8 block ``b`` has a nonzero level, and the chroma pattern is 2 when any chroma
+AC level is nonzero, 1 when only DC levels are, and 0 otherwise. An Intra16x16
+macroblock has luma pattern 15 when any AC level is nonzero and 0 otherwise.
+
+QP of a macroblock
+~~~~~~~~~~~~~~~~~~
+
+``QPpred`` is the QP of the previous macroblock of the slice in decoding order, or
+SliceQP for the first. A macroblock that writes ``mb_qp_delta`` has the QP of its token.
+A macroblock that does not (P_Skip, I_PCM, or a zero coded block pattern outside
+Intra16x16) keeps ``QPpred``, and that is the QP the next macroblock predicts from and
+the QP of deblocking. An I_PCM macroblock deblocks with QP 0.
+
+I_PCM
+~~~~~
+
+After quantization, ``kul_rec`` counts the bits of the macroblock's
+``macroblock_layer()`` exactly as it would be coded (without ``mb_skip_run``). When the
+count exceeds 3,200 the macroblock is coded as I_PCM: its reconstruction is its source,
+every 4x4 block counts 16 coefficients for nC, it is intra for deblocking and for the
+neighbours' mode prediction, and it keeps ``QPpred``.
+
+Entropy coding
+--------------
+
+The residual is coded by CAVLC as the standard (9.2), which the reference notes of the
+project describe. Where the notes and the standard differ the standard wins. When only
+one of the left and upper blocks is available, nC is that block's count. suffixLength
+starts at 1 when TotalCoeff exceeds 10 and there are fewer than three trailing ones. nC
+of a block next to an I_PCM macroblock counts 16, a P_Skip neighbour counts 0, and chroma
+DC uses nC = -1.
+
+Rate control
+------------
+
+With rate control off, every macroblock has the QP of the command, and there is no HRD,
+SEI or filler. With it on, ``kul_rc`` runs the model below in integers. ``N`` is the
+number of macroblocks of a picture and ``D`` is 8.
+
+At every IDR command the sequence state is set::
+
+   fb_q, fb_r = divmod(BITRATE * FPS_DEN, FPS_NUM)
+   recip      = ceil(2^24 / N)
+   F          = CPB_SIZE >> 1
+   acc        = 0
+   initial_cpb_removal_delay = min(2^24 - 1, floor(90000 * (CPB_SIZE >> 1) / BITRATE))
+
+Before every picture except the first of the sequence, the fullness rises::
+
+   F   = F + fb_q
+   acc = acc + fb_r
+   if acc >= FPS_NUM: F = F + 1, acc = acc - FPS_NUM
+
+The picture target and QP are::
+
+   T0  = fb_q + ((F - (CPB_SIZE >> 1)) >>> 2)
+   T0  = max(T0, fb_q >> 2)
+   T   = T0 << 1 for an I picture, T0 for a P picture
+   t_mb = (T * recip) >> 24
+   QPpic = the command QP for the first picture of the sequence, otherwise
+           clip3(QP_MIN, QP_MAX, avgQP_prev + clip3(-2, 2, (b_prev - T_prev) >>> s_prev))
+           with s_prev = max(0, bitlen(T_prev) - 3)
+
+where ``b_prev``, ``T_prev`` and ``avgQP_prev`` belong to the previous picture. The QP of
+macroblock ``n`` is ``QPpic`` for ``n < D``. For ``n >= D`` it waits for the commit of
+macroblock ``n - D`` and is::
+
+   C    = bits committed for macroblocks 0 to n - D of this picture
+   diff = C - (n - D + 1) * t_mb
+   QP(n) = clip3(QP_MIN, QP_MAX, QPpic + clip3(-QP_STEP, QP_STEP, diff >>> max(0, bitlen(T) - 4)))
+
+After the picture's slices, ``b`` is eight times the bytes of all its NAL units with
+their start codes, without filler. Then::
+
+   F = F - b                 (underflow is reported when F < 0, and F is not clamped)
+   R = fb_q + (acc + fb_r >= FPS_NUM ? 1 : 0)
+   E = F + R - CPB_SIZE
+   if E > 0: S = 6 + max(0, ((E + 7) >> 3) - 6), a filler NAL unit of S bytes is
+             appended, and F = F - 8 * S
+   avgQP = (sum of QP(n) over the picture * recip) >> 24
+
+The done record reports ``avgQP`` with rate control on or off.
+
+Deblocking
+----------
+
+The filter is the standard's (8.7) for frames, with ``disable_deblocking_filter_idc`` 0
+or 1 from the DEBLOCK register and the offsets of the slice header. Slice edges are
+filtered like any other edge when the filter is on.
+
+Slices
+------
+
+A picture is one slice when SLICE_MAX is 0. A nonzero SLICE_MAX limits the bytes of
+every slice NAL unit (from its header byte to its trailing bits, with
+emulation-prevention bytes). Before macroblock ``m`` is issued, ``kul_mb_ctrl`` starts a
+new slice at ``m`` when ``m - D`` is in the current slice and ``S * (k + D) > 8 *
+SLICE_MAX * k``, where ``k`` macroblocks of the slice through ``m - D`` are committed
+with ``S`` bits. This is the committed size plus ``D`` times its average.
+When a macroblock would still make the slice too long, ``kul_nal`` ends the slice before
+it and the macroblock is coded again as the first of a new slice.
