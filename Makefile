@@ -1,0 +1,51 @@
+# Kullu-AVC build and test targets
+NPROC ?= $(shell nproc)
+BUILD ?= build
+SEED ?= 1
+
+VERILATOR ?= verilator
+VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O2 -CFLAGS "-O2" -j $(NPROC)
+MODEL_SRC := $(wildcard dv/model/*.c)
+
+.PHONY: all lint elab test unit top model mutants synth pnr clean
+
+all: lint elab test
+
+lint:
+	scripts/lint.sh $(BUILD)/lint
+
+elab:
+	scripts/elab.sh $(BUILD)/elab
+
+test:
+	scripts/run_tests.sh $(BUILD) dv/tests/tests.list
+
+# One unit testbench: make unit U=kul_dma
+unit:
+	@mkdir -p $(BUILD)/unit/$(U)
+	$(VERILATOR) $(VFLAGS) -f dv/unit/$(U)/files.f --top-module tb_$(U) \
+	  -Mdir $(BUILD)/unit/$(U) -o Vtb_$(U) $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/unit/$(U)/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/unit/$(U)/build.log; exit 1)
+	$(BUILD)/unit/$(U)/Vtb_$(U) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(ARGS)
+
+# Top-level testbench binary
+top:
+	@mkdir -p $(BUILD)/top
+	$(VERILATOR) $(VFLAGS) -f rtl/kul_enc.f -f dv/tb/files.f --top-module tb_enc_top \
+	  -Mdir $(BUILD)/top -o Vtb_enc_top $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/top/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/top/build.log; exit 1)
+
+# Reference model command-line encoder
+model:
+	@mkdir -p $(BUILD)/model
+	$(MAKE) -C dv/model BUILD=$(CURDIR)/$(BUILD)/model
+
+mutants:
+	scripts/mutants.sh $(BUILD)/mutants
+
+synth:
+	scripts/synth.sh $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,7 @@
+rtl/common/kul_pkg.sv
+rtl/common/kul_ram_sp.sv
+rtl/common/kul_ram_1r1w.sv
+rtl/common/kul_fifo.sv
+rtl/common/kul_reset_sync.sv
+-f rtl/units.f
+rtl/top/kul_enc_top.sv
