@@ -1,0 +1,278 @@
+Interface specification
+=======================
+
+Software drives Kullu-AVC through APB registers. It fills the sequence and picture
+registers, pushes them as a command, and collects one done record per picture. The frame
+encoder reads the source and the reference picture and writes the reconstruction and
+the bitstream over one AXI4 master. The intra-only build takes pixels and gives the
+bitstream on AXI4-Stream instead. Both builds run on one clock.
+
+Ports
+-----
+
+Frame encoder, ``kul_enc_top``:
+
+=============  =========  ==============================================================
+Port           Direction  Description
+=============  =========  ==============================================================
+clk_i          in         Clock for all logic and all ports
+rst_ni         in         Asynchronous reset, active low
+apb_req_i      in         APB requester signals (``kul_pkg::apb_req_t``, 12-bit address)
+apb_rsp_o      out        APB completer signals (``kul_pkg::apb_rsp_t``)
+axi_req_o      out        AXI4 manager signals (``kul_pkg::axi_req_t``, 40-bit address,
+                          128-bit data, 4-bit IDs)
+axi_rsp_i      in         AXI4 subordinate signals (``kul_pkg::axi_rsp_t``)
+src_rows_i     in         Source rows of the picture named by ``src_tag_i`` in memory
+src_tag_i      in         Tag of the picture that ``src_rows_i`` counts (4 bits)
+irq_o          out        Interrupt, level, active high
+=============  =========  ==============================================================
+
+Intra-only encoder, ``kul_enc_intra_top``:
+
+=============  =========  ==============================================================
+Port           Direction  Description
+=============  =========  ==============================================================
+clk_i          in         Clock for all logic and all ports
+rst_ni         in         Asynchronous reset, active low
+apb_req_i      in         APB requester signals
+apb_rsp_o      out        APB completer signals
+pix_req_i      in         Pixel stream in (``kul_pkg::axis_pix_req_t``, 4 samples a beat)
+pix_rsp_o      out        Pixel stream ready (``kul_pkg::axis_pix_rsp_t``)
+bs_req_o       out        Bitstream out (``kul_pkg::axis_bs_req_t``, 4 bytes a beat)
+bs_rsp_i       in         Bitstream ready (``kul_pkg::axis_bs_rsp_t``)
+irq_o          out        Interrupt, level, active high
+=============  =========  ==============================================================
+
+The struct types are type parameters of both tops, with the ``kul_pkg`` types as
+defaults. The AXI port carries no user, region or atomic signals. ``AxLOCK``,
+``AxCACHE``, ``AxPROT`` and ``AxQOS`` are driven 0, 0011, 000 and 0.
+
+Clock and reset
+---------------
+
+The block has one clock domain. ``rst_ni`` resets all of it. Its assertion takes effect
+at once and its release is synchronized inside the block, so the block leaves reset two
+clock edges after ``rst_ni`` rises. While the block is in reset, ``pready`` is low, every
+valid it drives is low, and ``rready``, ``bready`` and ``tready`` are low, so no port
+accepts a transfer. The first APB access may start in the first cycle after reset ends
+and then completes normally.
+
+Reset empties both queues, sets every register to its reset value, sets both ring
+pointers to 0 and makes the next command an IDR command. AXI transactions that were
+outstanding when reset was asserted are abandoned, so the interconnect port must be reset
+together with the block.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. ``pstrb`` is ignored (every write is a
+full word), ``pprot`` is ignored, and every access takes two cycles (no wait states). An
+access to an address not in the table, a write to a read-only register and the refused
+writes below complete with ``pslverr`` and set an ERROR bit. A write that completes with
+``pslverr`` changes no register.
+
+==========  ===============  ======  ===========  ===============================================
+Address     Name             Access  Reset        Fields
+==========  ===============  ======  ===========  ===============================================
+0x000       ID               RO      0x4B410100   Block identifier (0x4B410180 in the intra build)
+0x004       CTRL             WO      0            0 PUSH, 1 ABORT, 2 RESUME (reads as 0)
+0x008       STATUS           RO      0x00000004   0 BUSY, 1 HALTED, 2 IDR_REQUIRED,
+                                                  6:4 CMD_COUNT, 10:8 DONE_COUNT
+0x00C       IRQ_STATUS       W1C     0            0 PIC_DONE, 1 CPB_UNDERFLOW, 2 DMA_ERROR,
+                                                  3 CMD_ERROR, 4 ABORTED
+0x010       IRQ_ENABLE       RW      0            Same bits as IRQ_STATUS
+0x014       ERROR            W1C     0            0 UNMAPPED, 1 QUEUE_FULL, 2 INVALID_CMD,
+                                                  3 SEQ_CHANGE, 4 NOT_IDR, 5 RING_BUSY
+0x020       PIC_SIZE         RW      0            12:0 WIDTH, 27:16 HEIGHT (pixels)
+0x024       SRC_PITCH        RW      0            15:0 LUMA, 31:16 CHROMA (bytes)
+0x028       RC_CTRL          RW      0x04330000   0 ENABLE, 13:8 QP_MIN, 21:16 QP_MAX,
+                                                  27:24 QP_STEP
+0x02C       BITRATE          RW      0            Bits per second
+0x030       CPB_SIZE         RW      0            Bits
+0x034       FRAME_RATE       RW      0x0001001E   15:0 FPS_NUM, 31:16 FPS_DEN
+0x038       SLICE_MAX        RW      0            15:0 Slice size limit in bytes, 0 for none
+0x03C       DEBLOCK          RW      0            0 DISABLE, 7:4 ALPHA_DIV2, 11:8 BETA_DIV2,
+                                                  20:16 CHROMA_QP_OFFSET (all signed)
+0x040       SRC_LUMA_LO      RW      0            Source luma base, bits 31:0
+0x044       SRC_LUMA_HI      RW      0            7:0 Source luma base, bits 39:32
+0x048       SRC_CHROMA_LO    RW      0            Source chroma base, bits 31:0
+0x04C       SRC_CHROMA_HI    RW      0            7:0 bits 39:32
+0x050       RECON_LO         RW      0            Reconstruction base, bits 31:0
+0x054       RECON_HI         RW      0            7:0 bits 39:32
+0x058       REF_LO           RW      0            Reference base, bits 31:0
+0x05C       REF_HI           RW      0            7:0 bits 39:32
+0x060       FRAME_CTRL       RW      0x00001A00   0 IDR, 13:8 QP, 19:16 SRC_TAG
+0x070       RING_BASE_LO     RW      0            Bitstream ring base, bits 31:0
+0x074       RING_BASE_HI     RW      0            7:0 bits 39:32
+0x078       RING_SIZE        RW      0            Ring size in bytes
+0x07C       RING_WR_PTR      RO      0            Offset after the last byte written
+0x080       RING_RD_PTR      RW      0            Offset of the first byte not yet read
+0x090       DONE_BYTES       RO      0            Head of the done queue: bytes of the picture
+0x094       DONE_OFFSET      RO      0            Head: ring offset of the picture's first byte
+0x098       DONE_INFO        RO      0            31 VALID, 1:0 STATUS, 2 CPB_UNDERFLOW,
+                                                  13:8 AVG_QP. A read pops the head.
+0x0A0       PERF_CYCLES      RO      0            Cycles with BUSY set, wrapping
+0x0A4       PERF_MBS         RO      0            Macroblocks finished, wrapping
+==========  ===============  ======  ===========  ===============================================
+
+Registers 0x020 to 0x03C are the sequence registers, and 0x040 to 0x060 the picture
+registers. Reserved bits read as 0 and are ignored on write.
+
+Commands
+--------
+
+A write of 1 to CTRL.PUSH copies every sequence and picture register into the tail of
+the four-entry command queue. Later register writes change only later commands. The
+encoder pops a command when it starts the picture, which it does when it is idle, not
+halted, and the done queue has room for one more record. A push is refused with
+``pslverr`` (and the command is not queued) in these cases, checked in this order:
+
+=================  ===========================================================================
+ERROR bit          Case
+=================  ===========================================================================
+QUEUE_FULL         The command queue holds four commands
+INVALID_CMD        A field is out of range (table below)
+NOT_IDR            IDR is 0 and the next command must be IDR (after reset, an error or an abort)
+SEQ_CHANGE         IDR is 0 and a sequence register differs from the last accepted command's
+=================  ===========================================================================
+
+=========================  ==================================================================
+Field                      Valid range
+=========================  ==================================================================
+WIDTH, HEIGHT              Even, 16 to 4096 and 16 to 2304, at most 36,864 macroblocks
+SRC_PITCH LUMA, CHROMA     Multiples of 64, at least the width rounded up to 64
+Source bases               Multiples of 64
+Reconstruction, reference  Multiples of 16
+QP, QP_MIN, QP_MAX         At most 51, and QP_MIN at most QP_MAX
+BITRATE, CPB_SIZE          With ENABLE set: nonzero, multiples of 64 and 16
+FPS_NUM, FPS_DEN           Nonzero
+ALPHA_DIV2, BETA_DIV2      -6 to 6
+CHROMA_QP_OFFSET           -12 to 12
+SLICE_MAX                  0 (a nonzero limit is refused in this release)
+=========================  ==================================================================
+
+Every refused push also sets IRQ_STATUS.CMD_ERROR.
+
+Done queue
+----------
+
+At the end of every picture the encoder pushes a record into the four-entry done queue
+and sets IRQ_STATUS.PIC_DONE. DONE_BYTES, DONE_OFFSET and DONE_INFO show the oldest
+record, and a read of DONE_INFO returns it and pops it. A read of DONE_INFO when the
+queue is empty returns 0 (VALID clear) and pops nothing.
+
+===========  ==============================================================
+STATUS code  Meaning
+===========  ==============================================================
+0            Picture encoded
+1            Stopped by an AXI error response
+2            Stopped by an abort
+3            Discarded: popped from the queue by an error or abort, not encoded
+===========  ==============================================================
+
+DONE_BYTES counts every byte of the access unit, filler included. AVG_QP is the average
+QP of the picture by the rate-control formula of the encoder specification.
+
+Interrupts
+----------
+
+An event sets its IRQ_STATUS bit. A write of 1 clears a bit, and when an event sets a
+bit in the same cycle as software clears it, the bit stays set. ``irq_o`` is the OR of
+IRQ_STATUS and IRQ_ENABLE, registered, so it follows a change one cycle later.
+
+===============  ================================================================
+Bit              Event
+===============  ================================================================
+PIC_DONE         A done record was pushed
+CPB_UNDERFLOW    A picture made the CPB model underflow (also in its done record)
+DMA_ERROR        An AXI read or write response was SLVERR or DECERR
+CMD_ERROR        An APB access completed with ``pslverr``
+ABORTED          An abort finished
+===============  ================================================================
+
+Bitstream ring
+--------------
+
+The bitstream is written as one contiguous byte stream into the ring of RING_SIZE bytes
+at RING_BASE (both multiples of 16). RING_WR_PTR is the offset after the last byte whose
+write has its response, and software advances RING_RD_PTR as it consumes bytes. The
+encoder never writes a byte unless it is free, and ``(RING_RD_PTR - RING_WR_PTR - 1) mod
+RING_SIZE`` bytes are free, so a full ring holds RING_SIZE - 1 bytes. When the ring is
+full the encoder stalls and resumes as soon as a RING_RD_PTR write frees space. A
+picture that ends inside a 16-byte beat is written with byte strobes, and the next
+picture continues in the same beat.
+
+A write to RING_BASE_LO, RING_BASE_HI or RING_SIZE sets both pointers to 0. Such a
+write, while BUSY is set or a command is queued, is refused with ``pslverr`` and
+RING_BUSY. A RING_RD_PTR write of a value not below RING_SIZE is refused with
+``pslverr`` and INVALID_CMD.
+
+Memory formats
+--------------
+
+The source is NV12. Luma pixel ``(x, y)`` is at ``SRC_LUMA + y * LUMA_PITCH + x``, and
+the chroma pair of chroma pixel ``(cx, cy)`` at ``SRC_CHROMA + cy * CHROMA_PITCH + 2 cx``
+(Cb) and the next byte (Cr). The encoder codes the picture at its size rounded up to 16
+in each direction and repeats the last column and row of the source into the extra
+pixels. It reads source bytes only within the rows of the picture, in 64-byte pieces
+that may reach past the width into the pitch.
+
+The reconstruction and the reference are stored as macroblock columns. For a coded
+picture of ``W`` by ``H`` macroblocks, the luma of macroblock column ``c`` takes
+``256 H`` bytes at ``BASE + c * 256 H``, with luma row ``r`` of the column at offset
+``16 r``. The chroma follows the luma, column ``c`` at
+``BASE + 256 W H + c * 128 H``, chroma row ``r`` at offset ``16 r`` holding 8 Cb/Cr
+pairs. A picture takes ``384 W H`` bytes. Each picture's reconstruction is the next
+picture's reference, so software alternates two buffers.
+
+The source row count
+--------------------
+
+``src_rows_i`` says how many source rows of one picture are in memory, and ``src_tag_i``
+names that picture. Each command carries its own SRC_TAG. For the picture being encoded
+the rows available are ``src_rows_i`` when ``src_tag_i`` equals its tag, every row when
+``(src_tag_i - SRC_TAG) mod 16`` is 1 to 7 (the camera is already on a later picture),
+and none when it is 8 to 15. Macroblock row ``y`` is fetched once ``16 y + 16`` rows, or
+every row of the picture, are available. Chroma rows follow the luma rows.
+
+Errors and abort
+----------------
+
+A write of 1 to CTRL.ABORT, or an AXI error response, stops macroblock issue at once.
+The encoder drops the macroblocks in flight without waiting on a full ring or on the
+source row count, lets every issued AXI transaction complete, writes the record of the
+picture (status 1 or 2 with the bytes written), writes a record of status 3 for every
+queued command and empties the queue, sets HALTED and IDR_REQUIRED and raises
+DMA_ERROR or ABORTED. A write of 1 to CTRL.RESUME clears HALTED. The next command must
+be IDR. An abort while idle only sets IDR_REQUIRED.
+
+Requests that meet
+------------------
+
+==========================================================  ==========================================================
+Case                                                        Outcome
+==========================================================  ==========================================================
+An event and its write-one-to-clear in the same cycle       The bit stays set
+A push into a full command queue                            Refused with ``pslverr``, the queue is unchanged
+A push in the cycle the encoder pops a command               Both happen
+A register write after a push                               Affects only later pushes
+A DONE_INFO read when the done queue is empty               Returns 0, no pop, no error
+A done push in the cycle software pops                      Both happen
+A RING_RD_PTR write while the ring is full                  Accepted, and the encoder resumes with the new free space
+A ring register write while busy                            Refused with ``pslverr``
+Reconstruction overlapping the reference, source or ring    The picture completes without a hang, its content is
+                                                            undefined
+Abort and AXI error in the same picture                     The first one sets the record status, both IRQ bits set
+==========================================================  ==========================================================
+
+Pixel and bitstream streams
+---------------------------
+
+The intra-only build takes each picture on ``pix_req_i`` as its lines in order, four
+samples a beat (the leftmost in bits 7:0). Each luma line is followed, after every second
+luma line, by one chroma line of Cb/Cr pairs. ``tuser`` marks the first beat of a
+picture and ``tlast`` the last beat of every line. The width must be a multiple of 4.
+The bitstream leaves on ``bs_req_o`` four bytes a beat with ``tkeep`` for a short final
+beat, ``tlast`` on the last beat of each NAL unit and ``tuser`` on the first beat of each
+access unit. The intra build ignores the source, reconstruction, reference and ring
+registers, and every command must be IDR.
