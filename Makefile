@@ -8,7 +8,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS "-O2" -j $(NPROC)
 MODEL_SRC := $(wildcard dv/model/*.c)
 
-.PHONY: all lint elab test unit top model mutants synth pnr clean
+.PHONY: all lint elab test unit top model mutants synth pnr clean ci
 
 all: lint elab test
 
@@ -49,3 +49,6 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+ci:
+	scripts/ci.sh $(BUILD)

@@ -458,3 +458,10 @@ SLICE_MAX * k``, where ``k`` macroblocks of the slice through ``m - D`` are comm
 with ``S`` bits. This is the committed size plus ``D`` times its average.
 When a macroblock would still make the slice too long, ``kul_nal`` ends the slice before
 it and the macroblock is coded again as the first of a new slice.
+
+A pending ``mb_skip_run`` belongs to the slice state. ``kul_nal`` keeps it in the
+checkpoint of every macroblock boundary, and the size check of every macroblock, a
+skipped one included, counts the bits of the pending run's code and of the trailing
+bits. A slice that ends at the limit therefore still holds its skipped macroblocks, and
+the next slice starts at the macroblock that did not fit.
+

@@ -276,3 +276,8 @@ The bitstream leaves on ``bs_req_o`` four bytes a beat with ``tkeep`` for a shor
 beat, ``tlast`` on the last beat of each NAL unit and ``tuser`` on the first beat of each
 access unit. The intra build ignores the source, reconstruction, reference and ring
 registers, and every command must be IDR.
+
+On an abort the intra build ends an open output packet at once with a beat that has
+``tlast`` set and ``tkeep`` all zero, so the receiver sees a cut NAL unit end before the
+next access unit starts. It drops the lines it holds, and after RESUME it accepts and
+discards input beats until the first beat with ``tuser``, which starts the next picture.

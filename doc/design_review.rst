@@ -1,0 +1,69 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second set of cases was found later by reading the plan
+against the requirements. Each row below is a case that failed on the plan, the fix now in
+the design, and the test or run that covers it. A test marked "open" is not yet in the
+suite and stands in the known-issues list of the README.
+
+First review
+------------
+
+===  ========  ==============================================================  ==============================================================  ================================
+#    Severity  Failing case                                                    Fix                                                             Covered by
+===  ========  ==============================================================  ==============================================================  ================================
+1    High      An I_PCM macroblock at QP 24 followed by a coded one: QP        I_PCM keeps the predicted QP and deblocks at QP 0 (the record   ``pcm_noise`` (open)
+               prediction from 0 sent mb_qp_delta +24, and nC next to it       carries both). I_PCM blocks count 16 for nC.
+               counted 0 instead of 16.
+2    High      A macroblock chosen Intra4x4 then turned I_PCM: the next row    Final state is published when ``kul_rec`` finishes a            ``pcm_noise`` (open)
+               predicted its modes from the discarded choice, and a skip       macroblock, after the I_PCM and P_Skip decisions. Earlier
+               vector used the discarded vector.                               stages use estimates only.
+3    High      In the right column the predictor's D neighbour was             Every row and line store keeps the upper-left entry until the   ``qp_sweep_*``, ``pan_p``,
+               overwritten by the macroblock to the left before it was read,   macroblock to its right has read it.                            unit ``kul_fme``
+               for vectors and for the upper-left reconstructed pixel.
+4    High      The CAVLC notes swap the one-neighbour nC cases and omit the    The standard wins. Both rules are stated in the encoder         unit ``kul_ec``
+               suffixLength start at 1 for more than ten coefficients with     specification.
+               fewer than three trailing ones.
+5    High      The issue interlock waited on the macroblock itself at width    Wait on m - W + 1 when x < W - 1, on m - W when x = W - 1,      ``width1``, ``width2``,
+               1, and on the first of the same row in the last column.         and on nothing in row 0.                                        ``width3``
+6    High      A coder of one coefficient a cycle took 365 to 415 cycles for   Two coefficients a cycle in ``kul_ec`` and four bytes a cycle   unit ``kul_ec`` (cycle count),
+               dense P macroblocks at 720p and 100 Mbit/s.                     in ``kul_nal``.                                                 ``p720_perf``
+7    Medium    At 200 cycles of read latency, 16 reads in flight and one       32 read bursts in flight, 64-byte source pieces, three strips   unit ``kul_dma``, ``p720_perf``
+               strip of lookahead could not keep up.                           of window lookahead.
+8    Medium    About 298 slices a 720p picture, each ended by a restart,       New slices start at issue from the committed size at lag D,     open (slice limit not built)
+               cost about 107 cycles a macroblock.                             with the restart as the fallback.
+9    Medium    An abort with the next P picture queued predicted from a        Abort and AXI errors drop macroblocks by epoch, complete the    open (abort not built)
+               half-written reference, and an abort hung on a full ring or     issued transactions, write a record and require IDR next.
+               a stuck row count.
+10   Medium    Truncating the frame period's bits lost 10 bits a second at     The remainder accumulates from picture to picture.              ``static_1mbps``, unit
+               1 Mbit/s and overflowed the real buffer after 24 pictures.                                                                      ``kul_rc``
+11   Low       720p pictures take minutes in simulation.                       The per-landing run has one I and two P 720p pictures, and      CI run time
+                                                                               the 60-picture rate run at 176x144.
+12   Low       At width 1 the intra-only target of two rows is 790 cycles      The intra-only build needs at least two macroblocks of width.   open (intra build not built)
+               against about 1,000 of pipeline.
+===  ========  ==============================================================  ==============================================================  ================================
+
+One claim was rejected: that rate control could need an mb_qp_delta outside -26 to +25
+after a run of skipped macroblocks. mb_qp_delta wraps modulo 52, so any QP follows any
+other. ``qp_jump`` still codes a jump of more than 26 across skipped macroblocks.
+
+Second review
+-------------
+
+===  ========  ==============================================================  ==============================================================  ================================
+#    Severity  Failing case                                                    Fix                                                             Covered by
+===  ========  ==============================================================  ==============================================================  ================================
+13   High      After an error in P1, the P commands already queued ran and     An error or abort discards every queued command with a record   open (abort not built)
+               predicted from a broken reference, and the required IDR         of status 3, and only an IDR command is accepted next.
+               could not be pushed into the full queue.
+14   High      The source row count did not say which picture it counted, so   A tag port beside the row count. An older tag means no rows,    unit ``kul_fetch``, ``rows_paced``
+               a count left at the full height let the next picture read       a newer one all rows.
+               stale rows.
+15   High      At 1 Mbit/s a scene cut in a 4K P picture needs more bits       Open. The rule (reserve bits for the remaining macroblocks      open
+               than the CPB holds even at QP 51, and QP is the only control.   and force P_Skip at the reserve) is not yet in the design.
+16   Medium    A slice closed at the size limit dropped a pending              The pending run is part of the checkpointed slice state and     open (slice limit not built)
+               mb_skip_run, or wrote it without counting its bits.             its code is counted in every size check.
+17   Medium    An abort in the intra-only build left both streams in the       The open output packet ends with ``tlast``, the line buffer     open (intra build not built)
+               middle of a packet and kept stale input lines.                  is dropped, and input is discarded up to the next ``tuser``.
+===  ========  ==============================================================  ==============================================================  ================================

@@ -1,0 +1,17 @@
+#!/usr/bin/env bash
+# lint, elab, the test list and the mutants of units whose own tests pass; one summary line
+set -u
+build=${1:-build}
+mkdir -p "$build"
+log=$build/ci.log
+: > "$log"
+scripts/lint.sh "$build/lint" 2>&1 | tee -a "$log"
+scripts/elab.sh "$build/elab" 2>&1 | tee -a "$log"
+scripts/run_tests.sh "$build" dv/tests/tests.list 2>&1 | tee -a "$log"
+scripts/mutants.sh run "$build/mutants" 2>&1 | tee -a "$log"
+passed=$(grep -c '^TEST .* PASS' "$log")
+failed=$(grep -c '^TEST .* FAIL' "$log")
+known=$(grep -c '^KNOWN .* FAIL' "$log")
+echo "known issues failing (not counted): $known"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
