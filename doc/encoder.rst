@@ -100,8 +100,9 @@ The VUI has ``aspect_ratio_info_present_flag``, ``overscan_info_present_flag``,
 the rate-control enable. With it set, the HRD parameters are ``cpb_cnt_minus1`` 0,
 ``bit_rate_scale`` 0, ``cpb_size_scale`` 0, ``bit_rate_value_minus1`` = BITRATE / 64 - 1,
 ``cpb_size_value_minus1`` = CPB_SIZE / 16 - 1, ``cbr_flag`` 1, the three delay lengths
-minus one at 23 each and ``time_offset_length`` 24, followed by ``low_delay_hrd_flag`` 0.
-``vcl_hrd_parameters_present_flag``, ``pic_struct_present_flag`` and
+minus one at 23 each and ``time_offset_length`` 24. Then
+``vcl_hrd_parameters_present_flag`` is 0, ``low_delay_hrd_flag`` 0 follows when the NAL
+HRD parameters are present, and ``pic_struct_present_flag`` and
 ``bitstream_restriction_flag`` are 0.
 
 Picture parameter set
@@ -428,6 +429,11 @@ macroblock ``n - D`` and is::
    diff = C - (n - D + 1) * t_mb
    QP(n) = clip3(QP_MIN, QP_MAX, QPpic + clip3(-QP_STEP, QP_STEP, diff >>> max(0, bitlen(T) - 4)))
 
+The bits committed for a macroblock are the bits of its syntax in the slice data,
+including the ``mb_skip_run`` written before it and the I_PCM alignment bits. A skipped
+macroblock commits 0 bits, and a skip run that ends a slice counts towards no macroblock.
+Every IDR picture starts a new sequence and so takes the command QP.
+
 After the picture's slices, ``b`` is eight times the bytes of all its NAL units with
 their start codes, without filler. Then::
 
@@ -457,7 +463,11 @@ new slice at ``m`` when ``m - D`` is in the current slice and ``S * (k + D) > 8 
 SLICE_MAX * k``, where ``k`` macroblocks of the slice through ``m - D`` are committed
 with ``S`` bits. This is the committed size plus ``D`` times its average.
 When a macroblock would still make the slice too long, ``kul_nal`` ends the slice before
-it and the macroblock is coded again as the first of a new slice.
+it and the macroblock is coded again as the first of a new slice. The size of the slice
+NAL unit counts its header byte to its trailing bits with emulation-prevention bytes and
+without the start code, as if the slice were closed right after the macroblock (with a
+final ``mb_skip_run`` when that macroblock is skipped). The first macroblock of a slice
+is never restarted.
 
 A pending ``mb_skip_run`` belongs to the slice state. ``kul_nal`` keeps it in the
 checkpoint of every macroblock boundary, and the size check of every macroblock, a
