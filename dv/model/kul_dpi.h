@@ -1,0 +1,74 @@
+// Reference model functions reachable over DPI-C
+#ifndef KUL_DPI_H
+#define KUL_DPI_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// CAVLC and Exp-Golomb
+int kul_cavlc_block(const int level[16], int max_num_coeff, int nc, char bits[1024]);
+int kul_total_coeff(const int level[16], int max_num_coeff);
+int kul_ue_bits(int value, char bits[64]);
+int kul_se_bits(int value, char bits[64]);
+
+// Scans
+void kul_scan4x4(const int raster[16], int scan[16]);
+void kul_scan8x8(const int raster[64], int scan[64]);
+
+// Forward transforms and quantization
+void kul_fwd4x4(const int residual[16], int coef[16]);
+void kul_fwd8x8(const int residual[64], int coef[64]);
+void kul_quant4x4(const int coef[16], int qp, int intra, int level[16]);
+void kul_quant8x8(const int coef[64], int qp, int intra, int level[64]);
+void kul_luma_dc_quant(const int dc[16], int qp, int intra, int level[16]);
+void kul_chroma_dc_quant(const int dc[4], int qpc, int intra, int level[4]);
+int kul_chroma_qp(int qp, int offset);
+
+// Dequantization, inverse transforms and reconstruction
+void kul_luma_dc_dequant(const int level[16], int qp, int dc[16]);
+void kul_chroma_dc_dequant(const int level[4], int qpc, int dc[4]);
+void kul_recon4x4(const int pred[16], const int level[16], int qp, int use_dc, int dc,
+                  int recon[16]);
+void kul_recon8x8(const int pred[64], const int level[64], int qp, int recon[64]);
+
+// Intra prediction
+int kul_intra4x4_pred(int mode, const int nb[13], int avail, int pred[16]);
+int kul_intra8x8_pred(int mode, const int nb[25], int avail, int pred[64]);
+int kul_intra16x16_pred(int mode, const int nb[33], int avail, int pred[256]);
+int kul_chroma_pred(int mode, const int nb[17], int avail, int pred[64]);
+
+// Inter prediction
+void kul_luma_interp(const int region[16384], int region_w, int region_h, int x, int y,
+                     int mvx, int mvy, int w, int h, int pred[256]);
+void kul_chroma_interp(const int region[4096], int region_w, int region_h, int x, int y,
+                       int mvx, int mvy, int w, int h, int pred[64]);
+
+// Costs
+int kul_sad(const int a[256], const int b[256], int w, int h);
+int kul_satd4(const int diff[16]);
+int kul_sa8d(const int diff[64]);
+int kul_mvbits(int mvx, int mvy, int px, int py);
+
+// Motion vector prediction
+void kul_mvp(int part, int index, const int nb[16], int mvp[2]);
+void kul_pskip_mv(const int nb[16], int mv[2]);
+
+// Deblocking of one macroblock
+void kul_deblock_mb(const int area_in[600], const int rec_cur[12], const int rec_left[12],
+                    const int rec_up[12], const int params[6], int area_out[600]);
+
+// Rate control equations
+int kul_rc_pic_qp(int avg_qp_prev, int bits_prev, int target_prev, int qp_min, int qp_max);
+int kul_rc_mb_qp(int qp_pic, int committed_bits, int mb, int t_mb, int target, int qp_min,
+                 int qp_max, int qp_step);
+int kul_rc_filler_bytes(int fullness, int rise, int cpb_size);
+
+// Byte stream
+int kul_emulation_prevent(const char rbsp[4096], int length, char out[6144]);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

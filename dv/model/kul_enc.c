@@ -1,0 +1,658 @@
+// Picture, slice and byte stream level of the reference encoder
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "kul_dpi.h"
+#include "kul_enc.h"
+
+// Byte buffer for one access unit
+
+typedef struct {
+  uint8_t *data;
+  long size;
+  long cap;
+} kul_bytes_t;
+
+static void bytes_put(kul_bytes_t *b, const uint8_t *data, long n) {
+  if (b->size + n > b->cap) {
+    b->cap = (b->size + n) * 2 + 4096;
+    b->data = (uint8_t *)realloc(b->data, (size_t)b->cap);
+  }
+  memcpy(b->data + b->size, data, (size_t)n);
+  b->size += n;
+}
+
+// Start code, emulation prevention and the NAL unit into the access unit
+static long nal_emit(kul_bytes_t *au, const kul_bits_t *rbsp) {
+  static const uint8_t start_code[4] = {0, 0, 0, 1};
+  long n = (rbsp->nbits + 7) >> 3;
+  uint8_t *out = (uint8_t *)malloc((size_t)(n * 3 / 2 + 8));
+  long m = kul_ep_copy(rbsp->buf, n, out);
+  bytes_put(au, start_code, 4);
+  bytes_put(au, out, m);
+  free(out);
+  return m + 4;
+}
+
+static long ep_size(const kul_bits_t *rbsp) {
+  long n = (rbsp->nbits + 7) >> 3;
+  uint8_t *out = (uint8_t *)malloc((size_t)(n * 3 / 2 + 8));
+  long m = kul_ep_copy(rbsp->buf, n, out);
+  free(out);
+  return m;
+}
+
+static void append_from(kul_bits_t *dst, const kul_bits_t *src, long from) {
+  for (long i = from; i < src->nbits; i++)
+    kul_put(dst, (src->buf[i >> 3] >> (7 - (i & 7))) & 1, 1);
+}
+
+static void copy_bits(kul_bits_t *dst, const kul_bits_t *src) {
+  kul_bits_reset(dst);
+  append_from(dst, src, 0);
+}
+
+// Parameter sets and SEI
+
+static void write_sps(const kul_enc_t *enc, kul_bits_t *bw) {
+  const kul_case_t *cfg = &enc->cfg;
+  kul_put(bw, 0x67, 8);
+  kul_put(bw, 100, 8);
+  kul_put(bw, 0, 8);
+  kul_put(bw, 51, 8);
+  kul_put_ue(bw, 0);
+  kul_put_ue(bw, 1);
+  kul_put_ue(bw, 0);
+  kul_put_ue(bw, 0);
+  kul_put(bw, 0, 1);
+  kul_put(bw, 0, 1);
+  kul_put_ue(bw, 0);
+  kul_put_ue(bw, 2);
+  kul_put_ue(bw, 1);
+  kul_put(bw, 0, 1);
+  kul_put_ue(bw, (uint32_t)(enc->mb_w - 1));
+  kul_put_ue(bw, (uint32_t)(enc->mb_h - 1));
+  kul_put(bw, 1, 1);
+  kul_put(bw, 1, 1);
+  int crop = enc->cw != cfg->width || enc->ch != cfg->height;
+  kul_put(bw, (uint32_t)crop, 1);
+  if (crop) {
+    kul_put_ue(bw, 0);
+    kul_put_ue(bw, (uint32_t)((enc->cw - cfg->width) / 2));
+    kul_put_ue(bw, 0);
+    kul_put_ue(bw, (uint32_t)((enc->ch - cfg->height) / 2));
+  }
+
+  // VUI
+  kul_put(bw, 1, 1);
+  kul_put(bw, 0, 4);
+  kul_put(bw, 1, 1);
+  kul_put(bw, (uint32_t)cfg->fps_den, 32);
+  kul_put(bw, (uint32_t)(2 * cfg->fps_num), 32);
+  kul_put(bw, 1, 1);
+  kul_put(bw, (uint32_t)cfg->rc, 1);
+  if (cfg->rc) {
+    kul_put_ue(bw, 0);
+    kul_put(bw, 0, 4);
+    kul_put(bw, 0, 4);
+    kul_put_ue(bw, (uint32_t)(cfg->bitrate / 64 - 1));
+    kul_put_ue(bw, (uint32_t)(cfg->cpb_size / 16 - 1));
+    kul_put(bw, 1, 1);
+    kul_put(bw, 23, 5);
+    kul_put(bw, 23, 5);
+    kul_put(bw, 23, 5);
+    kul_put(bw, 24, 5);
+  }
+  kul_put(bw, 0, 1);
+  if (cfg->rc) kul_put(bw, 0, 1);
+  kul_put(bw, 0, 1);
+  kul_put(bw, 0, 1);
+  kul_put_trailing(bw);
+}
+
+static void write_pps(const kul_enc_t *enc, kul_bits_t *bw) {
+  kul_put(bw, 0x68, 8);
+  kul_put_ue(bw, 0);
+  kul_put_ue(bw, 0);
+  kul_put(bw, 0, 1);
+  kul_put(bw, 0, 1);
+  kul_put_ue(bw, 0);
+  kul_put_ue(bw, 0);
+  kul_put_ue(bw, 0);
+  kul_put(bw, 0, 1);
+  kul_put(bw, 0, 2);
+  kul_put_se(bw, 0);
+  kul_put_se(bw, 0);
+  kul_put_se(bw, enc->cfg.chroma_qp_offset);
+  kul_put(bw, 1, 1);
+  kul_put(bw, 0, 1);
+  kul_put(bw, 0, 1);
+  kul_put(bw, 1, 1);
+  kul_put(bw, 0, 1);
+  kul_put_se(bw, enc->cfg.chroma_qp_offset);
+  kul_put_trailing(bw);
+}
+
+static void write_sei(kul_bits_t *bw, int idr, long initial_delay, long pics_since_idr) {
+  kul_put(bw, 0x06, 8);
+  if (idr) {
+    kul_put(bw, 0, 8);
+    kul_put(bw, 7, 8);
+    kul_put_ue(bw, 0);
+    kul_put(bw, (uint32_t)initial_delay, 24);
+    kul_put(bw, 0, 24);
+    kul_put(bw, 1, 1);
+    while (bw->nbits & 7) kul_put(bw, 0, 1);
+  }
+  kul_put(bw, 1, 8);
+  kul_put(bw, 6, 8);
+  kul_put(bw, (uint32_t)((2 * pics_since_idr) & 0xffffff), 24);
+  kul_put(bw, 0, 24);
+  kul_put_trailing(bw);
+}
+
+// Encoder run
+
+typedef struct {
+  kul_enc_t enc;
+  int frame_num;
+  int idr_pic_id;
+  long pics_since_idr;
+  // Rate control sequence state
+  long long fb_q;
+  long long fb_r;
+  long long recip;
+  long long fullness;
+  long long acc;
+  long long initial_delay;
+  long long prev_bits;
+  long long prev_target;
+  int prev_avg_qp;
+  // Current slice
+  kul_bits_t slice;
+  int slice_first;
+  int slice_qp;
+  int skip_run;
+  int *commit_bits;
+  FILE *trace;
+} kul_run_t;
+
+static const char *const type_names[9] = {"MbPSkip",  "MbP16x16", "MbP16x8",
+                                          "MbP8x16",  "MbP8x8",   "MbI4x4",
+                                          "MbI8x8",   "MbI16x16", "MbIPcm"};
+
+static void slice_open(kul_run_t *run, int first, int qp) {
+  kul_enc_t *enc = &run->enc;
+  kul_bits_t *bw = &run->slice;
+  kul_bits_reset(bw);
+  run->slice_first = first;
+  run->slice_qp = qp;
+  run->skip_run = 0;
+  kul_put(bw, enc->p_pic ? 0x61 : 0x65, 8);
+  kul_put_ue(bw, (uint32_t)first);
+  kul_put_ue(bw, enc->p_pic ? 0 : 2);
+  kul_put_ue(bw, 0);
+  kul_put(bw, (uint32_t)run->frame_num, 4);
+  if (!enc->p_pic) kul_put_ue(bw, (uint32_t)run->idr_pic_id);
+  if (enc->p_pic) {
+    kul_put(bw, 0, 1);
+    kul_put(bw, 0, 1);
+  }
+  if (!enc->p_pic) {
+    kul_put(bw, 0, 1);
+    kul_put(bw, 0, 1);
+  } else {
+    kul_put(bw, 0, 1);
+  }
+  kul_put_se(bw, qp - 26);
+  kul_put_ue(bw, (uint32_t)enc->cfg.deblock_disable);
+  if (enc->cfg.deblock_disable != 1) {
+    kul_put_se(bw, enc->cfg.alpha_div2);
+    kul_put_se(bw, enc->cfg.beta_div2);
+  }
+}
+
+static void slice_close(kul_run_t *run, kul_bytes_t *au) {
+  if (run->skip_run > 0) kul_put_ue(&run->slice, (uint32_t)run->skip_run);
+  kul_put_trailing(&run->slice);
+  nal_emit(au, &run->slice);
+}
+
+// Macroblock bits as they would enter the slice: pending mb_skip_run and the layer
+static void mb_bits(kul_run_t *run, const kul_mb_t *mb, kul_bits_t *out, long *from) {
+  kul_enc_t *enc = &run->enc;
+  long phase = run->slice.nbits & 7;
+  kul_bits_reset(out);
+  kul_put(out, 0, (int)phase);
+  if (mb->type != KUL_MB_PSKIP) {
+    if (enc->p_pic) kul_put_ue(out, (uint32_t)run->skip_run);
+    kul_mb_write(enc, mb, out);
+  }
+  *from = phase;
+}
+
+// Slice size with macroblock bits appended, closed as it would be
+static long slice_size_with(kul_run_t *run, const kul_mb_t *mb, const kul_bits_t *bits,
+                            long from) {
+  kul_bits_t trial;
+  kul_bits_init(&trial, (run->slice.nbits >> 3) + 1024);
+  copy_bits(&trial, &run->slice);
+  append_from(&trial, bits, from);
+  int pending = mb->type == KUL_MB_PSKIP ? run->skip_run + 1 : 0;
+  if (pending > 0) kul_put_ue(&trial, (uint32_t)pending);
+  kul_put_trailing(&trial);
+  long raw = trial.nbits >> 3;
+  long size = raw;
+  if (raw + raw / 2 + 2 > run->enc.cfg.slice_max) size = ep_size(&trial);
+  kul_bits_free(&trial);
+  return size;
+}
+
+static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, long long *bits_out,
+                           long long *filler_out, int *avg_qp_out, int *underflow_out) {
+  kul_enc_t *enc = &run->enc;
+  const kul_case_t *cfg = &enc->cfg;
+  int n_mbs = enc->mbs;
+  kul_bits_t bw, mbw;
+  kul_bits_init(&bw, 256);
+  kul_bits_init(&mbw, 1024);
+
+  enc->p_pic = !idr;
+  if (idr) {
+    run->frame_num = 0;
+    run->pics_since_idr = 0;
+  }
+
+  // Rate control picture setup
+  long long target = 0, t_mb = 0;
+  int qp_pic = cfg->qp;
+  if (cfg->rc) {
+    if (idr) {
+      run->fb_q = cfg->bitrate * cfg->fps_den / cfg->fps_num;
+      run->fb_r = cfg->bitrate * cfg->fps_den % cfg->fps_num;
+      run->recip = ((1LL << 24) + n_mbs - 1) / n_mbs;
+      run->fullness = cfg->cpb_size >> 1;
+      run->acc = 0;
+      long long delay = 90000LL * (cfg->cpb_size >> 1) / cfg->bitrate;
+      run->initial_delay = delay > 0xffffff ? 0xffffff : delay;
+    } else {
+      run->fullness += run->fb_q;
+      run->acc += run->fb_r;
+      if (run->acc >= cfg->fps_num) {
+        run->fullness += 1;
+        run->acc -= cfg->fps_num;
+      }
+    }
+    long long t0 = run->fb_q + ((run->fullness - (cfg->cpb_size >> 1)) >> 2);
+    if (t0 < (run->fb_q >> 2)) t0 = run->fb_q >> 2;
+    target = idr ? t0 << 1 : t0;
+    t_mb = (target * run->recip) >> 24;
+    if (!idr)
+      qp_pic = kul_rc_pic_qp(run->prev_avg_qp, (int)run->prev_bits, (int)run->prev_target,
+                             cfg->qp_min, cfg->qp_max);
+  } else {
+    run->recip = ((1LL << 24) + n_mbs - 1) / n_mbs;
+  }
+
+  // Parameter sets and SEI
+  if (idr) {
+    kul_bits_reset(&bw);
+    write_sps(enc, &bw);
+    nal_emit(au, &bw);
+    kul_bits_reset(&bw);
+    write_pps(enc, &bw);
+    nal_emit(au, &bw);
+  }
+  if (cfg->rc) {
+    kul_bits_reset(&bw);
+    write_sei(&bw, idr, (long)run->initial_delay, run->pics_since_idr);
+    nal_emit(au, &bw);
+  }
+
+  // Macroblocks
+  long long qp_sum = 0;
+  int qp_prev = 0;
+  for (int m = 0; m < n_mbs; m++) {
+    int qp = cfg->qp;
+    if (cfg->rc) {
+      long long sum = 0;
+      if (m >= KUL_RC_LAG)
+        for (int k = 0; k <= m - KUL_RC_LAG; k++) sum += run->commit_bits[k];
+      qp = kul_rc_mb_qp(qp_pic, (int)sum, m, (int)t_mb, (int)target, cfg->qp_min, cfg->qp_max,
+                        cfg->qp_step);
+    }
+    qp_sum += qp;
+
+    // Slice start at issue
+    if (m == 0) {
+      slice_open(run, 0, qp);
+    } else if (cfg->row_slices && m % enc->mb_w == 0) {
+      slice_close(run, au);
+      slice_open(run, m, qp);
+    } else if (cfg->slice_max > 0 && m - KUL_RC_LAG >= run->slice_first) {
+      long long k = m - KUL_RC_LAG - run->slice_first + 1, s = 0;
+      for (int j = run->slice_first; j <= m - KUL_RC_LAG; j++) s += run->commit_bits[j];
+      if (s * (k + KUL_RC_LAG) > 8LL * cfg->slice_max * k) {
+        slice_close(run, au);
+        slice_open(run, m, qp);
+      }
+    }
+
+    kul_token_t token = {m, m % enc->mb_w, m / enc->mb_w, run->slice_first, qp};
+    kul_mb_t mb;
+    long from;
+    mb.qp_pred = m == run->slice_first ? run->slice_qp : qp_prev;
+    kul_mb_encode(enc, &token, &mb);
+    mb_bits(run, &mb, &mbw, &from);
+
+    // Exact slice size check, restart as the first macroblock of a new slice
+    if (cfg->slice_max > 0 && m > run->slice_first &&
+        slice_size_with(run, &mb, &mbw, from) > cfg->slice_max) {
+      slice_close(run, au);
+      slice_open(run, m, qp);
+      token.slice_first = m;
+      mb.qp_pred = qp;
+      kul_mb_encode(enc, &token, &mb);
+      mb_bits(run, &mb, &mbw, &from);
+    }
+
+    // Commit
+    append_from(&run->slice, &mbw, from);
+    run->skip_run = mb.type == KUL_MB_PSKIP ? run->skip_run + 1 : 0;
+    run->commit_bits[m] = (int)(mbw.nbits - from);
+    kul_mb_final(&mb, &enc->fin[m]);
+    qp_prev = mb.qp_final;
+    enc->ime_est[m] = mb.ime;
+    enc->fme_est[m] = mb.fme;
+    enc->md_est[m] = mb.md;
+    enc->ipe_est[m] = mb.ipe;
+    if (run->trace) {
+      const kul_final_t *f = &enc->fin[m];
+      fprintf(run->trace,
+              "pic=%d mb=%d slice=%d type=%s qp=%d qp_dbf=%d t8=%d cbp=%d "
+              "mv=%d,%d;%d,%d;%d,%d;%d,%d bits=%d\n",
+              pic, m, run->slice_first, type_names[mb.type], f->qp, f->qp_dbf, f->t8,
+              mb.type == KUL_MB_IPCM || mb.type == KUL_MB_PSKIP ? 0 : mb.cbp, f->mv[0][0],
+              f->mv[0][1], f->mv[1][0], f->mv[1][1], f->mv[2][0], f->mv[2][1], f->mv[3][0],
+              f->mv[3][1], run->commit_bits[m]);
+    }
+  }
+  slice_close(run, au);
+
+  // Buffer model after the picture
+  long long bits = 8LL * au->size;
+  long long filler = 0;
+  int underflow = 0;
+  int avg_qp = (int)((qp_sum * run->recip) >> 24);
+  if (cfg->rc) {
+    run->fullness -= bits;
+    underflow = run->fullness < 0;
+    long long rise = run->fb_q + (run->acc + run->fb_r >= cfg->fps_num ? 1 : 0);
+    long long excess = run->fullness + rise - cfg->cpb_size;
+    if (excess > 0) {
+      filler = 6 + (((excess + 7) >> 3) - 6 > 0 ? ((excess + 7) >> 3) - 6 : 0);
+      run->fullness -= 8 * filler;
+      uint8_t *nal = (uint8_t *)malloc((size_t)filler);
+      memset(nal, 0xff, (size_t)filler);
+      nal[0] = 0;
+      nal[1] = 0;
+      nal[2] = 0;
+      nal[3] = 1;
+      nal[4] = 0x0c;
+      nal[filler - 1] = 0x80;
+      bytes_put(au, nal, filler);
+      free(nal);
+    }
+    run->prev_bits = bits;
+    run->prev_target = target;
+    run->prev_avg_qp = avg_qp;
+  }
+  *bits_out = bits;
+  *filler_out = filler;
+  *avg_qp_out = avg_qp;
+  *underflow_out = underflow;
+
+  run->frame_num = (run->frame_num + 1) & 15;
+  run->pics_since_idr++;
+  if (idr) run->idr_pic_id = (run->idr_pic_id + 1) & 0xffff;
+  kul_bits_free(&bw);
+  kul_bits_free(&mbw);
+}
+
+// Deblocking of the whole picture into out
+
+static void dbf_record(const kul_final_t *f, kul_dbf_rec_t *r) {
+  r->intra = f->type >= KUL_MB_I4X4;
+  r->t8 = f->t8;
+  r->qp = f->qp_dbf;
+  r->nz = f->nz;
+  memcpy(r->mv, f->mv, sizeof(r->mv));
+}
+
+static void deblock_picture(kul_enc_t *enc, uint8_t *out[3]) {
+  int cw = enc->cw, ch = enc->ch, cw2 = cw / 2;
+  memcpy(out[0], enc->rec[0], (size_t)(cw * ch));
+  memcpy(out[1], enc->rec[1], (size_t)(cw2 * ch / 2));
+  memcpy(out[2], enc->rec[2], (size_t)(cw2 * ch / 2));
+  if (enc->cfg.deblock_disable == 1) return;
+  int area[600];
+  for (int m = 0; m < enc->mbs; m++) {
+    int x = m % enc->mb_w, y = m / enc->mb_w;
+    kul_dbf_rec_t cur, left, up;
+    dbf_record(&enc->fin[m], &cur);
+    memset(&left, 0, sizeof(left));
+    memset(&up, 0, sizeof(up));
+    if (x > 0) dbf_record(&enc->fin[m - 1], &left);
+    if (y > 0) dbf_record(&enc->fin[m - enc->mb_w], &up);
+    memset(area, 0, sizeof(area));
+    for (int r = -4; r < 16; r++)
+      for (int c = -4; c < 16; c++) {
+        int px = 16 * x + c, py = 16 * y + r;
+        if (px >= 0 && py >= 0 && (r >= 0 || c >= 0)) area[(r + 4) * 20 + c + 4] = out[0][py * cw + px];
+      }
+    for (int comp = 0; comp < 2; comp++)
+      for (int r = -2; r < 8; r++)
+        for (int c = -2; c < 8; c++) {
+          int px = 8 * x + c, py = 8 * y + r;
+          if (px >= 0 && py >= 0 && (r >= 0 || c >= 0))
+            area[400 + 100 * comp + (r + 2) * 10 + c + 2] = out[1 + comp][py * cw2 + px];
+        }
+    kul_deblock_area(area, &cur, &left, &up, x > 0, y > 0, enc->cfg.alpha_div2,
+                     enc->cfg.beta_div2, enc->cfg.chroma_qp_offset);
+    for (int r = -4; r < 16; r++)
+      for (int c = -4; c < 16; c++) {
+        int px = 16 * x + c, py = 16 * y + r;
+        if (px >= 0 && py >= 0 && (r >= 0 || c >= 0)) out[0][py * cw + px] = (uint8_t)area[(r + 4) * 20 + c + 4];
+      }
+    for (int comp = 0; comp < 2; comp++)
+      for (int r = -2; r < 8; r++)
+        for (int c = -2; c < 8; c++) {
+          int px = 8 * x + c, py = 8 * y + r;
+          if (px >= 0 && py >= 0 && (r >= 0 || c >= 0))
+            out[1 + comp][py * cw2 + px] = (uint8_t)area[400 + 100 * comp + (r + 2) * 10 + c + 2];
+        }
+  }
+}
+
+static void pad_reference(kul_enc_t *enc) {
+  int pad = enc->pad, pitch = enc->pad_pitch;
+  for (int y = -pad; y < enc->ch + pad; y++) {
+    int sy = kul_clip3(0, enc->ch - 1, y);
+    uint8_t *row = enc->ref_pad + (y + pad) * pitch;
+    for (int x = -pad; x < enc->cw + pad; x++)
+      row[x + pad] = enc->ref[0][sy * enc->cw + kul_clip3(0, enc->cw - 1, x)];
+  }
+}
+
+// Case file
+
+static void case_defaults(kul_case_t *cfg) {
+  memset(cfg, 0, sizeof(*cfg));
+  cfg->qp = 26;
+  cfg->bitrate = 1000000;
+  cfg->cpb_size = 1000000;
+  cfg->fps_num = 30;
+  cfg->fps_den = 1;
+  cfg->qp_max = 51;
+  cfg->qp_step = 4;
+}
+
+static int case_read(const char *path, kul_case_t *cfg) {
+  FILE *f = fopen(path, "r");
+  char line[1024];
+  if (!f) return -1;
+  case_defaults(cfg);
+  while (fgets(line, sizeof(line), f)) {
+    char *hash = strchr(line, '#');
+    char key[128];
+    long long value;
+    if (hash) *hash = 0;
+    if (sscanf(line, "%127s %lld", key, &value) != 2) continue;
+    if (!strcmp(key, "width")) cfg->width = (int)value;
+    else if (!strcmp(key, "height")) cfg->height = (int)value;
+    else if (!strcmp(key, "frames")) cfg->frames = (int)value;
+    else if (!strcmp(key, "qp")) cfg->qp = (int)value;
+    else if (!strcmp(key, "idr_period")) cfg->idr_period = (int)value;
+    else if (!strcmp(key, "rc")) cfg->rc = (int)value;
+    else if (!strcmp(key, "bitrate")) cfg->bitrate = value;
+    else if (!strcmp(key, "cpb_size")) cfg->cpb_size = value;
+    else if (!strcmp(key, "fps_num")) cfg->fps_num = (int)value;
+    else if (!strcmp(key, "fps_den")) cfg->fps_den = (int)value;
+    else if (!strcmp(key, "qp_min")) cfg->qp_min = (int)value;
+    else if (!strcmp(key, "qp_max")) cfg->qp_max = (int)value;
+    else if (!strcmp(key, "qp_step")) cfg->qp_step = (int)value;
+    else if (!strcmp(key, "deblock_disable")) cfg->deblock_disable = (int)value;
+    else if (!strcmp(key, "alpha_div2")) cfg->alpha_div2 = (int)value;
+    else if (!strcmp(key, "beta_div2")) cfg->beta_div2 = (int)value;
+    else if (!strcmp(key, "chroma_qp_offset")) cfg->chroma_qp_offset = (int)value;
+    else if (!strcmp(key, "slice_max")) cfg->slice_max = (int)value;
+    else if (!strcmp(key, "row_slices")) cfg->row_slices = (int)value;
+  }
+  fclose(f);
+  return 0;
+}
+
+static FILE *open_out(const char *dir, const char *name, const char *mode) {
+  char path[4096];
+  snprintf(path, sizeof(path), "%s/%s", dir, name);
+  FILE *f = fopen(path, mode);
+  if (!f) fprintf(stderr, "kul_model: cannot write %s\n", path);
+  return f;
+}
+
+int kul_model_run(const char *case_path, const char *input_path, const char *out_dir) {
+  kul_run_t *run = (kul_run_t *)calloc(1, sizeof(kul_run_t));
+  kul_enc_t *enc = &run->enc;
+  kul_case_t *cfg = &enc->cfg;
+  if (case_read(case_path, cfg) != 0) {
+    fprintf(stderr, "kul_model: cannot read case %s\n", case_path);
+    return 1;
+  }
+  if (cfg->width < 2 || cfg->height < 2 || (cfg->width & 1) || (cfg->height & 1) ||
+      cfg->frames < 1) {
+    fprintf(stderr, "kul_model: bad picture size or frame count\n");
+    return 1;
+  }
+
+  enc->mb_w = (cfg->width + 15) / 16;
+  enc->mb_h = (cfg->height + 15) / 16;
+  enc->mbs = enc->mb_w * enc->mb_h;
+  enc->cw = 16 * enc->mb_w;
+  enc->ch = 16 * enc->mb_h;
+  int luma_size = enc->cw * enc->ch, chroma_size = luma_size / 4;
+  uint8_t *out[3];
+  for (int k = 0; k < 3; k++) {
+    int size = k ? chroma_size : luma_size;
+    enc->src[k] = (uint8_t *)calloc((size_t)size, 1);
+    enc->rec[k] = (uint8_t *)calloc((size_t)size, 1);
+    enc->ref[k] = (uint8_t *)calloc((size_t)size, 1);
+    out[k] = (uint8_t *)calloc((size_t)size, 1);
+  }
+  enc->pad = 80;
+  enc->pad_pitch = enc->cw + 2 * enc->pad;
+  enc->ref_pad = (uint8_t *)calloc((size_t)(enc->pad_pitch * (enc->ch + 2 * enc->pad)), 1);
+  enc->fin = (kul_final_t *)calloc((size_t)enc->mbs, sizeof(kul_final_t));
+  enc->ime_est = (kul_mvest_t *)calloc((size_t)enc->mbs, sizeof(kul_mvest_t));
+  enc->fme_est = (kul_mvest_t *)calloc((size_t)enc->mbs, sizeof(kul_mvest_t));
+  enc->md_est = (kul_mvest_t *)calloc((size_t)enc->mbs, sizeof(kul_mvest_t));
+  enc->ipe_est = (kul_ipe_est_t *)calloc((size_t)enc->mbs, sizeof(kul_ipe_est_t));
+  run->commit_bits = (int *)calloc((size_t)enc->mbs, sizeof(int));
+  kul_bits_init(&run->slice, 65536);
+  kul_mb_init_search(enc);
+
+  FILE *in = fopen(input_path, "rb");
+  FILE *stream = open_out(out_dir, "stream.264", "wb");
+  FILE *recon = open_out(out_dir, "recon.yuv", "wb");
+  FILE *cpb = open_out(out_dir, "cpb.txt", "w");
+  run->trace = open_out(out_dir, "trace.txt", "w");
+  if (!in) fprintf(stderr, "kul_model: cannot read %s\n", input_path);
+  if (!in || !stream || !recon || !cpb || !run->trace) return 1;
+  fprintf(cpb, "# pic bits fullness filler avg_qp underflow bytes\n");
+
+  long frame_size = (long)cfg->width * cfg->height * 3 / 2;
+  uint8_t *frame = (uint8_t *)malloc((size_t)frame_size);
+  kul_bytes_t au = {NULL, 0, 0};
+  int status = 0;
+  for (int pic = 0; pic < cfg->frames; pic++) {
+    if (fread(frame, 1, (size_t)frame_size, in) != (size_t)frame_size) {
+      fprintf(stderr, "kul_model: input ends before picture %d\n", pic);
+      status = 1;
+      break;
+    }
+
+    // Source with the last column and row replicated into the padding
+    int w = cfg->width, h = cfg->height, cw2 = enc->cw / 2;
+    for (int y = 0; y < enc->ch; y++)
+      for (int x = 0; x < enc->cw; x++)
+        enc->src[0][y * enc->cw + x] = frame[kul_min(y, h - 1) * w + kul_min(x, w - 1)];
+    for (int y = 0; y < enc->ch / 2; y++)
+      for (int x = 0; x < cw2; x++) {
+        long at = (long)w * h + (long)kul_min(y, h / 2 - 1) * w + 2 * kul_min(x, w / 2 - 1);
+        enc->src[1][y * cw2 + x] = frame[at];
+        enc->src[2][y * cw2 + x] = frame[at + 1];
+      }
+
+    int idr = pic == 0 || (cfg->idr_period > 0 && pic % cfg->idr_period == 0);
+    if (!idr) pad_reference(enc);
+    long long bits, filler;
+    int avg_qp, underflow;
+    au.size = 0;
+    encode_picture(run, pic, idr, &au, &bits, &filler, &avg_qp, &underflow);
+    fwrite(au.data, 1, (size_t)au.size, stream);
+    fprintf(cpb, "%d %lld %lld %lld %d %d %ld\n", pic, bits, cfg->rc ? run->fullness : 0LL,
+            filler, avg_qp, underflow, au.size);
+
+    deblock_picture(enc, out);
+    for (int k = 0; k < 3; k++) {
+      int size = k ? chroma_size : luma_size;
+      fwrite(out[k], 1, (size_t)size, recon);
+      memcpy(enc->ref[k], out[k], (size_t)size);
+    }
+  }
+
+  fclose(in);
+  fclose(stream);
+  fclose(recon);
+  fclose(cpb);
+  fclose(run->trace);
+  free(frame);
+  free(au.data);
+  for (int k = 0; k < 3; k++) {
+    free(enc->src[k]);
+    free(enc->rec[k]);
+    free(enc->ref[k]);
+    free(out[k]);
+  }
+  free(enc->ref_pad);
+  free(enc->fin);
+  free(enc->ime_est);
+  free(enc->fme_est);
+  free(enc->md_est);
+  free(enc->ipe_est);
+  free(enc->ime_order);
+  free(run->commit_bits);
+  kul_bits_free(&run->slice);
+  free(run);
+  return status;
+}

@@ -1,0 +1,148 @@
+// Reference encoder state shared by the picture and macroblock levels
+#ifndef KUL_ENC_H
+#define KUL_ENC_H
+
+#include <stdio.h>
+
+#include "kul_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+enum {
+  KUL_MB_PSKIP = 0,
+  KUL_MB_P16X16 = 1,
+  KUL_MB_P16X8 = 2,
+  KUL_MB_P8X16 = 3,
+  KUL_MB_P8X8 = 4,
+  KUL_MB_I4X4 = 5,
+  KUL_MB_I8X8 = 6,
+  KUL_MB_I16X16 = 7,
+  KUL_MB_IPCM = 8
+};
+
+typedef struct {
+  int width;
+  int height;
+  int frames;
+  int qp;
+  int idr_period;
+  int rc;
+  long long bitrate;
+  long long cpb_size;
+  int fps_num;
+  int fps_den;
+  int qp_min;
+  int qp_max;
+  int qp_step;
+  int deblock_disable;
+  int alpha_div2;
+  int beta_div2;
+  int chroma_qp_offset;
+  int slice_max;
+  int row_slices;
+} kul_case_t;
+
+typedef struct {
+  int addr;
+  int x;
+  int y;
+  int slice_first;
+  int qp;
+} kul_token_t;
+
+// What was coded, as later macroblocks read it
+typedef struct {
+  int type;
+  int t8;
+  int i4_modes[16];
+  int i8_modes[4];
+  int ref;
+  int mv[4][2];
+  int tc[16];
+  int tc_chroma[2][4];
+  int nz;
+  int qp;
+  int qp_dbf;
+} kul_final_t;
+
+typedef struct {
+  int part;
+  int intra;
+  int mv[4][2];
+} kul_mvest_t;
+
+typedef struct {
+  int i4_modes[16];
+  int i8_modes[4];
+} kul_ipe_est_t;
+
+// Result of one macroblock before commit
+typedef struct {
+  kul_token_t token;
+  int type;
+  int t8;
+  int i16_mode;
+  int chroma_mode;
+  int i4_modes[16];
+  int i8_modes[4];
+  int part_mv[4][2];
+  int mvd[4][2];
+  int cbp;
+  int qp_pred;
+  int qp_final;
+  int luma[16][16];
+  int luma_dc[16];
+  int chroma_dc[2][4];
+  int chroma_ac[2][4][15];
+  int tc[16];
+  int tc_chroma[2][4];
+  uint8_t pcm[384];
+  uint8_t recon[384];
+  kul_mvest_t ime;
+  kul_mvest_t fme;
+  kul_mvest_t md;
+  kul_ipe_est_t ipe;
+  int layer_bits;
+} kul_mb_t;
+
+typedef struct {
+  kul_case_t cfg;
+  int mb_w;
+  int mb_h;
+  int mbs;
+  int cw;
+  int ch;
+  int p_pic;
+  uint8_t *src[3];
+  uint8_t *rec[3];
+  uint8_t *ref[3];
+  uint8_t *ref_pad;
+  int pad;
+  int pad_pitch;
+  kul_final_t *fin;
+  kul_mvest_t *ime_est;
+  kul_mvest_t *fme_est;
+  kul_mvest_t *md_est;
+  kul_ipe_est_t *ipe_est;
+  int (*ime_order)[2];
+} kul_enc_t;
+
+// Macroblock stages
+void kul_mb_encode(kul_enc_t *enc, const kul_token_t *token, kul_mb_t *mb);
+int kul_mb_write(const kul_enc_t *enc, const kul_mb_t *mb, kul_bits_t *bw);
+void kul_mb_final(const kul_mb_t *mb, kul_final_t *fin);
+void kul_mb_init_search(kul_enc_t *enc);
+
+// Availability under the slice rule
+int kul_avail_left(const kul_enc_t *enc, const kul_token_t *t);
+int kul_avail_up(const kul_enc_t *enc, const kul_token_t *t);
+int kul_avail_up_right(const kul_enc_t *enc, const kul_token_t *t);
+int kul_avail_up_left(const kul_enc_t *enc, const kul_token_t *t);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

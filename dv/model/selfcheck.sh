@@ -1,0 +1,129 @@
+#!/bin/sh
+# Reference model against ffmpeg's decoder: decoded output must equal the model's
+# reconstruction, cropped to the picture size, byte for byte.
+# Usage: dv/model/selfcheck.sh [BUILD] (run from the repository root)
+set -u
+
+build=${1:-build/model}
+model=$build/model/kul_model
+work=$build/selfcheck
+status=0
+
+if [ ! -x "$model" ]; then
+  echo "selfcheck: $model not found, run make model BUILD=$build first" >&2
+  exit 1
+fi
+if ! command -v ffmpeg >/dev/null 2>&1; then
+  echo "selfcheck: ffmpeg not found" >&2
+  exit 1
+fi
+mkdir -p "$work"
+
+# One case: name, lavfi source, width, height, frames, then extra case lines
+check() {
+  name=$1
+  source=$2
+  width=$3
+  height=$4
+  frames=$5
+  shift 5
+  dir=$work/$name
+  rm -rf "$dir"
+  mkdir -p "$dir/out"
+
+  {
+    echo "width $width"
+    echo "height $height"
+    echo "frames $frames"
+    echo "source $source"
+    for line in "$@"; do echo "$line"; done
+  } > "$dir/case.txt"
+
+  if ! ffmpeg -nostdin -v error -y -f lavfi -i "$source" -frames:v "$frames" \
+      -s "${width}x${height}" -pix_fmt nv12 -f rawvideo "$dir/input.nv12"; then
+    echo "TEST $name FAIL (source)"
+    status=1
+    return
+  fi
+  if ! "$model" "$dir/case.txt" "$dir/input.nv12" "$dir/out" 2> "$dir/model.log"; then
+    echo "TEST $name FAIL (model)"
+    status=1
+    return
+  fi
+
+  coded_w=$(( (width + 15) / 16 * 16 ))
+  coded_h=$(( (height + 15) / 16 * 16 ))
+  ffmpeg -nostdin -v error -y -f rawvideo -pix_fmt yuv420p -s "${coded_w}x${coded_h}" \
+    -i "$dir/out/recon.yuv" -vf "crop=$width:$height:0:0" -f rawvideo -pix_fmt yuv420p \
+    "$dir/recon_crop.yuv" 2> "$dir/crop.log"
+  ffmpeg -nostdin -v error -y -i "$dir/out/stream.264" -f rawvideo -pix_fmt yuv420p \
+    "$dir/decoded.yuv" 2> "$dir/decode.log"
+
+  expected=$(( width * height * 3 / 2 * frames ))
+  got=$(wc -c < "$dir/decoded.yuv" 2>/dev/null || echo 0)
+  if [ -s "$dir/decode.log" ]; then
+    echo "TEST $name FAIL (decoder: $(head -1 "$dir/decode.log"))"
+    status=1
+  elif [ "$got" -ne "$expected" ]; then
+    echo "TEST $name FAIL (decoded $got bytes, expected $expected)"
+    status=1
+  elif ! cmp -s "$dir/decoded.yuv" "$dir/recon_crop.yuv"; then
+    echo "TEST $name FAIL (reconstruction differs: $(cmp "$dir/decoded.yuv" "$dir/recon_crop.yuv" | head -1))"
+    status=1
+  else
+    echo "TEST $name PASS"
+  fi
+}
+
+size=176x144
+testsrc="testsrc2=size=$size:rate=30"
+mandel="mandelbrot=size=$size:rate=30"
+pan="testsrc2=size=352x288:rate=30,crop=176:144:x='20+t*75':y='10+t*35'"
+noise="nullsrc=size=$size:rate=30,geq=lum='random(1)*255':cb='random(2)*255':cr='random(3)*255'"
+still="smptehdbars=size=$size:rate=30"
+patch="testsrc2=size=$size:rate=30,geq=lum='if(eq(mod(floor(X/16)+floor(Y/16)+floor(T*30),3),0),random(1)*255,p(X,Y))':cb='p(X,Y)':cr='p(X,Y)'"
+
+# QP sweep over the content, I and P pictures
+for qp in 0 10 22 30 40 51; do
+  check "testsrc_qp$qp" "$testsrc" 176 144 4 "qp $qp"
+  check "mandel_qp$qp" "$mandel" 176 144 4 "qp $qp"
+  check "pan_qp$qp" "$pan" 176 144 4 "qp $qp"
+  check "noise_qp$qp" "$noise" 176 144 3 "qp $qp"
+  check "still_qp$qp" "$still" 176 144 3 "qp $qp"
+done
+
+# I_PCM beside coded macroblocks on every side
+check pcm_patch_qp4 "$patch" 176 144 4 "qp 4"
+check pcm_patch_qp12 "$patch" 176 144 4 "qp 12"
+
+# Rate control
+check rc_testsrc_300k "$testsrc" 176 144 12 "rc 1" "bitrate 300000" "cpb_size 300000" "qp 30"
+check rc_pan_1m "$pan" 176 144 12 "rc 1" "bitrate 1000000" "cpb_size 500000" "qp 26"
+check rc_noise_2m "$noise" 176 144 6 "rc 1" "bitrate 2000000" "cpb_size 1000000" "qp 20"
+check rc_still_100k "$still" 176 144 12 "rc 1" "bitrate 100000" "cpb_size 200000" "qp 40" \
+  "qp_min 10" "qp_max 45" "qp_step 2"
+check rc_filler "$still" 176 144 10 "rc 1" "bitrate 2000000" "cpb_size 200000" "qp 30"
+check rc_idr "$mandel" 176 144 9 "rc 1" "bitrate 500000" "cpb_size 400000" "idr_period 4"
+
+# Cropping and narrow pictures
+check crop_176x136 "$testsrc" 176 136 3 "qp 28"
+check crop_170x130 "$pan" 170 130 3 "qp 24"
+check width_1mb "testsrc2=size=16x64:rate=30" 16 64 4 "qp 26"
+check width_2mb "$pan" 32 48 4 "qp 20"
+check width_3mb "$mandel" 48 32 4 "qp 32"
+check width_1mb_crop "testsrc2=size=16x40:rate=30" 16 40 3 "qp 22"
+check width_3mb_crop "$pan" 40 40 3 "qp 18"
+
+# Slices, deblocking controls and chroma offset
+check slices_600 "$testsrc" 176 144 3 "qp 22" "slice_max 600"
+check slices_300_noise "$noise" 176 144 2 "qp 30" "slice_max 500"
+check deblock_off "$pan" 176 144 3 "qp 36" "deblock_disable 1"
+check deblock_offsets "$pan" 176 144 3 "qp 36" "alpha_div2 6" "beta_div2 -3"
+check deblock_offsets_neg "$mandel" 176 144 3 "qp 44" "alpha_div2 -6" "beta_div2 6"
+check chroma_offset "$testsrc" 176 144 3 "qp 30" "chroma_qp_offset -7"
+check chroma_offset_pos "$mandel" 176 144 3 "qp 40" "chroma_qp_offset 12"
+check intra_rows "$mandel" 176 144 3 "qp 24" "idr_period 1" "row_slices 1"
+check intra_rows_2mb "$testsrc" 32 64 3 "qp 30" "idr_period 1" "row_slices 1"
+check idr_every_2 "$pan" 176 144 5 "qp 26" "idr_period 2"
+
+exit $status
