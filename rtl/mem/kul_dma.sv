@@ -14,7 +14,10 @@ module kul_dma
   parameter type dma_wr_rsp_t = kul_pkg::dma_wr_rsp_t
 ) (
   input  logic        clk_i,
+  /* verilator lint_off SYNCASYNCNET */
+  // The assertions use the reset only to disable themselves
   input  logic        rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
   output axi_req_t    axi_req_o,
   input  axi_rsp_t    axi_rsp_i,
   input  dma_rd_req_t src_req_i,
@@ -118,6 +121,8 @@ module kul_dma
 
   assign error_o = rd_error || wr_error;
 
+  // Verible splits the $stable calls of these assertions, so they keep their own layout
+  // verilog_format: off
 `ifndef SYNTHESIS
   quiet_in_reset : assert property (@(posedge clk_i)
       !active_q |-> !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid &&
@@ -128,5 +133,6 @@ module kul_dma
       !bs_rsp_o.cmd_ready && !rec_rsp_o.data_ready && !bs_rsp_o.data_ready)
     else $error("kul_dma: client accepted before the block left reset");
 `endif
+// verilog_format: on
 
 endmodule

@@ -2,6 +2,8 @@
 // share AR round-robin per burst, and each client gets its own ARID, so its data comes
 // back in order. R beats are sorted into small per-client FIFOs by RID, and a per-client
 // FIFO of issued bursts tells which beat ends a command.
+// Unused FIFO status outputs are left open on purpose
+// verilator lint_off PINCONNECTEMPTY
 module kul_dma_rd
   import kul_pkg::*;
 #(
@@ -12,8 +14,8 @@ module kul_dma_rd
   input  logic        clk_i,
   input  logic        rst_ni,
   input  logic        active_i,
-  input  dma_rd_req_t client_req_i [2],
-  output dma_rd_rsp_t client_rsp_o [2],
+  input  dma_rd_req_t client_req_i[2],
+  output dma_rd_rsp_t client_rsp_o[2],
   output axi_ax_t     ar_o,
   output logic        ar_valid_o,
   input  logic        ar_ready_i,
@@ -24,6 +26,7 @@ module kul_dma_rd
 );
 
   localparam int unsigned NumClients = 2;
+  localparam logic [3:0] AxiCacheBufferable = 4'b0011;
   localparam int unsigned Outstanding = Cfg.rd_outstanding;
   localparam int unsigned OutWidth = $clog2(Outstanding + 1);
   localparam int unsigned DataDepth = 4;
@@ -42,6 +45,7 @@ module kul_dma_rd
   logic [NumClients-1:0] track_ready;
   logic [NumClients-1:0] track_head;
   logic [NumClients-1:0] track_pop;
+  logic [NumClients-1:0] track_valid;
   logic [NumClients-1:0] data_ready;
   logic [NumClients-1:0] data_push;
   logic [NumClients-1:0] burst_err_q;
@@ -58,6 +62,7 @@ module kul_dma_rd
   logic r_client;
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client
+    localparam logic ClientId = c[0];
     logic cmd_valid;
     logic cmd_ready;
     dma_cmd_t cmd;
@@ -107,7 +112,7 @@ module kul_dma_rd
       .in_valid_i (grant[c]),
       .in_ready_o (track_ready[c]),
       .in_data_i  (burst_last[c]),
-      .out_valid_o(),
+      .out_valid_o(track_valid[c]),
       .out_ready_i(track_pop[c]),
       .out_data_o (track_head[c]),
       .count_o    ()
@@ -142,7 +147,7 @@ module kul_dma_rd
 
     assign request[c] = burst_valid[c] && track_ready[c];
     assign burst_ready[c] = grant[c];
-    assign data_push[c] = r_fire && (r_client == 1'(c));
+    assign data_push[c] = r_fire && (r_client == ClientId);
     assign track_pop[c] = data_push[c] && r_i.last;
   end
 
@@ -167,6 +172,7 @@ module kul_dma_rd
     ar_next.len = grant[1] ? burst_len[1] : burst_len[0];
     ar_next.size = 3'($clog2(AxiDataWidth / 8));
     ar_next.burst = AxiBurstIncr;
+    ar_next.cache = AxiCacheBufferable;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -214,6 +220,8 @@ module kul_dma_rd
     end
   end
 
+  // Verible splits the $stable calls of these assertions, so they keep their own layout
+  // verilog_format: off
 `ifndef SYNTHESIS
   ar_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
       ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o))
@@ -222,8 +230,8 @@ module kul_dma_rd
       r_fire |-> (r_i.id == ArIdSource) || (r_i.id == ArIdReference))
     else $error("kul_dma_rd: R beat with an unknown ID");
   r_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r_fire |-> (outstanding_q != '0))
-    else $error("kul_dma_rd: R beat with no read outstanding");
+      (data_push & ~track_valid) == '0)
+    else $error("kul_dma_rd: R beat for an ID with no read outstanding");
   outstanding_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(outstanding_q) <= Outstanding)
     else $error("kul_dma_rd: too many reads outstanding");
@@ -231,5 +239,6 @@ module kul_dma_rd
       $onehot0(grant))
     else $error("kul_dma_rd: more than one grant");
 `endif
+// verilog_format: on
 
 endmodule

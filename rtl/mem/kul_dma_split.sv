@@ -2,16 +2,16 @@
 module kul_dma_split
   import kul_pkg::*;
 (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  input  logic       cmd_valid_i,
-  output logic       cmd_ready_o,
-  input  dma_cmd_t   cmd_i,
-  output logic       burst_valid_o,
-  input  logic       burst_ready_i,
-  output addr_t      burst_addr_o,
-  output logic [7:0] burst_len_o,
-  output logic       burst_last_o
+  input  logic           clk_i,
+  input  logic           rst_ni,
+  input  logic           cmd_valid_i,
+  output logic           cmd_ready_o,
+  input  dma_cmd_t       cmd_i,
+  output logic           burst_valid_o,
+  input  logic           burst_ready_i,
+  output addr_t          burst_addr_o,
+  output logic     [7:0] burst_len_o,
+  output logic           burst_last_o
 );
 
   localparam int unsigned BeatBytes = AxiDataWidth / 8;
@@ -65,6 +65,8 @@ module kul_dma_split
     end
   end
 
+  // Verible splits the $stable calls of these assertions, so they keep their own layout
+  // verilog_format: off
 `ifndef SYNTHESIS
   burst_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
       burst_valid_o && !burst_ready_i |=> burst_valid_o && $stable(burst_addr_o) &&
@@ -77,5 +79,6 @@ module kul_dma_split
       cmd_valid_i |-> (cmd_i.addr[BeatShift-1:0] == '0))
     else $error("kul_dma_split: command address not beat aligned");
 `endif
+// verilog_format: on
 
 endmodule

@@ -2,6 +2,8 @@
 // AW only when all of its beats are buffered, so W never waits on a client and one slow
 // client cannot stall the other's data. W follows AW order through a small order queue.
 // B responses are matched per AWID and folded into one response per command.
+// Unused FIFO status outputs are left open on purpose
+// verilator lint_off PINCONNECTEMPTY
 module kul_dma_wr
   import kul_pkg::*;
 #(
@@ -12,8 +14,8 @@ module kul_dma_wr
   input  logic        clk_i,
   input  logic        rst_ni,
   input  logic        active_i,
-  input  dma_wr_req_t client_req_i [2],
-  output dma_wr_rsp_t client_rsp_o [2],
+  input  dma_wr_req_t client_req_i[2],
+  output dma_wr_rsp_t client_rsp_o[2],
   output axi_ax_t     aw_o,
   output logic        aw_valid_o,
   input  logic        aw_ready_i,
@@ -27,12 +29,13 @@ module kul_dma_wr
 );
 
   localparam int unsigned NumClients = 2;
+  localparam logic [3:0] AxiCacheBufferable = 4'b0011;
   localparam int unsigned Outstanding = Cfg.wr_outstanding;
   localparam int unsigned OutWidth = $clog2(Outstanding + 1);
   localparam int unsigned DataDepth = 16;
-  localparam int unsigned LevelWidth = $clog2(DataDepth + 1);
+  localparam int unsigned FillWidth = $clog2(DataDepth + 1);
 
-  typedef logic [LevelWidth-1:0] fill_t;
+  typedef logic [FillWidth-1:0] fill_t;
 
   typedef struct packed {
     beat_t data;
@@ -51,6 +54,8 @@ module kul_dma_wr
   logic [NumClients-1:0] track_ready;
   logic [NumClients-1:0] track_head;
   logic [NumClients-1:0] track_pop;
+  logic [NumClients-1:0] track_valid;
+  logic [NumClients-1:0] data_valid;
   logic [NumClients-1:0] resp_ready;
   logic [NumClients-1:0] resp_push;
   logic [NumClients-1:0] data_pop;
@@ -58,6 +63,8 @@ module kul_dma_wr
   logic [NumClients-1:0] request;
   logic [NumClients-1:0] grant;
   wr_beat_t data_head [NumClients];
+  fill_t level [NumClients];
+  fill_t reserved_q [NumClients];
   logic priority_q;
   logic aw_in_ready;
   logic order_in_ready;
@@ -76,6 +83,7 @@ module kul_dma_wr
   logic b_err;
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client
+    localparam logic ClientId = c[0];
     logic cmd_valid;
     logic cmd_ready;
     logic cmd_in_ready;
@@ -84,8 +92,6 @@ module kul_dma_wr
     logic resp_err;
     dma_cmd_t cmd;
     wr_beat_t beat_in;
-    fill_t level;
-    fill_t reserved_q;
     fill_t burst_beats;
 
     // Command queue and splitter
@@ -132,10 +138,10 @@ module kul_dma_wr
       .in_valid_i (client_req_i[c].data_valid && active_i),
       .in_ready_o (data_in_ready),
       .in_data_i  (beat_in),
-      .out_valid_o(),
+      .out_valid_o(data_valid[c]),
       .out_ready_i(data_pop[c]),
       .out_data_o (data_head[c]),
-      .count_o    (level)
+      .count_o    (level[c])
     );
 
     // Beats already promised to granted bursts
@@ -143,13 +149,13 @@ module kul_dma_wr
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        reserved_q <= '0;
+        reserved_q[c] <= '0;
       end else begin
-        reserved_q <= reserved_q + (grant[c] ? burst_beats : '0) - fill_t'(data_pop[c]);
+        reserved_q[c] <= reserved_q[c] + (grant[c] ? burst_beats : '0) - fill_t'(data_pop[c]);
       end
     end
 
-    assign request[c] = burst_valid[c] && track_ready[c] && (level - reserved_q >= burst_beats);
+    assign request[c] = burst_valid[c] && track_ready[c] && (level[c] - reserved_q[c] >= burst_beats);
 
     // Issued bursts, one bit each: the burst ends its command
     kul_fifo #(
@@ -162,7 +168,7 @@ module kul_dma_wr
       .in_valid_i (grant[c]),
       .in_ready_o (track_ready[c]),
       .in_data_i  (burst_last[c]),
-      .out_valid_o(),
+      .out_valid_o(track_valid[c]),
       .out_ready_i(track_pop[c]),
       .out_data_o (track_head[c]),
       .count_o    ()
@@ -190,15 +196,9 @@ module kul_dma_wr
     assign client_rsp_o[c].resp_valid = resp_valid;
     assign client_rsp_o[c].resp_err = resp_err;
 
-    assign data_pop[c] = w_push && (order_head.client == 1'(c));
-    assign track_pop[c] = b_fire && (b_client == 1'(c));
+    assign data_pop[c] = w_push && (order_head.client == ClientId);
+    assign track_pop[c] = b_fire && (b_client == ClientId);
     assign resp_push[c] = track_pop[c] && track_head[c];
-
-`ifndef SYNTHESIS
-    reserve_covered : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        reserved_q <= level)
-      else $error("kul_dma_wr: more beats reserved than buffered");
-`endif
   end
 
   // Round-robin arbitration per burst
@@ -222,6 +222,7 @@ module kul_dma_wr
     aw_next.len = grant[1] ? burst_len[1] : burst_len[0];
     aw_next.size = 3'($clog2(AxiDataWidth / 8));
     aw_next.burst = AxiBurstIncr;
+    aw_next.cache = AxiCacheBufferable;
   end
 
   assign order_next.client = grant[1];
@@ -317,7 +318,15 @@ module kul_dma_wr
     end
   end
 
+  // Verible splits the $stable calls of these assertions, so they keep their own layout
+  // verilog_format: off
 `ifndef SYNTHESIS
+  logic reserved_ok;
+  assign reserved_ok = (reserved_q[0] <= level[0]) && (reserved_q[1] <= level[1]);
+
+  reserve_covered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reserved_ok)
+    else $error("kul_dma_wr: more beats reserved than buffered");
   aw_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
       aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(aw_o))
     else $error("kul_dma_wr: AW changed under backpressure");
@@ -328,8 +337,11 @@ module kul_dma_wr
       b_fire |-> (b_i.id == AwIdRecon) || (b_i.id == AwIdBitstream))
     else $error("kul_dma_wr: B with an unknown ID");
   b_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_fire |-> (outstanding_q != '0))
-    else $error("kul_dma_wr: B with no write outstanding");
+      (track_pop & ~track_valid) == '0)
+    else $error("kul_dma_wr: B for an ID with no write outstanding");
+  w_buffered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (data_pop & ~data_valid) == '0)
+    else $error("kul_dma_wr: W beat sent before the client gave it");
   outstanding_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(outstanding_q) <= Outstanding)
     else $error("kul_dma_wr: too many writes outstanding");
@@ -337,5 +349,6 @@ module kul_dma_wr
       $onehot0(grant))
     else $error("kul_dma_wr: more than one grant");
 `endif
+// verilog_format: on
 
 endmodule

@@ -1,0 +1,8 @@
+-f rtl/common.f
+rtl/mem/kul_dma_split.sv
+rtl/mem/kul_dma_rd.sv
+rtl/mem/kul_dma_wr.sv
+rtl/mem/kul_dma.sv
+dv/tb/kul_axi_mem.sv
+dv/tb/kul_axi_checker.sv
+dv/unit/kul_dma/tb_kul_dma.sv

@@ -1,0 +1,5 @@
+-f rtl/common.f
+rtl/mem/kul_fetch_req.sv
+rtl/mem/kul_fetch_out.sv
+rtl/mem/kul_fetch.sv
+dv/unit/kul_fetch/tb_kul_fetch.sv
