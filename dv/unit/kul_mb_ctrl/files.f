@@ -1,0 +1,3 @@
+-f rtl/common.f
+rtl/ctrl/kul_mb_ctrl.sv
+dv/unit/kul_mb_ctrl/tb_kul_mb_ctrl.sv

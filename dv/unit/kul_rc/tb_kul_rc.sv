@@ -1,0 +1,683 @@
+// Unit testbench of kul_rc against the rate-control equations computed in 64 bits
+module tb_kul_rc;
+  import kul_pkg::*;
+
+  localparam int unsigned Watchdog = 20_000_000;
+  localparam int Lag = 8;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  pic_t pic;
+  logic pic_start;
+  logic pic_ready;
+  logic seq_ready;
+  logic [23:0] init_cpb_delay;
+  logic qp_req_valid;
+  logic qp_req_ready;
+  rc_qp_req_t qp_req;
+  logic qp_valid;
+  qp_t qp;
+  logic commit_valid;
+  commit_t commit;
+  logic pic_bits_valid;
+  logic [31:0] pic_bits;
+  logic filler_valid;
+  logic [31:0] filler_bytes;
+  qp_t avg_qp;
+  logic underflow;
+
+  kul_rc #(
+    .Cfg(EncCfg)
+  ) u_dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .pic_i           (pic),
+    .pic_start_i     (pic_start),
+    .pic_ready_o     (pic_ready),
+    .seq_ready_o     (seq_ready),
+    .init_cpb_delay_o(init_cpb_delay),
+    .qp_req_valid_i  (qp_req_valid),
+    .qp_req_ready_o  (qp_req_ready),
+    .qp_req_i        (qp_req),
+    .qp_valid_o      (qp_valid),
+    .qp_o            (qp),
+    .commit_valid_i  (commit_valid),
+    .commit_i        (commit),
+    .pic_bits_valid_i(pic_bits_valid),
+    .pic_bits_i      (pic_bits),
+    .filler_valid_o  (filler_valid),
+    .filler_bytes_o  (filler_bytes),
+    .avg_qp_o        (avg_qp),
+    .underflow_o     (underflow)
+  );
+
+  `include "kul_dpi.svh"
+
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned c_model_checks;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("TEST watchdog FAIL");
+      $fatal(1, "tb_kul_rc: watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors < 30) begin
+      $display("ERROR @%0d: %s", cycle, msg);
+    end
+  endfunction
+
+  // Reference rate-control model
+  longint m_fb_q;
+  longint m_fb_r;
+  longint m_recip;
+  longint m_full;
+  longint m_acc;
+  longint m_init_delay;
+  longint m_target;
+  longint m_mb_target;
+  longint m_target_prev;
+  longint m_bits_prev;
+  int m_avg_prev;
+  int m_qp_pic;
+  bit m_first;
+
+  function automatic int bitlen(input longint value);
+    int length;
+    length = 0;
+    while (value > 0) begin
+      length++;
+      value = value >> 1;
+    end
+    return length;
+  endfunction
+
+  function automatic longint clip3(input longint low, input longint high, input longint value);
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  function automatic bit fits_int(input longint value);
+    return (value >= -(longint'(1) << 31)) && (value < (longint'(1) << 31));
+  endfunction
+
+  function automatic longint max2(input longint a, input longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // (a * b) >> 24 without a 64-bit overflow
+  function automatic longint mul_shift24(input longint a, input longint b);
+    logic [127:0] product;
+    product = 128'(a) * 128'(b);
+    return longint'(product >> 24);
+  endfunction
+
+  function automatic void model_pic_start(input pic_t p);
+    longint cpb;
+    longint half;
+    longint t0;
+    cpb  = longint'(p.cmd.seq.cpb_size);
+    half = cpb >> 1;
+    if (!p.p_pic) begin
+      m_fb_q = (longint'(p.cmd.seq.bitrate) * longint'(p.cmd.seq.fps_den)) / longint'(p.cmd.seq.fps_num);
+      m_fb_r = (longint'(p.cmd.seq.bitrate) * longint'(p.cmd.seq.fps_den)) % longint'(p.cmd.seq.fps_num);
+      m_recip = ((longint'(1) << 24) + longint'(p.num_mbs) - 1) / longint'(p.num_mbs);
+      m_full = half;
+      m_acc = 0;
+      if (p.cmd.seq.rc_enable) begin
+        m_init_delay = (longint'(90000) * half) / longint'(p.cmd.seq.bitrate);
+        if (m_init_delay > (1 << 24) - 1) m_init_delay = (1 << 24) - 1;
+      end
+      m_first = 1;
+    end else begin
+      m_full = m_full + m_fb_q;
+      m_acc  = m_acc + m_fb_r;
+      if (m_acc >= longint'(p.cmd.seq.fps_num)) begin
+        m_full = m_full + 1;
+        m_acc  = m_acc - longint'(p.cmd.seq.fps_num);
+      end
+      m_first = 0;
+    end
+    t0 = m_fb_q + ((m_full - half) >>> 2);
+    t0 = max2(t0, m_fb_q >> 2);
+    m_target = p.p_pic ? t0 : (t0 << 1);
+    m_mb_target = mul_shift24(m_target, m_recip);
+    if (!p.cmd.seq.rc_enable) begin
+      m_qp_pic = int'(p.cmd.frame.qp);
+    end else if (m_first) begin
+      m_qp_pic = int'(p.cmd.frame.qp);
+    end else begin
+      longint s_prev;
+      s_prev = max2(0, bitlen(m_target_prev) - 3);
+      m_qp_pic = int'(clip3(
+          longint'(p.cmd.seq.qp_min),
+          longint'(p.cmd.seq.qp_max),
+          m_avg_prev + clip3(
+              -2, 2, (m_bits_prev - m_target_prev) >>> s_prev)
+      ));
+      if (fits_int(m_bits_prev) && fits_int(m_target_prev)) begin
+        c_model_checks++;
+        if (kul_rc_pic_qp(
+                m_avg_prev,
+                int'(m_bits_prev),
+                int'(m_target_prev),
+                int'(p.cmd.seq.qp_min),
+                int'(p.cmd.seq.qp_max)
+            ) != m_qp_pic) begin
+          fail("picture QP differs from the C model's kul_rc_pic_qp");
+        end
+      end
+    end
+  endfunction
+
+  function automatic int model_mb_qp(input pic_t p, input int n, input longint committed);
+    longint gap;
+    longint shift;
+    if (!p.cmd.seq.rc_enable) return int'(p.cmd.frame.qp);
+    if (n < Lag) return m_qp_pic;
+    gap   = committed - longint'(n - Lag + 1) * m_mb_target;
+    shift = max2(0, bitlen(m_target) - 4);
+    return int'(clip3(
+        longint'(p.cmd.seq.qp_min),
+        longint'(p.cmd.seq.qp_max),
+        m_qp_pic + clip3(
+            -longint'(p.cmd.seq.qp_step), longint'(p.cmd.seq.qp_step), gap >>> shift)
+    ));
+  endfunction
+
+  // Returns the filler size, updates the buffer
+  function automatic longint model_pic_end(input pic_t p, input longint bits, input longint sum_qp,
+                                           output bit under, output int average);
+    longint rise;
+    longint excess;
+    longint filler;
+    filler  = 0;
+    under   = 0;
+    average = int'(mul_shift24(sum_qp, m_recip));
+    if (!p.cmd.seq.rc_enable) return 0;
+    m_full = m_full - bits;
+    under  = (m_full < 0);
+    rise   = m_fb_q + ((m_acc + m_fb_r >= longint'(p.cmd.seq.fps_num)) ? 1 : 0);
+    excess = m_full + rise - longint'(p.cmd.seq.cpb_size);
+    if (excess > 0) begin
+      filler = 6 + max2(0, ((excess + 7) >> 3) - 6);
+    end
+    if (fits_int(m_full) && fits_int(rise) && fits_int(excess)
+        && fits_int(longint'(p.cmd.seq.cpb_size))) begin
+      c_model_checks++;
+      if (longint'(kul_rc_filler_bytes(
+              int'(m_full), int'(rise), int'(p.cmd.seq.cpb_size)
+          )) != filler) begin
+        fail("filler size differs from the C model's kul_rc_filler_bytes");
+      end
+    end
+    m_full = m_full - 8 * filler;
+    m_bits_prev = bits;
+    m_target_prev = m_target;
+    m_avg_prev = average;
+    return filler;
+  endfunction
+
+  // Stimulus state
+  int bits_mode;
+  int commit_pct;
+  int max_jump;
+  int qp_trace[$];
+  int returned;
+  longint mb_bits[];
+
+  function automatic seq_params_t make_seq(input bit rc, input int bitrate, input int cpb,
+                                           input int fps_num, input int fps_den, input int qp_min,
+                                           input int qp_max, input int qp_step);
+    seq_params_t s;
+    s = '0;
+    s.rc_enable = rc;
+    s.bitrate = 32'(bitrate);
+    s.cpb_size = 32'(cpb);
+    s.fps_num = 16'(fps_num);
+    s.fps_den = 16'(fps_den);
+    s.qp_min = qp_t'(qp_min);
+    s.qp_max = qp_t'(qp_max);
+    s.qp_step = 4'(qp_step);
+    return s;
+  endfunction
+
+  function automatic pic_t make_pic(input seq_params_t s, input int width_mbs, input int height_mbs,
+                                    input bit idr, input int cmd_qp);
+    pic_t p;
+    p = '0;
+    p.cmd.seq = s;
+    p.cmd.seq.width = 13'(16 * width_mbs);
+    p.cmd.seq.height = 12'(16 * height_mbs);
+    p.cmd.frame.idr = idr;
+    p.cmd.frame.qp = qp_t'(cmd_qp);
+    p.width_mbs = 9'(width_mbs);
+    p.height_mbs = 9'(height_mbs);
+    p.num_mbs = 16'(width_mbs * height_mbs);
+    p.p_pic = !idr;
+    return p;
+  endfunction
+
+  function automatic longint draw_bits(input int n);
+    longint base;
+    base = (m_mb_target > 0) ? m_mb_target : 1;
+    unique case (bits_mode)
+      0:
+      return longint'($urandom_range(
+          int'(clip3(1, 65535, base * 3 / 2)), int'(clip3(0, 65535, base / 2))
+      ));
+      1: return longint'($urandom_range(int'(clip3(0, 65535, base / 8))));
+      2: return clip3(0, 65535, base * 4 + longint'($urandom_range(200)));
+      3: return (n < int'(mb_bits.size()) - Lag - 1) ? 0 : 65535;
+      default: return longint'($urandom_range(65535));
+    endcase
+  endfunction
+
+  // Requests every macroblock's QP while a second process commits them
+  task automatic run_pic(input pic_t p, input int header_bits);
+    int n_mbs;
+    int committed_count;
+    longint sum_qp;
+    longint total;
+    longint exp_filler;
+    bit exp_under;
+    int exp_avg;
+    int unsigned start;
+    n_mbs = int'(p.num_mbs);
+
+    pic <= p;
+    pic_start <= 1'b1;
+    @(negedge clk);
+    if (pic_ready) fail("pic_ready high in the start cycle");
+    if (!p.p_pic && seq_ready) fail("seq_ready high in the start cycle of an IDR picture");
+    @(posedge clk);
+    pic_start <= 1'b0;
+    model_pic_start(p);
+    start = cycle;
+    @(posedge clk);
+    while (!pic_ready) @(posedge clk);
+    if (!p.cmd.seq.rc_enable && cycle - start > 2) fail("picture QP late with rate control off");
+    if (p.cmd.seq.rc_enable) begin
+      if (longint'(u_dut.target_q) != m_target)
+        fail($sformatf("target %0d, expected %0d", u_dut.target_q, m_target));
+      if (longint'(u_dut.mb_target_q) != m_mb_target)
+        fail($sformatf("macroblock target %0d, expected %0d", u_dut.mb_target_q, m_mb_target));
+      if (longint'(u_dut.full_q) != m_full)
+        fail($sformatf("fullness before picture %0d, expected %0d", u_dut.full_q, m_full));
+      if (!seq_ready) fail("seq_ready low with the picture ready");
+      if (!p.p_pic && longint'(init_cpb_delay) != m_init_delay)
+        fail($sformatf("initial_cpb_removal_delay %0d, expected %0d", init_cpb_delay, m_init_delay
+             ));
+    end
+
+    mb_bits = new[n_mbs];
+    total   = header_bits;
+    for (int i = 0; i < n_mbs; i++) begin
+      mb_bits[i] = draw_bits(i);
+      total += mb_bits[i];
+    end
+
+    returned = 0;
+    committed_count = 0;
+    sum_qp = 0;
+    fork
+      begin
+        longint prefix;
+        int prev_qp;
+        prefix  = 0;
+        prev_qp = -1;
+        for (int n = 0; n < n_mbs; n++) begin
+          int expected;
+          if (n >= Lag) prefix += mb_bits[n-Lag];
+          qp_req_valid <= 1'b1;
+          qp_req.addr  <= mb_addr_t'(n);
+          @(posedge clk);
+          while (!qp_req_ready) @(posedge clk);
+          qp_req_valid <= 1'b0;
+          while (!qp_valid) @(posedge clk);
+          expected = model_mb_qp(p, n, prefix);
+          if (p.cmd.seq.rc_enable && fits_int(
+                  prefix
+              ) && fits_int(
+                  m_mb_target
+              ) && fits_int(
+                  m_target
+              ) && fits_int(
+                  longint'(n) * m_mb_target
+              )) begin
+            c_model_checks++;
+            if (kul_rc_mb_qp(
+                    m_qp_pic,
+                    int'(prefix),
+                    n,
+                    int'(m_mb_target),
+                    int'(m_target),
+                    int'(p.cmd.seq.qp_min),
+                    int'(p.cmd.seq.qp_max),
+                    int'(p.cmd.seq.qp_step)
+                ) != expected) begin
+              fail($sformatf("MB %0d QP of the testbench equations differs from kul_rc_mb_qp", n));
+            end
+          end
+          if (int'(qp) != expected) fail($sformatf("MB %0d QP %0d, expected %0d", n, qp, expected));
+          if (n >= Lag && committed_count < n - Lag + 1)
+            fail($sformatf("MB %0d QP before commit of %0d", n, n - Lag));
+          if (prev_qp >= 0 && (int'(qp) - prev_qp > max_jump || prev_qp - int'(qp) > max_jump)) begin
+            max_jump = (int'(qp) > prev_qp) ? int'(qp) - prev_qp : prev_qp - int'(qp);
+          end
+          prev_qp = int'(qp);
+          qp_trace.push_back(int'(qp));
+          sum_qp += longint'(qp);
+          returned = n + 1;
+        end
+      end
+      begin
+        while (committed_count < n_mbs) begin
+          @(posedge clk);
+          commit_valid <= 1'b0;
+          if (committed_count < returned && $urandom_range(99) < commit_pct) begin
+            commit_valid <= 1'b1;
+            commit.addr  <= mb_addr_t'(committed_count);
+            commit.bits  <= 16'(mb_bits[committed_count]);
+            committed_count++;
+          end
+        end
+        @(posedge clk);
+        commit_valid <= 1'b0;
+      end
+    join
+
+    repeat ($urandom_range(20)) @(posedge clk);
+    pic_bits_valid <= 1'b1;
+    pic_bits <= 32'(total);
+    @(posedge clk);
+    pic_bits_valid <= 1'b0;
+    while (!filler_valid) @(posedge clk);
+    exp_filler = model_pic_end(p, total, sum_qp, exp_under, exp_avg);
+    if (longint'(filler_bytes) != exp_filler)
+      fail($sformatf("filler %0d bytes, expected %0d", filler_bytes, exp_filler));
+    if (underflow != exp_under)
+      fail($sformatf("underflow %0d, expected %0d", underflow, exp_under));
+    if (int'(avg_qp) != exp_avg) fail($sformatf("average QP %0d, expected %0d", avg_qp, exp_avg));
+    if (p.cmd.seq.rc_enable && longint'(u_dut.full_q) != m_full)
+      fail($sformatf("fullness after picture %0d, expected %0d", u_dut.full_q, m_full));
+    @(posedge clk);
+  endtask
+
+  task automatic report(input string name, input int unsigned errors_before);
+    $display("TEST %s %s", name, (errors == errors_before) ? "PASS" : "FAIL");
+  endtask
+
+  // 1 Mbit/s at 30 fps: 33,333 bits a frame and one more on every third picture
+  task automatic test_remainder();
+    int unsigned errors_before;
+    seq_params_t s;
+    longint start_full;
+    errors_before = errors;
+    s = make_seq(1, 1_000_000, 1_000_000, 30, 1, 10, 51, 4);
+    bits_mode = 1;
+    run_pic(make_pic(s, 11, 9, 1, 30), 800);
+    if (m_fb_q != 33333 || m_fb_r != 10) fail("frame bits of 1 Mbit/s at 30 fps");
+    for (int i = 0; i < 44; i++) begin
+      run_pic(make_pic(s, 11, 9, 0, 30), 300);
+    end
+    report("rc_1mbps_30fps", errors_before);
+  endtask
+
+  task automatic test_random_sequences();
+    int unsigned errors_before;
+    errors_before = errors;
+    for (int seq = 0; seq < 12; seq++) begin
+      seq_params_t s;
+      int fps_num;
+      int fps_den;
+      int w;
+      int h;
+      int qp_min;
+      unique case (seq % 4)
+        0: begin
+          fps_num = 30000;
+          fps_den = 1001;
+        end
+        1: begin
+          fps_num = 25;
+          fps_den = 1;
+        end
+        2: begin
+          fps_num = 60;
+          fps_den = 1;
+        end
+        default: begin
+          fps_num = $urandom_range(120, 1);
+          fps_den = $urandom_range(4, 1);
+        end
+      endcase
+      qp_min = $urandom_range(30);
+      s = make_seq(
+          1,
+          64 * $urandom_range(
+              1_500_000, 1000
+          ),
+          16 * $urandom_range(
+              6_000_000, 2000
+          ),
+          fps_num,
+          fps_den,
+          qp_min,
+          $urandom_range(
+              51, qp_min
+          ),
+          $urandom_range(
+              15)
+      );
+      w = $urandom_range(12, 1);
+      h = $urandom_range(9, 1);
+      for (int i = 0; i < 8; i++) begin
+        bits_mode = $urandom_range(4);
+        run_pic(make_pic(s, w, h, i == 0, $urandom_range(51)), $urandom_range(4000));
+      end
+    end
+    report("rc_random_sequences", errors_before);
+  endtask
+
+  task automatic test_qp_jump();
+    int unsigned errors_before;
+    seq_params_t s;
+    errors_before = errors;
+    max_jump = 0;
+    // An I picture target of 7,936 bits over 64 macroblocks gives a shift of 9, so 55
+    // empty macroblocks pull the QP down by 14 and one full one pushes it up by 15
+    s = make_seq(1, 119_040, 200_000, 30, 1, 0, 51, 15);
+    bits_mode = 3;
+    run_pic(make_pic(s, 8, 8, 1, 26), 500);
+    run_pic(make_pic(s, 8, 8, 1, 26), 500);
+    if (max_jump <= 26) fail($sformatf("largest QP jump %0d, not above 26", max_jump));
+    report("rc_qp_jump", errors_before);
+  endtask
+
+  task automatic test_rc_off();
+    int unsigned errors_before;
+    seq_params_t s;
+    errors_before = errors;
+    s = make_seq(0, 0, 0, 30, 1, 0, 51, 4);
+    bits_mode = 4;
+    run_pic(make_pic(s, 7, 3, 1, 33), 100);
+    run_pic(make_pic(s, 7, 3, 0, 17), 100);
+    run_pic(make_pic(s, 1, 1, 1, 51), 100);
+    run_pic(make_pic(s, 3, 1, 0, 0), 100);
+    report("rc_off", errors_before);
+  endtask
+
+  task automatic test_underflow_filler();
+    int unsigned errors_before;
+    seq_params_t s;
+    errors_before = errors;
+    s = make_seq(1, 500_000, 400_000, 25, 1, 0, 51, 6);
+    bits_mode = 2;
+    run_pic(make_pic(s, 5, 4, 1, 20), 50_000);
+    run_pic(make_pic(s, 5, 4, 0, 20), 400_000);
+    if (!underflow) fail("no underflow after an oversized picture");
+    bits_mode = 1;
+    for (int i = 0; i < 12; i++) run_pic(make_pic(s, 5, 4, 0, 20), 0);
+    report("rc_underflow_filler", errors_before);
+  endtask
+
+  task automatic test_small_pictures();
+    int unsigned errors_before;
+    seq_params_t s;
+    errors_before = errors;
+    s = make_seq(1, 256_000, 512_000, 30, 1, 5, 45, 3);
+    for (int n = 1; n <= 10; n++) begin
+      bits_mode = $urandom_range(4);
+      run_pic(make_pic(s, n, 1, 1, 25), 200);
+      run_pic(make_pic(s, n, 1, 0, 25), 200);
+    end
+    report("rc_small_pictures", errors_before);
+  endtask
+
+  // A picture cut short by a new picture start, as after an abort
+  task automatic test_restart();
+    int unsigned errors_before;
+    seq_params_t s;
+    pic_t p;
+    errors_before = errors;
+    s = make_seq(1, 1_000_000, 2_000_000, 30, 1, 0, 51, 4);
+    p = make_pic(s, 6, 4, 1, 28);
+    pic <= p;
+    pic_start <= 1'b1;
+    @(posedge clk);
+    pic_start <= 1'b0;
+    @(posedge clk);
+    while (!pic_ready) @(posedge clk);
+
+    // QPs up to the lag come at once, the next one waits for a commit that never comes
+    for (int n = 0; n <= Lag; n++) begin
+      qp_req_valid <= 1'b1;
+      qp_req.addr  <= mb_addr_t'(n);
+      @(posedge clk);
+      while (!qp_req_ready) @(posedge clk);
+      qp_req_valid <= 1'b0;
+      if (n < Lag) begin
+        while (!qp_valid) @(posedge clk);
+      end
+    end
+    repeat (20) @(posedge clk);
+    if (qp_valid) fail("QP returned without the commit it waits for");
+    repeat (3) @(posedge clk);
+    bits_mode = 0;
+    run_pic(make_pic(s, 6, 4, 1, 28), 1000);
+    run_pic(make_pic(s, 6, 4, 0, 28), 1000);
+    report("rc_restart", errors_before);
+  endtask
+
+  // Register extremes: frame bits near the 2^35 that a 32-bit filler size allows, a zero
+  // target and a clipped initial delay
+  task automatic test_extreme_rates();
+    int unsigned errors_before;
+    seq_params_t s;
+    errors_before = errors;
+    s = make_seq(1, 32'hFFFF_FFC0, 32'hFFFF_FFF0, 1, 7, 0, 51, 15);
+    bits_mode = 4;
+    run_pic(make_pic(s, 4, 3, 1, 40), 1000);
+    run_pic(make_pic(s, 4, 3, 0, 40), 1000);
+    run_pic(make_pic(s, 4, 3, 0, 40), 1000);
+    s = make_seq(1, 64, 16, 65535, 1, 10, 40, 2);
+    bits_mode = 1;
+    run_pic(make_pic(s, 3, 5, 1, 22), 100);
+    run_pic(make_pic(s, 3, 5, 0, 22), 100);
+    run_pic(make_pic(s, 3, 5, 0, 22), 0);
+    s = make_seq(1, 64, 32'hFFFF_FFF0, 65535, 1, 10, 40, 2);
+    run_pic(make_pic(s, 3, 5, 1, 22), 0);
+    if (m_init_delay != (1 << 24) - 1) fail("initial delay not clipped");
+    run_pic(make_pic(s, 3, 5, 0, 22), 0);
+    report("rc_extreme_rates", errors_before);
+  endtask
+
+  // Reset while a picture waits on commits, then a new sequence right after it
+  task automatic test_reset_mid_picture();
+    int unsigned errors_before;
+    seq_params_t s;
+    pic_t p;
+    errors_before = errors;
+    s = make_seq(1, 3_000_000, 3_000_000, 25, 1, 0, 51, 6);
+    p = make_pic(s, 5, 5, 1, 30);
+    pic <= p;
+    pic_start <= 1'b1;
+    @(posedge clk);
+    pic_start <= 1'b0;
+    @(posedge clk);
+    while (!pic_ready) @(posedge clk);
+    for (int n = 0; n <= Lag; n++) begin
+      qp_req_valid <= 1'b1;
+      qp_req.addr  <= mb_addr_t'(n);
+      @(posedge clk);
+      while (!qp_req_ready) @(posedge clk);
+      qp_req_valid <= 1'b0;
+      if (n < Lag) begin
+        while (!qp_valid) @(posedge clk);
+      end
+    end
+    rst_n <= 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      @(negedge clk);
+      if (pic_ready || seq_ready || qp_req_ready || qp_valid || filler_valid || underflow) begin
+        fail("rate-control output active in reset");
+      end
+    end
+    @(posedge clk);
+    rst_n <= 1'b1;
+    bits_mode = 0;
+    run_pic(make_pic(s, 5, 5, 1, 30), 2000);
+    run_pic(make_pic(s, 5, 5, 0, 30), 2000);
+    report("rc_reset_mid_picture", errors_before);
+  endtask
+
+  initial begin
+    errors = 0;
+    c_model_checks = 0;
+    cycle = 0;
+    pic = '0;
+    pic_start = 1'b0;
+    qp_req_valid = 1'b0;
+    qp_req = '0;
+    commit_valid = 1'b0;
+    commit = '0;
+    pic_bits_valid = 1'b0;
+    pic_bits = '0;
+    commit_pct = 60;
+    max_jump = 0;
+    void'($urandom(32'h6b75_6c72));
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    test_remainder();
+    test_qp_jump();
+    test_rc_off();
+    test_underflow_filler();
+    test_small_pictures();
+    test_restart();
+    test_extreme_rates();
+    test_reset_mid_picture();
+    commit_pct = 20;
+    test_random_sequences();
+
+    $display("%0d values cross-checked against the C model", c_model_checks);
+    if (c_model_checks == 0) fail("no cross-check against the C model ran");
+    if (errors != 0) begin
+      $fatal(1, "tb_kul_rc: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

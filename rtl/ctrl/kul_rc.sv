@@ -1,0 +1,640 @@
+// Rate control with the CPB model of a CBR hypothetical reference decoder. A picture
+// state machine sets the sequence state at an IDR picture, derives the target and QP of
+// each picture, and afterwards takes its bits, sizes the filler and averages the QP.
+// A separate pipeline answers the macroblock QP requests from the bits committed
+// Cfg.rc_lag macroblocks earlier. Wide products and quotients share one sequential
+// multiplier and one shift-subtract divider.
+module kul_rc
+  import kul_pkg::*;
+#(
+  parameter cfg_t Cfg = EncCfg
+) (
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  // Only the rate-control fields of the picture context are read, and commits arrive
+  // in address order, so their address and epoch are not needed
+  // verilator lint_off UNUSEDSIGNAL
+  input  pic_t              pic_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic              pic_start_i,
+  output logic              pic_ready_o,
+  output logic              seq_ready_o,
+  output logic       [23:0] init_cpb_delay_o,
+  input  logic              qp_req_valid_i,
+  output logic              qp_req_ready_o,
+  input  rc_qp_req_t        qp_req_i,
+  output logic              qp_valid_o,
+  output qp_t               qp_o,
+  input  logic              commit_valid_i,
+  // verilator lint_off UNUSEDSIGNAL
+  input  commit_t           commit_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic              pic_bits_valid_i,
+  input  logic       [31:0] pic_bits_i,
+  output logic              filler_valid_o,
+  output logic       [31:0] filler_bytes_o,
+  output qp_t               avg_qp_o,
+  output logic              underflow_o
+);
+
+  localparam int unsigned Lag = Cfg.rc_lag;
+  localparam int unsigned CommitDepth = 2 * Lag;
+  localparam int unsigned FullWidth = 56;
+  localparam int unsigned FrameBitsWidth = 48;
+  localparam int unsigned TargetWidth = 50;
+  localparam int unsigned RecipWidth = 25;
+  localparam int unsigned SumQpWidth = 22;
+  localparam int unsigned RecipShift = 24;
+  localparam int unsigned MaxDelay = (1 << 24) - 1;
+  localparam int unsigned DelayClock = 90000;
+
+  typedef logic signed [FullWidth-1:0] full_t;
+  typedef logic [FrameBitsWidth-1:0] frame_bits_t;
+  typedef logic [TargetWidth-1:0] target_t;
+  typedef logic [RecipWidth-1:0] recip_t;
+  typedef logic [5:0] bitlen_t;
+
+  typedef enum logic [4:0] {
+    RcIdle,
+    RcMulRate,
+    RcDivFrame,
+    RcDivRecip,
+    RcMulDelay,
+    RcDivDelay,
+    RcWrap,
+    RcRise,
+    RcOffset,
+    RcTarget,
+    RcClamp,
+    RcMulTarget,
+    RcPicQp,
+    RcRun,
+    RcDrain,
+    RcExcess,
+    RcLimit,
+    RcFiller,
+    RcUpdate,
+    RcMulAvg,
+    RcReport
+  } state_e;
+
+  typedef enum logic [2:0] {
+    MbIdle,
+    MbWait,
+    MbDiff,
+    MbShift,
+    MbClip,
+    MbOut
+  } mb_state_e;
+
+  function automatic bitlen_t bitlen(input target_t value);
+    bitlen_t length;
+    length = '0;
+    for (int i = 0; i < int'(TargetWidth); i++) begin
+      if (value[i]) begin
+        length = bitlen_t'(i + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  function automatic qp_t clip_qp(input logic signed [7:0] value, input qp_t low, input qp_t high);
+    if (value < $signed({2'b0, low})) begin
+      return low;
+    end else if (value > $signed({2'b0, high})) begin
+      return high;
+    end
+    return qp_t'(value);
+  endfunction
+
+  state_e state_q;
+  logic op_started_q;
+  logic rc_on;
+  logic first_pic_q;
+  logic pic_ready_q;
+  logic seq_ready_q;
+  logic bits_pending_q;
+  logic [31:0] pic_bits_q;
+
+  // Sequence state
+  frame_bits_t rate_den_q;
+  frame_bits_t frame_bits_q;
+  logic [15:0] frame_rem_q;
+  recip_t recip_q;
+  logic [47:0] delay_num_q;
+  logic [23:0] init_delay_q;
+
+  // Buffer and picture state
+  full_t full_q;
+  logic [15:0] acc_q;
+  logic wrap_q;
+  full_t offset_q;
+  full_t t0_q;
+  target_t target_q;
+  target_t mb_target_q;
+  bitlen_t target_len_q;
+  qp_t qp_pic_q;
+  qp_t avg_prev_q;
+  logic signed [2:0] adjust_prev_q;
+  full_t bits_over_q;
+  full_t excess_q;
+  logic [31:0] filler_q;
+  logic underflow_q;
+  qp_t avg_qp_q;
+  logic filler_valid_q;
+
+  assign rc_on = pic_i.cmd.seq.rc_enable;
+
+  // Shared multiplier and divider
+  logic mul_start;
+  logic [63:0] mul_a;
+  logic [31:0] mul_b;
+  logic mul_done;
+  logic [95:0] mul_product;
+  logic div_start;
+  logic [47:0] div_dividend;
+  logic [31:0] div_divisor;
+  logic div_done;
+  logic [47:0] div_quotient;
+  logic [31:0] div_remainder;
+
+  kul_rc_mul #(
+    .AChunks(4),
+    .BChunks(2)
+  ) u_mul (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .start_i  (mul_start),
+    .a_i      (mul_a),
+    .b_i      (mul_b),
+    .done_o   (mul_done),
+    .product_o(mul_product)
+  );
+
+  kul_rc_div #(
+    .DividendWidth(48),
+    .DivisorWidth (32)
+  ) u_div (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (div_start),
+    .dividend_i (div_dividend),
+    .divisor_i  (div_divisor),
+    .done_o     (div_done),
+    .quotient_o (div_quotient),
+    .remainder_o(div_remainder)
+  );
+
+  logic [SumQpWidth-1:0] sum_qp_q;
+  logic op_done;
+  logic op_wait;
+
+  assign op_wait = state_q inside {RcMulRate, RcDivFrame, RcDivRecip, RcMulDelay, RcDivDelay,
+      RcMulTarget, RcMulAvg};
+  assign op_done = op_started_q && ((state_q inside {RcMulRate, RcMulDelay, RcMulTarget, RcMulAvg})
+      ? mul_done : div_done);
+
+  always_comb begin
+    mul_start = 1'b0;
+    mul_a = '0;
+    mul_b = '0;
+    div_start = 1'b0;
+    div_dividend = '0;
+    div_divisor = '0;
+    case (state_q)
+      RcMulRate: begin
+        mul_start = !op_started_q;
+        mul_a = 64'(pic_i.cmd.seq.bitrate);
+        mul_b = 32'(pic_i.cmd.seq.fps_den);
+      end
+      RcDivFrame: begin
+        div_start = !op_started_q;
+        div_dividend = rate_den_q;
+        div_divisor = 32'(pic_i.cmd.seq.fps_num);
+      end
+      RcDivRecip: begin
+        div_start = !op_started_q;
+        div_dividend = 48'(1) << RecipShift;
+        div_divisor = 32'(pic_i.num_mbs);
+      end
+      RcMulDelay: begin
+        mul_start = !op_started_q;
+        mul_a = 64'(pic_i.cmd.seq.cpb_size >> 1);
+        mul_b = DelayClock;
+      end
+      RcDivDelay: begin
+        div_start = !op_started_q;
+        div_dividend = delay_num_q;
+        div_divisor = pic_i.cmd.seq.bitrate;
+      end
+      RcMulTarget: begin
+        mul_start = !op_started_q;
+        mul_a = 64'(target_q);
+        mul_b = 32'(recip_q);
+      end
+      RcMulAvg: begin
+        mul_start = !op_started_q;
+        mul_a = 64'(sum_qp_q);
+        mul_b = 32'(recip_q);
+      end
+      RcIdle, RcWrap, RcRise, RcOffset, RcTarget, RcClamp, RcPicQp, RcRun: ;
+      RcDrain, RcExcess, RcLimit, RcFiller, RcUpdate, RcReport: ;
+      default: ;
+    endcase
+  end
+
+  // Picture arithmetic
+  full_t half_cpb;
+  logic frame_wrap;
+  logic [16:0] acc_sum;
+  full_t t0_floor;
+  full_t bits_shifted;
+  full_t excess_bytes;
+
+  assign half_cpb = full_t'(pic_i.cmd.seq.cpb_size[31:1]);
+  assign acc_sum = 17'(acc_q) + 17'(frame_rem_q);
+  assign frame_wrap = (acc_sum >= 17'(pic_i.cmd.seq.fps_num));
+  assign t0_floor = full_t'(frame_bits_q[FrameBitsWidth-1:2]);
+  assign excess_bytes = (excess_q + 7) >>> 3;
+  assign bits_shifted = bits_over_q >>> ((target_len_q > 6'd3) ? target_len_q - 6'd3 : 6'd0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= RcIdle;
+      op_started_q <= 1'b0;
+      first_pic_q <= 1'b1;
+      pic_ready_q <= 1'b0;
+      seq_ready_q <= 1'b0;
+      bits_pending_q <= 1'b0;
+      pic_bits_q <= '0;
+      rate_den_q <= '0;
+      frame_bits_q <= '0;
+      frame_rem_q <= '0;
+      recip_q <= '0;
+      delay_num_q <= '0;
+      init_delay_q <= '0;
+      full_q <= '0;
+      acc_q <= '0;
+      wrap_q <= 1'b0;
+      offset_q <= '0;
+      t0_q <= '0;
+      target_q <= '0;
+      mb_target_q <= '0;
+      target_len_q <= '0;
+      qp_pic_q <= '0;
+      avg_prev_q <= '0;
+      adjust_prev_q <= '0;
+      bits_over_q <= '0;
+      excess_q <= '0;
+      filler_q <= '0;
+      underflow_q <= 1'b0;
+      avg_qp_q <= '0;
+      filler_valid_q <= 1'b0;
+    end else begin
+      filler_valid_q <= 1'b0;
+
+      if (op_wait) begin
+        op_started_q <= !op_done;
+      end else begin
+        op_started_q <= 1'b0;
+      end
+
+      if (pic_bits_valid_i) begin
+        bits_pending_q <= 1'b1;
+        pic_bits_q <= pic_bits_i;
+      end
+
+      if (pic_start_i) begin
+        op_started_q <= 1'b0;
+        bits_pending_q <= 1'b0;
+        underflow_q <= 1'b0;
+        pic_ready_q <= !rc_on;
+        first_pic_q <= !pic_i.p_pic;
+        if (!pic_i.p_pic) begin
+          seq_ready_q <= 1'b0;
+          state_q <= rc_on ? RcMulRate : RcDivRecip;
+        end else begin
+          state_q <= rc_on ? RcWrap : RcRun;
+        end
+      end else begin
+        case (state_q)
+          RcIdle: ;
+
+          // Sequence state at an IDR picture
+          RcMulRate: begin
+            if (op_done) begin
+              rate_den_q <= mul_product[FrameBitsWidth-1:0];
+              state_q <= RcDivFrame;
+            end
+          end
+          RcDivFrame: begin
+            if (op_done) begin
+              frame_bits_q <= div_quotient;
+              frame_rem_q <= div_remainder[15:0];
+              state_q <= RcDivRecip;
+            end
+          end
+          RcDivRecip: begin
+            if (op_done) begin
+              recip_q <= recip_t'(div_quotient) + recip_t'(div_remainder != '0);
+              if (rc_on) begin
+                state_q <= RcMulDelay;
+              end else begin
+                seq_ready_q <= 1'b1;
+                state_q <= RcRun;
+              end
+            end
+          end
+          RcMulDelay: begin
+            if (op_done) begin
+              delay_num_q <= mul_product[47:0];
+              state_q <= RcDivDelay;
+            end
+          end
+          RcDivDelay: begin
+            if (op_done) begin
+              init_delay_q <= (div_quotient > 48'(MaxDelay)) ? 24'(MaxDelay) : div_quotient[23:0];
+              seq_ready_q <= 1'b1;
+              full_q <= half_cpb;
+              acc_q <= '0;
+              state_q <= RcOffset;
+            end
+          end
+
+          // Fullness rise before every later picture. The remainder carry is
+          // registered first to keep it off the wide add.
+          RcWrap: begin
+            wrap_q  <= frame_wrap;
+            acc_q   <= frame_wrap ? 16'(acc_sum - 17'(pic_i.cmd.seq.fps_num)) : 16'(acc_sum);
+            state_q <= RcRise;
+          end
+          RcRise: begin
+            full_q  <= full_q + full_t'(frame_bits_q) + full_t'(wrap_q);
+            state_q <= RcOffset;
+          end
+
+          // Picture target
+          RcOffset: begin
+            offset_q <= full_q - half_cpb;
+            state_q  <= RcTarget;
+          end
+          RcTarget: begin
+            t0_q <= full_t'(frame_bits_q) + (offset_q >>> 2);
+            state_q <= RcClamp;
+          end
+          RcClamp: begin
+            target_q <= target_t'(((t0_q > t0_floor) ? t0_q : t0_floor) << !pic_i.p_pic);
+            state_q  <= RcMulTarget;
+          end
+          RcMulTarget: begin
+            target_len_q <= bitlen(target_q);
+            if (op_done) begin
+              mb_target_q <= mul_product[RecipShift+:TargetWidth];
+              state_q <= RcPicQp;
+            end
+          end
+          RcPicQp: begin
+            if (first_pic_q) begin
+              qp_pic_q <= pic_i.cmd.frame.qp;
+            end else begin
+              qp_pic_q <= clip_qp(
+                  $signed(
+                      {2'b00, avg_prev_q}
+                  ) + 8'(adjust_prev_q),
+                  pic_i.cmd.seq.qp_min,
+                  pic_i.cmd.seq.qp_max
+              );
+            end
+            pic_ready_q <= 1'b1;
+            state_q <= RcRun;
+          end
+
+          // After the picture
+          RcRun: begin
+            if (bits_pending_q) begin
+              bits_pending_q <= 1'b0;
+              state_q <= rc_on ? RcDrain : RcMulAvg;
+            end
+          end
+          RcDrain: begin
+            full_q <= full_q - full_t'(pic_bits_q);
+            bits_over_q <= full_t'(pic_bits_q) - full_t'(target_q);
+            wrap_q <= frame_wrap;
+            state_q <= RcExcess;
+          end
+          RcExcess: begin
+            underflow_q <= (full_q < 0);
+            excess_q <= full_q + full_t'(frame_bits_q) + full_t'(wrap_q);
+            if (bits_shifted > 2) begin
+              adjust_prev_q <= 3'sd2;
+            end else if (bits_shifted < -2) begin
+              adjust_prev_q <= -3'sd2;
+            end else begin
+              adjust_prev_q <= 3'(bits_shifted);
+            end
+            state_q <= RcLimit;
+          end
+          RcLimit: begin
+            excess_q <= excess_q - full_t'(pic_i.cmd.seq.cpb_size);
+            state_q  <= RcFiller;
+          end
+          RcFiller: begin
+            if (excess_q <= 0) begin
+              filler_q <= '0;
+            end else if (excess_bytes > 6) begin
+              filler_q <= unsigned'(excess_bytes[31:0]);
+            end else begin
+              filler_q <= 32'd6;
+            end
+            state_q <= RcUpdate;
+          end
+          RcUpdate: begin
+            full_q  <= full_q - full_t'({filler_q, 3'b000});
+            state_q <= RcMulAvg;
+          end
+          RcMulAvg: begin
+            if (op_done) begin
+              avg_qp_q <= mul_product[RecipShift+:QpWidth];
+              state_q  <= RcReport;
+            end
+          end
+          RcReport: begin
+            avg_prev_q <= avg_qp_q;
+            first_pic_q <= 1'b0;
+            filler_valid_q <= 1'b1;
+            if (!rc_on) begin
+              filler_q <= '0;
+            end
+            state_q <= RcIdle;
+          end
+          default: state_q <= RcIdle;
+        endcase
+      end
+    end
+  end
+
+  // Both ready flags drop in the start cycle itself, so a unit that samples them with
+  // pic_start_i never sees the previous picture's or sequence's state
+  assign pic_ready_o = pic_ready_q && !pic_start_i;
+  assign seq_ready_o = seq_ready_q && !(pic_start_i && !pic_i.p_pic);
+  assign init_cpb_delay_o = init_delay_q;
+  assign filler_valid_o = filler_valid_q;
+  assign filler_bytes_o = filler_q;
+  assign avg_qp_o = avg_qp_q;
+  assign underflow_o = underflow_q;
+
+  // Commits waiting for the QP requests Lag macroblocks later
+  logic commit_push;
+  logic commit_room;
+  logic commit_ready;
+  logic commit_pop;
+  logic [15:0] commit_bits;
+  logic [$clog2(CommitDepth+1)-1:0] commit_count;
+
+  assign commit_push = commit_valid_i && rc_on;
+
+  kul_fifo #(
+    .data_t(logic [15:0]),
+    .Depth (CommitDepth)
+  ) u_commits (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (pic_start_i),
+    .in_valid_i (commit_push),
+    .in_ready_o (commit_room),
+    .in_data_i  (commit_i.bits),
+    .out_valid_o(commit_ready),
+    .out_ready_i(commit_pop),
+    .out_data_o (commit_bits),
+    .count_o    (commit_count)
+  );
+
+  // Macroblock QP pipeline
+  mb_state_e mb_state_q;
+  mb_addr_t mb_next_q;
+  logic [31:0] committed_q;
+  logic [FullWidth-1:0] linear_q;
+  full_t gap_q;
+  logic signed [4:0] step_adjust_q;
+  qp_t mb_qp_q;
+  logic qp_valid_q;
+  logic accept;
+  full_t gap_shifted;
+  full_t step_limit;
+
+  assign qp_req_ready_o = pic_ready_q && (mb_state_q == MbIdle) && !pic_start_i;
+  assign accept = qp_req_valid_i && qp_req_ready_o;
+  assign commit_pop = (mb_state_q == MbWait) && commit_ready;
+  assign step_limit = full_t'(pic_i.cmd.seq.qp_step);
+  assign gap_shifted = gap_q >>> ((target_len_q > 6'd4) ? target_len_q - 6'd4 : 6'd0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mb_state_q <= MbIdle;
+      mb_next_q <= '0;
+      committed_q <= '0;
+      linear_q <= '0;
+      gap_q <= '0;
+      step_adjust_q <= '0;
+      mb_qp_q <= '0;
+      qp_valid_q <= 1'b0;
+      sum_qp_q <= '0;
+    end else if (pic_start_i) begin
+      mb_state_q <= MbIdle;
+      mb_next_q <= '0;
+      committed_q <= '0;
+      linear_q <= '0;
+      qp_valid_q <= 1'b0;
+      sum_qp_q <= '0;
+    end else begin
+      qp_valid_q <= 1'b0;
+      case (mb_state_q)
+        MbIdle: begin
+          if (accept) begin
+            mb_next_q <= mb_next_q + 1'b1;
+            if (!rc_on) begin
+              mb_qp_q <= pic_i.cmd.frame.qp;
+              mb_state_q <= MbOut;
+            end else if (32'(qp_req_i.addr) < Lag) begin
+              mb_qp_q <= qp_pic_q;
+              mb_state_q <= MbOut;
+            end else begin
+              mb_state_q <= MbWait;
+            end
+          end
+        end
+        MbWait: begin
+          if (commit_ready) begin
+            committed_q <= committed_q + 32'(commit_bits);
+            linear_q <= linear_q + FullWidth'(mb_target_q);
+            mb_state_q <= MbDiff;
+          end
+        end
+        MbDiff: begin
+          gap_q <= full_t'(committed_q) - full_t'(linear_q);
+          mb_state_q <= MbShift;
+        end
+        MbShift: begin
+          if (gap_shifted > step_limit) begin
+            step_adjust_q <= $signed({1'b0, pic_i.cmd.seq.qp_step});
+          end else if (gap_shifted < -step_limit) begin
+            step_adjust_q <= -$signed({1'b0, pic_i.cmd.seq.qp_step});
+          end else begin
+            step_adjust_q <= 5'(gap_shifted);
+          end
+          mb_state_q <= MbClip;
+        end
+        MbClip: begin
+          mb_qp_q <= clip_qp(
+              $signed(
+                  {2'b00, qp_pic_q}
+              ) + 8'(step_adjust_q),
+              pic_i.cmd.seq.qp_min,
+              pic_i.cmd.seq.qp_max
+          );
+          mb_state_q <= MbOut;
+        end
+        MbOut: begin
+          qp_valid_q <= 1'b1;
+          sum_qp_q   <= sum_qp_q + SumQpWidth'(mb_qp_q);
+          mb_state_q <= MbIdle;
+        end
+        default: mb_state_q <= MbIdle;
+      endcase
+    end
+  end
+
+  assign qp_valid_o = qp_valid_q;
+  assign qp_o = mb_qp_q;
+
+`ifndef SYNTHESIS
+  commit_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(commit_count) <= CommitDepth)
+  else $error("kul_rc: commit queue count out of range");
+  commits_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_push |-> commit_room)
+  else $error("kul_rc: more than %0d commits ahead of the QP requests", CommitDepth);
+  requests_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> qp_req_i.addr == mb_next_q)
+  else $error("kul_rc: QP request for %0d, expected %0d", qp_req_i.addr, mb_next_q);
+  qp_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) qp_valid_o |-> 32'(qp_o) <= 51)
+  else $error("kul_rc: QP %0d out of range", qp_o);
+  average_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == RcMulAvg) && op_done |-> mul_product[95:RecipShift+QpWidth] == '0)
+  else $error("kul_rc: average QP overflow");
+  target_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == RcClamp |-> (((t0_q > t0_floor) ? t0_q : t0_floor) >>> (TargetWidth - 1)) == 0)
+  else $error("kul_rc: picture target too wide");
+  filler_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == RcFiller) && (excess_q > 0) |-> (excess_bytes >>> 32) == 0)
+  else $error("kul_rc: filler size beyond 32 bits, frame bits out of range");
+  bits_after_picture :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pic_bits_valid_i |-> pic_ready_q)
+  else $error("kul_rc: picture bits before the picture QP");
+`endif
+
+endmodule

@@ -1,0 +1,658 @@
+// APB register file of the encoder. A CTRL.PUSH copies the sequence and picture
+// registers into the command queue once the registered validity checks pass, and
+// kul_mb_ctrl answers every popped command with a record in the done queue. Read data
+// is captured in the APB setup phase, so the head of the done queue that a DONE_INFO
+// read returns is the one it pops.
+module kul_regs
+  import kul_pkg::*;
+#(
+  parameter cfg_t Cfg = EncCfg,
+  parameter type apb_req_t = kul_pkg::apb_req_t,
+  parameter type apb_rsp_t = kul_pkg::apb_rsp_t
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  // PPROT and PSTRB are ignored, every write is a full word
+  // verilator lint_off UNUSEDSIGNAL
+  input apb_req_t apb_req_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output apb_rsp_t apb_rsp_o,
+  output logic cmd_valid_o,
+  input logic cmd_ready_i,
+  output cmd_t cmd_o,
+  input logic done_valid_i,
+  output logic done_ready_o,
+  input done_rec_t done_i,
+  output ring_t ring_o,
+  input logic [31:0] ring_wr_ptr_i,
+  output logic abort_o,
+  output logic resume_o,
+  input logic halted_i,
+  input logic busy_i,
+  input logic dma_error_i,
+  output logic irq_o
+);
+
+  typedef logic [ApbAddrWidth-1:0] reg_addr_t;
+  typedef logic [ApbDataWidth-1:0] reg_data_t;
+
+  // Register map
+  localparam reg_addr_t AddrId = 12'h000;
+  localparam reg_addr_t AddrCtrl = 12'h004;
+  localparam reg_addr_t AddrStatus = 12'h008;
+  localparam reg_addr_t AddrIrqStatus = 12'h00C;
+  localparam reg_addr_t AddrIrqEnable = 12'h010;
+  localparam reg_addr_t AddrError = 12'h014;
+  localparam reg_addr_t AddrPicSize = 12'h020;
+  localparam reg_addr_t AddrSrcPitch = 12'h024;
+  localparam reg_addr_t AddrRcCtrl = 12'h028;
+  localparam reg_addr_t AddrBitrate = 12'h02C;
+  localparam reg_addr_t AddrCpbSize = 12'h030;
+  localparam reg_addr_t AddrFrameRate = 12'h034;
+  localparam reg_addr_t AddrSliceMax = 12'h038;
+  localparam reg_addr_t AddrDeblock = 12'h03C;
+  localparam reg_addr_t AddrSrcLumaLo = 12'h040;
+  localparam reg_addr_t AddrSrcLumaHi = 12'h044;
+  localparam reg_addr_t AddrSrcChromaLo = 12'h048;
+  localparam reg_addr_t AddrSrcChromaHi = 12'h04C;
+  localparam reg_addr_t AddrReconLo = 12'h050;
+  localparam reg_addr_t AddrReconHi = 12'h054;
+  localparam reg_addr_t AddrRefLo = 12'h058;
+  localparam reg_addr_t AddrRefHi = 12'h05C;
+  localparam reg_addr_t AddrFrameCtrl = 12'h060;
+  localparam reg_addr_t AddrRingBaseLo = 12'h070;
+  localparam reg_addr_t AddrRingBaseHi = 12'h074;
+  localparam reg_addr_t AddrRingSize = 12'h078;
+  localparam reg_addr_t AddrRingWrPtr = 12'h07C;
+  localparam reg_addr_t AddrRingRdPtr = 12'h080;
+  localparam reg_addr_t AddrDoneBytes = 12'h090;
+  localparam reg_addr_t AddrDoneOffset = 12'h094;
+  localparam reg_addr_t AddrDoneInfo = 12'h098;
+  localparam reg_addr_t AddrPerfCycles = 12'h0A0;
+  localparam reg_addr_t AddrPerfMbs = 12'h0A4;
+
+  // CTRL bits
+  localparam int unsigned CtrlPush = 0;
+  localparam int unsigned CtrlAbort = 1;
+  localparam int unsigned CtrlResume = 2;
+
+  // IRQ_STATUS bits
+  localparam int unsigned IrqPicDone = 0;
+  localparam int unsigned IrqCpbUnderflow = 1;
+  localparam int unsigned IrqDmaError = 2;
+  localparam int unsigned IrqCmdError = 3;
+  localparam int unsigned IrqAborted = 4;
+  localparam int unsigned IrqCount = 5;
+
+  // ERROR bits
+  localparam int unsigned ErrUnmapped = 0;
+  localparam int unsigned ErrQueueFull = 1;
+  localparam int unsigned ErrInvalidCmd = 2;
+  localparam int unsigned ErrSeqChange = 3;
+  localparam int unsigned ErrNotIdr = 4;
+  localparam int unsigned ErrRingBusy = 5;
+  localparam int unsigned ErrCount = 6;
+
+  // Limits of the command validation
+  localparam int unsigned MaxWidth = 4096;
+  localparam int unsigned MaxHeight = 2304;
+  localparam int unsigned MinSize = 16;
+  localparam int unsigned MaxQp = 51;
+
+  localparam bit IntraBuild = (Cfg.win_slots == 0);
+  localparam int unsigned CmdCountWidth = unsigned'($clog2(Cfg.cmd_depth + 1));
+  localparam int unsigned DoneCountWidth = unsigned'($clog2(Cfg.done_depth + 1));
+
+  localparam seq_params_t SeqReset = '{
+      rc_enable: 1'b0,
+      qp_min: 6'd0,
+      qp_max: 6'd51,
+      qp_step: 4'd4,
+      fps_num: 16'd30,
+      fps_den: 16'd1,
+      default: '0
+  };
+
+  localparam frame_params_t FrameReset = '{qp: 6'd26, default: '0};
+
+  // APB phases
+  logic setup;
+  logic access;
+  logic wr_access;
+  logic rd_access;
+  reg_addr_t addr;
+  reg_data_t wdata;
+
+  assign addr  = apb_req_i.paddr;
+  assign wdata = apb_req_i.pwdata;
+  assign setup = apb_req_i.psel && !apb_req_i.penable;
+
+  // Registers
+  logic ready_q;
+  reg_data_t rdata_q;
+  logic pop_ok_q;
+  seq_params_t seq_q;
+  frame_params_t frame_q;
+  seq_params_t last_seq_q;
+  addr_t ring_base_q;
+  logic [31:0] ring_size_q;
+  logic [31:0] ring_rd_q;
+  logic [IrqCount-1:0] irq_status_q;
+  logic [IrqCount-1:0] irq_enable_q;
+  logic [ErrCount-1:0] error_q;
+  logic idr_required_q;
+  logic cmd_invalid_q;
+  logic seq_differs_q;
+  logic irq_q;
+  logic [31:0] perf_cycles_q;
+  logic [31:0] perf_mbs_q;
+  logic [MbAddrWidth-1:0] pic_mbs_q;
+  logic stopping_q;
+  logic stop_by_error_q;
+  logic abort_seen_q;
+
+  assign access = apb_req_i.psel && apb_req_i.penable && ready_q;
+  assign wr_access = access && apb_req_i.pwrite;
+  assign rd_access = access && !apb_req_i.pwrite;
+
+  // Command and done queues
+  logic cmd_push;
+  logic cmd_pop;
+  logic cmd_full;
+  logic cmd_room;
+  logic [CmdCountWidth-1:0] cmd_count;
+  logic done_push;
+  logic done_pop;
+  logic done_head_valid;
+  done_rec_t done_head;
+  done_rec_t done_in;
+  logic [DoneCountWidth-1:0] done_count;
+
+  kul_fifo #(
+    .data_t(cmd_t),
+    .Depth (Cfg.cmd_depth)
+  ) u_cmd_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
+    .in_valid_i (cmd_push),
+    .in_ready_o (cmd_room),
+    .in_data_i  ({seq_q, frame_q}),
+    .out_valid_o(cmd_valid_o),
+    .out_ready_i(cmd_ready_i),
+    .out_data_o (cmd_o),
+    .count_o    (cmd_count)
+  );
+
+  assign cmd_full = !cmd_room;
+  assign cmd_pop  = cmd_valid_o && cmd_ready_i;
+
+  kul_fifo #(
+    .data_t(done_rec_t),
+    .Depth (Cfg.done_depth)
+  ) u_done_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
+    .in_valid_i (done_valid_i),
+    .in_ready_o (done_ready_o),
+    .in_data_i  (done_in),
+    .out_valid_o(done_head_valid),
+    .out_ready_i(done_pop),
+    .out_data_o (done_head),
+    .count_o    (done_count)
+  );
+
+  assign done_push = done_valid_i && done_ready_o;
+
+  // kul_mb_ctrl only sees abort_o, so a stop caused by an AXI error reaches us as an
+  // aborted record. We put the cause back here from what we asserted abort_o for.
+  always_comb begin
+    done_in = done_i;
+    if (stopping_q && stop_by_error_q && (done_i.status == DoneAborted)) begin
+      done_in.status = DoneError;
+    end
+  end
+
+  // Command checks, registered because a push never follows a register write in
+  // fewer than two cycles
+  logic [9:0] width_mbs;
+  logic [8:0] height_mbs;
+  logic [13:0] width_64;
+  logic size_ok;
+  logic pitch_ok;
+  logic base_ok;
+  logic qp_ok;
+  logic rate_ok;
+  logic deblock_ok;
+  logic cmd_invalid;
+
+  assign width_mbs  = 10'((14'(seq_q.width) + 14'd15) >> 4);
+  assign height_mbs = 9'((13'(seq_q.height) + 13'd15) >> 4);
+  assign width_64   = (14'(seq_q.width) + 14'd63) & ~14'd63;
+
+  always_comb begin
+    size_ok = !seq_q.width[0] && !seq_q.height[0]
+        && (32'(seq_q.width) >= MinSize) && (32'(seq_q.width) <= MaxWidth)
+        && (32'(seq_q.height) >= MinSize) && (32'(seq_q.height) <= MaxHeight)
+        && (32'(width_mbs) * 32'(height_mbs) <= Cfg.max_mbs);
+
+    pitch_ok = (seq_q.src_pitch_luma[5:0] == '0) && (seq_q.src_pitch_chroma[5:0] == '0)
+        && (16'(width_64) <= seq_q.src_pitch_luma) && (16'(width_64) <= seq_q.src_pitch_chroma);
+
+    base_ok = (frame_q.src_luma_base[5:0] == '0) && (frame_q.src_chroma_base[5:0] == '0)
+        && (frame_q.recon_base[3:0] == '0) && (frame_q.ref_base[3:0] == '0);
+
+    qp_ok = (32'(frame_q.qp) <= MaxQp) && (32'(seq_q.qp_min) <= MaxQp)
+        && (32'(seq_q.qp_max) <= MaxQp) && (seq_q.qp_min <= seq_q.qp_max);
+
+    rate_ok = (seq_q.fps_num != '0) && (seq_q.fps_den != '0)
+        && (!seq_q.rc_enable || ((seq_q.bitrate != '0) && (seq_q.bitrate[5:0] == '0)
+        && (seq_q.cpb_size != '0) && (seq_q.cpb_size[3:0] == '0)));
+
+    deblock_ok = (seq_q.alpha_offset_div2 >= -4'sd6) && (seq_q.alpha_offset_div2 <= 4'sd6)
+        && (seq_q.beta_offset_div2 >= -4'sd6) && (seq_q.beta_offset_div2 <= 4'sd6)
+        && (seq_q.chroma_qp_offset >= -5'sd12) && (seq_q.chroma_qp_offset <= 5'sd12);
+
+    cmd_invalid = !(size_ok && pitch_ok && base_ok && qp_ok && rate_ok && deblock_ok)
+        || (seq_q.slice_max_bytes != '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_invalid_q <= 1'b1;
+      seq_differs_q <= 1'b1;
+    end else begin
+      cmd_invalid_q <= cmd_invalid;
+      seq_differs_q <= (seq_q != last_seq_q);
+    end
+  end
+
+  // Write decode and refusals
+  logic [ErrCount-1:0] refuse;
+  logic read_error;
+  logic ring_locked;
+
+  assign ring_locked = busy_i || (cmd_count != '0);
+
+  always_comb begin
+    refuse = '0;
+    case (addr)
+      AddrCtrl: begin
+        if (wdata[CtrlPush]) begin
+          if (cmd_full) begin
+            refuse[ErrQueueFull] = 1'b1;
+          end else if (cmd_invalid_q) begin
+            refuse[ErrInvalidCmd] = 1'b1;
+          end else if (!frame_q.idr && (idr_required_q || IntraBuild)) begin
+            refuse[ErrNotIdr] = 1'b1;
+          end else if (!frame_q.idr && seq_differs_q) begin
+            refuse[ErrSeqChange] = 1'b1;
+          end
+        end
+      end
+      AddrRingBaseLo, AddrRingBaseHi, AddrRingSize: begin
+        refuse[ErrRingBusy] = ring_locked;
+      end
+      AddrRingRdPtr: begin
+        refuse[ErrInvalidCmd] = (wdata >= ring_size_q);
+      end
+      AddrIrqStatus, AddrIrqEnable, AddrError, AddrPicSize, AddrSrcPitch, AddrRcCtrl,
+          AddrBitrate, AddrCpbSize, AddrFrameRate, AddrSliceMax, AddrDeblock, AddrSrcLumaLo,
+          AddrSrcLumaHi, AddrSrcChromaLo, AddrSrcChromaHi, AddrReconLo, AddrReconHi,
+          AddrRefLo, AddrRefHi, AddrFrameCtrl: begin
+        refuse = '0;
+      end
+      default: begin
+        refuse[ErrUnmapped] = 1'b1;
+      end
+    endcase
+  end
+
+  always_comb begin
+    case (addr)
+      AddrId, AddrCtrl, AddrStatus, AddrIrqStatus, AddrIrqEnable, AddrError, AddrPicSize,
+          AddrSrcPitch, AddrRcCtrl, AddrBitrate, AddrCpbSize, AddrFrameRate, AddrSliceMax,
+          AddrDeblock, AddrSrcLumaLo, AddrSrcLumaHi, AddrSrcChromaLo, AddrSrcChromaHi,
+          AddrReconLo, AddrReconHi, AddrRefLo, AddrRefHi, AddrFrameCtrl, AddrRingBaseLo,
+          AddrRingBaseHi, AddrRingSize, AddrRingWrPtr, AddrRingRdPtr, AddrDoneBytes,
+          AddrDoneOffset, AddrDoneInfo, AddrPerfCycles, AddrPerfMbs: begin
+        read_error = 1'b0;
+      end
+      default: begin
+        read_error = 1'b1;
+      end
+    endcase
+  end
+
+  logic slverr;
+  logic wr_ok;
+  logic [ErrCount-1:0] error_set;
+
+  assign slverr = access && (apb_req_i.pwrite ? (refuse != '0) : read_error);
+  assign wr_ok = wr_access && (refuse == '0);
+  assign error_set = wr_access ? refuse : {{(ErrCount - 1) {1'b0}}, rd_access && read_error};
+
+  // CTRL actions
+  logic push_req;
+  logic abort_req;
+  logic error_stop;
+
+  assign push_req = wr_ok && (addr == AddrCtrl) && wdata[CtrlPush];
+  assign abort_req = wr_ok && (addr == AddrCtrl) && wdata[CtrlAbort];
+  assign resume_o = wr_ok && (addr == AddrCtrl) && wdata[CtrlResume];
+  assign cmd_push = push_req;
+  assign error_stop = dma_error_i && busy_i && !stopping_q;
+  assign abort_o = abort_req || error_stop;
+  assign done_pop = rd_access && (addr == AddrDoneInfo) && pop_ok_q;
+
+  // Read mux, sampled in the setup phase
+  reg_data_t rdata;
+
+  always_comb begin
+    rdata = '0;
+    case (addr)
+      AddrId: rdata = Cfg.id_value;
+      AddrStatus: begin
+        rdata[0] = busy_i;
+        rdata[1] = halted_i;
+        rdata[2] = idr_required_q;
+        rdata[6:4] = cmd_count;
+        rdata[10:8] = done_count;
+      end
+      AddrIrqStatus: rdata[IrqCount-1:0] = irq_status_q;
+      AddrIrqEnable: rdata[IrqCount-1:0] = irq_enable_q;
+      AddrError: rdata[ErrCount-1:0] = error_q;
+      AddrPicSize: begin
+        rdata[12:0]  = seq_q.width;
+        rdata[27:16] = seq_q.height;
+      end
+      AddrSrcPitch: rdata = {seq_q.src_pitch_chroma, seq_q.src_pitch_luma};
+      AddrRcCtrl: begin
+        rdata[0] = seq_q.rc_enable;
+        rdata[13:8] = seq_q.qp_min;
+        rdata[21:16] = seq_q.qp_max;
+        rdata[27:24] = seq_q.qp_step;
+      end
+      AddrBitrate: rdata = seq_q.bitrate;
+      AddrCpbSize: rdata = seq_q.cpb_size;
+      AddrFrameRate: rdata = {seq_q.fps_den, seq_q.fps_num};
+      AddrSliceMax: rdata[15:0] = seq_q.slice_max_bytes;
+      AddrDeblock: begin
+        rdata[0] = seq_q.deblock_disable;
+        rdata[7:4] = unsigned'(seq_q.alpha_offset_div2);
+        rdata[11:8] = unsigned'(seq_q.beta_offset_div2);
+        rdata[20:16] = unsigned'(seq_q.chroma_qp_offset);
+      end
+      AddrSrcLumaLo: rdata = frame_q.src_luma_base[31:0];
+      AddrSrcLumaHi: rdata[7:0] = frame_q.src_luma_base[39:32];
+      AddrSrcChromaLo: rdata = frame_q.src_chroma_base[31:0];
+      AddrSrcChromaHi: rdata[7:0] = frame_q.src_chroma_base[39:32];
+      AddrReconLo: rdata = frame_q.recon_base[31:0];
+      AddrReconHi: rdata[7:0] = frame_q.recon_base[39:32];
+      AddrRefLo: rdata = frame_q.ref_base[31:0];
+      AddrRefHi: rdata[7:0] = frame_q.ref_base[39:32];
+      AddrFrameCtrl: begin
+        rdata[0] = frame_q.idr;
+        rdata[13:8] = frame_q.qp;
+        rdata[19:16] = frame_q.src_tag;
+      end
+      AddrRingBaseLo: rdata = ring_base_q[31:0];
+      AddrRingBaseHi: rdata[7:0] = ring_base_q[39:32];
+      AddrRingSize: rdata = ring_size_q;
+      AddrRingWrPtr: rdata = ring_wr_ptr_i;
+      AddrRingRdPtr: rdata = ring_rd_q;
+      AddrDoneBytes: rdata = done_head_valid ? done_head.bytes : '0;
+      AddrDoneOffset: rdata = done_head_valid ? done_head.ring_offset : '0;
+      AddrDoneInfo: begin
+        if (done_head_valid) begin
+          rdata[31] = 1'b1;
+          rdata[13:8] = done_head.avg_qp;
+          rdata[2] = done_head.cpb_underflow;
+          rdata[1:0] = done_head.status;
+        end
+      end
+      AddrPerfCycles: rdata = perf_cycles_q;
+      AddrPerfMbs: rdata = perf_mbs_q;
+      default: rdata = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q  <= 1'b0;
+      rdata_q  <= '0;
+      pop_ok_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+      if (setup) begin
+        rdata_q  <= rdata;
+        pop_ok_q <= done_head_valid;
+      end
+    end
+  end
+
+  always_comb begin
+    apb_rsp_o = '0;
+    apb_rsp_o.pready = ready_q;
+    apb_rsp_o.prdata = rdata_q;
+    apb_rsp_o.pslverr = slverr;
+  end
+
+  // Parameter registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q <= SeqReset;
+      frame_q <= FrameReset;
+      irq_enable_q <= '0;
+    end else if (wr_ok) begin
+      case (addr)
+        AddrIrqEnable: irq_enable_q <= wdata[IrqCount-1:0];
+        AddrPicSize: begin
+          seq_q.width  <= wdata[12:0];
+          seq_q.height <= wdata[27:16];
+        end
+        AddrSrcPitch: begin
+          seq_q.src_pitch_luma   <= wdata[15:0];
+          seq_q.src_pitch_chroma <= wdata[31:16];
+        end
+        AddrRcCtrl: begin
+          seq_q.rc_enable <= wdata[0];
+          seq_q.qp_min <= wdata[13:8];
+          seq_q.qp_max <= wdata[21:16];
+          seq_q.qp_step <= wdata[27:24];
+        end
+        AddrBitrate: seq_q.bitrate <= wdata;
+        AddrCpbSize: seq_q.cpb_size <= wdata;
+        AddrFrameRate: begin
+          seq_q.fps_num <= wdata[15:0];
+          seq_q.fps_den <= wdata[31:16];
+        end
+        AddrSliceMax: seq_q.slice_max_bytes <= wdata[15:0];
+        AddrDeblock: begin
+          seq_q.deblock_disable   <= wdata[0];
+          seq_q.alpha_offset_div2 <= $signed(wdata[7:4]);
+          seq_q.beta_offset_div2  <= $signed(wdata[11:8]);
+          seq_q.chroma_qp_offset  <= $signed(wdata[20:16]);
+        end
+        AddrSrcLumaLo: frame_q.src_luma_base[31:0] <= wdata;
+        AddrSrcLumaHi: frame_q.src_luma_base[39:32] <= wdata[7:0];
+        AddrSrcChromaLo: frame_q.src_chroma_base[31:0] <= wdata;
+        AddrSrcChromaHi: frame_q.src_chroma_base[39:32] <= wdata[7:0];
+        AddrReconLo: frame_q.recon_base[31:0] <= wdata;
+        AddrReconHi: frame_q.recon_base[39:32] <= wdata[7:0];
+        AddrRefLo: frame_q.ref_base[31:0] <= wdata;
+        AddrRefHi: frame_q.ref_base[39:32] <= wdata[7:0];
+        AddrFrameCtrl: begin
+          frame_q.idr <= wdata[0];
+          frame_q.qp <= wdata[13:8];
+          frame_q.src_tag <= wdata[19:16];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_seq_q <= SeqReset;
+    end else if (cmd_push) begin
+      last_seq_q <= seq_q;
+    end
+  end
+
+  // Bitstream ring
+  logic ring_config_wr;
+
+  assign ring_config_wr = wr_ok
+      && ((addr == AddrRingBaseLo) || (addr == AddrRingBaseHi) || (addr == AddrRingSize));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_base_q <= '0;
+      ring_size_q <= '0;
+      ring_rd_q   <= '0;
+    end else begin
+      if (wr_ok && (addr == AddrRingBaseLo)) begin
+        ring_base_q[31:0] <= wdata;
+      end
+      if (wr_ok && (addr == AddrRingBaseHi)) begin
+        ring_base_q[39:32] <= wdata[7:0];
+      end
+      if (wr_ok && (addr == AddrRingSize)) begin
+        ring_size_q <= wdata;
+      end
+
+      if (ring_config_wr) begin
+        ring_rd_q <= '0;
+      end else if (wr_ok && (addr == AddrRingRdPtr)) begin
+        ring_rd_q <= wdata;
+      end
+    end
+  end
+
+  assign ring_o = '{base: ring_base_q, size: ring_size_q, rd_ptr: ring_rd_q};
+
+  // Stop bookkeeping
+  logic stop_record;
+
+  assign stop_record = done_push && (done_i.status != DoneDiscarded);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stopping_q <= 1'b0;
+      stop_by_error_q <= 1'b0;
+      abort_seen_q <= 1'b0;
+    end else if (stop_record) begin
+      stopping_q <= 1'b0;
+      stop_by_error_q <= 1'b0;
+      abort_seen_q <= 1'b0;
+    end else if (busy_i) begin
+      if (abort_o && !stopping_q) begin
+        stopping_q <= 1'b1;
+        stop_by_error_q <= error_stop && !abort_req;
+      end
+      if (abort_req) begin
+        abort_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idr_required_q <= 1'b1;
+    end else if (abort_req || dma_error_i || (done_push && (done_i.status != DoneOk))) begin
+      idr_required_q <= 1'b1;
+    end else if (cmd_push && frame_q.idr) begin
+      idr_required_q <= 1'b0;
+    end
+  end
+
+  // Interrupt and error status
+  logic [IrqCount-1:0] irq_event;
+  logic [IrqCount-1:0] irq_clear;
+  logic [ErrCount-1:0] error_clear;
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IrqPicDone] = done_push;
+    irq_event[IrqCpbUnderflow] = done_push && done_i.cpb_underflow;
+    irq_event[IrqDmaError] = dma_error_i;
+    irq_event[IrqCmdError] = slverr;
+    irq_event[IrqAborted] = stop_record && abort_seen_q;
+  end
+
+  assign irq_clear   = (wr_ok && (addr == AddrIrqStatus)) ? wdata[IrqCount-1:0] : '0;
+  assign error_clear = (wr_ok && (addr == AddrError)) ? wdata[ErrCount-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      error_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+      error_q <= (error_q & ~error_clear) | error_set;
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // Performance counters
+  logic [MbAddrWidth-1:0] head_mbs;
+  logic [9:0] head_width_mbs;
+  logic [8:0] head_height_mbs;
+
+  assign head_width_mbs = 10'((14'(cmd_o.seq.width) + 14'd15) >> 4);
+  assign head_height_mbs = 9'((13'(cmd_o.seq.height) + 13'd15) >> 4);
+  assign head_mbs = MbAddrWidth'(19'(head_width_mbs) * 19'(head_height_mbs));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_cycles_q <= '0;
+      perf_mbs_q <= '0;
+      pic_mbs_q <= '0;
+    end else begin
+      if (busy_i) begin
+        perf_cycles_q <= perf_cycles_q + 32'd1;
+      end
+      if (cmd_pop) begin
+        pic_mbs_q <= head_mbs;
+      end
+      if (done_push && (done_i.status == DoneOk)) begin
+        perf_mbs_q <= perf_mbs_q + 32'(pic_mbs_q);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  apb_enable_needs_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel)
+  else $error("kul_regs: penable without psel");
+  apb_request_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup |=> apb_req_i.penable && $stable(
+      apb_req_i.paddr
+  ) && $stable(
+      apb_req_i.pwrite
+  ) && $stable(
+      apb_req_i.pwdata
+  ))
+  else $error("kul_regs: APB request changed between setup and access");
+  push_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_push |-> !cmd_full)
+  else $error("kul_regs: push into a full command queue");
+  done_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_valid_i && !done_ready_o |=> done_valid_i && $stable(
+      done_i
+  ))
+  else $error("kul_regs: done record dropped or changed while waiting");
+  irq_follows_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == $past(
+      |(irq_status_q & irq_enable_q)
+  ))
+  else $error("kul_regs: irq_o does not follow the status");
+`endif
+
+endmodule
