@@ -5,15 +5,18 @@ module kul_mv_rowstore
 #(
   parameter cfg_t Cfg = EncCfg,
   localparam int unsigned Depth = Cfg.max_width_mbs,
-  localparam int unsigned ColWidth = (Depth > 1) ? $clog2(Depth) : 1
+  localparam int unsigned ColWidth = (Depth > 1) ? unsigned'($clog2(Depth)) : 32'd1
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  input  logic                final_valid_i,
-  input  mb_rec_t             final_i,
-  input  logic                rd_valid_i,
-  input  logic [ColWidth-1:0] rd_col_i,
-  output row_entry_t          rd_entry_o
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  logic                      final_valid_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the type, vectors and column of a record are kept
+  input  mb_rec_t                   final_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                      rd_valid_i,
+  input  logic       [ColWidth-1:0] rd_col_i,
+  output row_entry_t                rd_entry_o
 );
 
   localparam int unsigned EntryWidth = $bits(row_entry_t);
@@ -21,7 +24,7 @@ module kul_mv_rowstore
   row_entry_t wr_entry;
   logic [EntryWidth-1:0] rd_data;
 
-  assign wr_entry = rec_entry(final_i);
+  assign wr_entry   = rec_entry(final_i.mb_type, final_i.mv);
   assign rd_entry_o = row_entry_t'(rd_data);
 
   kul_ram_1r1w #(
@@ -37,10 +40,12 @@ module kul_mv_rowstore
     .rdata_o(rd_data)
   );
 
+// verilog_format: off
 `ifndef SYNTHESIS
-  column_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      final_valid_i |-> (32'(final_i.token.x) < Depth))
+  column_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni) final_valid_i |->
+      (32'(final_i.token.x) < Depth))
     else $error("kul_mv_rowstore: final record column out of range");
 `endif
+// verilog_format: on
 
 endmodule

@@ -1,0 +1,876 @@
+// Unit testbench of the fractional refinement, inter prediction and skip candidate
+`include "kul_dpi.svh"
+
+module tb_kul_fme;
+  import kul_pkg::*;
+
+  localparam cfg_t Cfg = EncCfg;
+  localparam int MaxW = 8;
+  localparam int MaxH = 6;
+  localparam int MaxMbs = MaxW * MaxH;
+  localparam int Watchdog = 3_000_000;
+  localparam int OutBeats = 3 * SrcBeats;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  pic_t pic;
+  logic pic_start;
+  logic in_valid;
+  logic in_ready;
+  ime_result_t in_result;
+  mb_beat_t in_beat;
+  win_req_t win_req;
+  win_rsp_t win_rsp;
+  logic final_valid;
+  mb_rec_t final_rec;
+  logic md_valid;
+  md_notice_t md;
+  logic out_valid;
+  logic out_ready;
+  fme_result_t out_result;
+  mb_beat_t out_beat;
+
+  kul_fme #(
+    .Cfg(Cfg)
+  ) dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .pic_i        (pic),
+    .pic_start_i  (pic_start),
+    .in_valid_i   (in_valid),
+    .in_ready_o   (in_ready),
+    .in_result_i  (in_result),
+    .in_beat_i    (in_beat),
+    .win_req_o    (win_req),
+    .win_rsp_i    (win_rsp),
+    .final_valid_i(final_valid),
+    .final_i      (final_rec),
+    .md_valid_i   (md_valid),
+    .md_i         (md),
+    .out_valid_o  (out_valid),
+    .out_ready_i  (out_ready),
+    .out_result_o (out_result),
+    .out_beat_o   (out_beat)
+  );
+
+  // Picture under test: reference planes laid out for the model (pitch 128 and 64)
+  int width_mbs;
+  int height_mbs;
+  int num_mbs;
+  int p_picture;
+  int slice_start[$];
+  int ref_luma[16384];
+  int ref_cb[4096];
+  int ref_cr[4096];
+  beat_t mb_beats[MaxMbs][SrcBeats];
+  ime_result_t mb_search[MaxMbs];
+  mb_rec_t recs[MaxMbs];
+  md_notice_t notices[MaxMbs];
+
+  // Stimulus knobs
+  int lock_delay_max;
+  int out_stall_pct;
+  int in_gap_pct;
+  int notice_delay_max;
+  int sweep;
+  bit serial;
+
+  // Progress and coverage
+  int cycle;
+  int results_seen;
+  int notices_sent;
+  int errors;
+  int mb_first_beat_cycle[MaxMbs];
+  int refine_part[MaxMbs];
+  int refine_mvx[MaxMbs][4];
+  int refine_mvy[MaxMbs][4];
+  bit luma_frac_seen[16];
+  bit chroma_frac_seen[64];
+  int skip_zero_seen[3];
+  int wide_vector_seen;
+
+  bit trace;
+  initial trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("TEST watchdog FAIL");
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  function automatic int clampi(int lo, int hi, int v);
+    return (v < lo) ? lo : (v > hi) ? hi : v;
+  endfunction
+
+  function automatic int slice_of(int addr);
+    int first = 0;
+    foreach (slice_start[i]) if (slice_start[i] <= addr) first = slice_start[i];
+    return first;
+  endfunction
+
+  function automatic bit mb_avail(int addr, int dx, int dy);
+    int x = addr % width_mbs;
+    int y = addr / width_mbs;
+    int nx = x + dx;
+    int ny = y + dy;
+    int naddr;
+    if (nx < 0 || nx >= width_mbs || ny < 0) return 0;
+    naddr = ny * width_mbs + nx;
+    return naddr >= slice_of(addr) && naddr < addr;
+  endfunction
+
+  function automatic mb_token_t make_token(int addr);
+    mb_token_t t;
+    t = '0;
+    t.addr = mb_addr_t'(addr);
+    t.x = mb_x_t'(addr % width_mbs);
+    t.y = mb_y_t'(addr / width_mbs);
+    t.slice_first = mb_addr_t'(slice_of(addr));
+    t.qp = mb_search[addr].token.qp;
+    t.epoch = 3'(addr);
+    t.last = (addr == num_mbs - 1);
+    return t;
+  endfunction
+
+  // Model: partition neighbours by 6.4.11.7, predictors and costs from the C model
+
+  function automatic int part_count(int part);
+    return (part == 0) ? 1 : (part == 3) ? 4 : 2;
+  endfunction
+
+  function automatic void part_rect(int part, int k, output int px, output int py, output int pw,
+                                    output int ph);
+    pw = (part == 0 || part == 1) ? 16 : 8;
+    ph = (part == 0 || part == 2) ? 16 : 8;
+    px = (part == 2) ? 8 * k : (part == 3) ? 8 * (k % 2) : 0;
+    py = (part == 1) ? 8 * k : (part == 3) ? 8 * (k / 2) : 0;
+  endfunction
+
+  // Partition index covering luma sample (sx, sy) of a macroblock
+  function automatic int part_at(int part, int sx, int sy);
+    case (part)
+      0: return 0;
+      1: return sy / 8;
+      2: return sx / 8;
+      default: return 2 * (sy / 8) + sx / 8;
+    endcase
+  endfunction
+
+  function automatic int rec_part(mb_type_e t);
+    case (t)
+      MbPSkip, MbP16x16: return 0;
+      MbP16x8: return 1;
+      MbP8x16: return 2;
+      MbP8x8: return 3;
+      default: return -1;
+    endcase
+  endfunction
+
+  // Neighbour at luma offset (sx, sy) from the macroblock origin as avail, ref, mvx, mvy
+  function automatic void neighbour(int addr, int part, int k, int cur_mvx[4], int cur_mvy[4],
+                                    int sx, int sy, bit left_from_notice, output int nb[4]);
+    int mx = (sx < 0) ? -1 : (sx >= 16) ? 1 : 0;
+    int my = (sy < 0) ? -1 : 0;
+    int lx = (sx + 16) % 16;
+    int ly = (sy + 16) % 16;
+    nb = '{0, -1, 0, 0};
+    if (mx == 0 && my == 0) begin
+      int j = part_at(part, sx, sy);
+      if (j < k) nb = '{1, 0, cur_mvx[j], cur_mvy[j]};
+      return;
+    end
+    if (mx == 1 && my == 0) return;
+    if (!mb_avail(addr, mx, my)) return;
+    if (my == 0) begin
+      // left macroblock: its refine result, or its mode decision for the skip vector
+      int n = addr - 1;
+      if (left_from_notice) begin
+        int q = 2 * (ly / 8) + lx / 8;
+        if (notices[n].intra) nb = '{1, -1, 0, 0};
+        else nb = '{1, 0, int'(notices[n].mv[q].x), int'(notices[n].mv[q].y)};
+      end else begin
+        int j = part_at(refine_part[n], lx, ly);
+        nb = '{1, 0, refine_mvx[n][j], refine_mvy[n][j]};
+      end
+    end else begin
+      int n = addr + my * width_mbs + mx;
+      int p = rec_part(recs[n].mb_type);
+      if (p < 0) begin
+        nb = '{1, -1, 0, 0};
+      end else begin
+        int j = part_at(p, lx, ly);
+        nb = '{1, 0, int'(recs[n].mv[j].x), int'(recs[n].mv[j].y)};
+      end
+    end
+  endfunction
+
+  function automatic void neighbours(int addr, int part, int k, int cur_mvx[4], int cur_mvy[4],
+                                     bit skip, output int nb[16]);
+    int px;
+    int py;
+    int pw;
+    int ph;
+    int one[4];
+    part_rect(part, k, px, py, pw, ph);
+    neighbour(addr, part, k, cur_mvx, cur_mvy, px - 1, py, skip, one);
+    for (int i = 0; i < 4; i++) nb[i] = one[i];
+    neighbour(addr, part, k, cur_mvx, cur_mvy, px, py - 1, skip, one);
+    for (int i = 0; i < 4; i++) nb[4+i] = one[i];
+    neighbour(addr, part, k, cur_mvx, cur_mvy, px + pw, py - 1, skip, one);
+    for (int i = 0; i < 4; i++) nb[8+i] = one[i];
+    neighbour(addr, part, k, cur_mvx, cur_mvy, px - 1, py - 1, skip, one);
+    for (int i = 0; i < 4; i++) nb[12+i] = one[i];
+  endfunction
+
+  function automatic int src_pixel(int addr, int r, int c);
+    return int'(mb_beats[addr][r][8*c+:8]);
+  endfunction
+
+  // SATD of a rectangle against the luma prediction for vector (mvx, mvy)
+  function automatic int satd_rect(int addr, int px, int py, int pw, int ph, int mvx, int mvy,
+                                   output int pred[256]);
+    int x0 = 16 * (addr % width_mbs);
+    int y0 = 16 * (addr / width_mbs);
+    int sum = 0;
+    kul_luma_interp(ref_luma, 16 * width_mbs, 16 * height_mbs, x0 + px, y0 + py, mvx, mvy, pw, ph,
+                    pred);
+    for (int by = 0; by < ph; by += 4) begin
+      for (int bx = 0; bx < pw; bx += 4) begin
+        int diff[16];
+        for (int i = 0; i < 4; i++) begin
+          for (int j = 0; j < 4; j++) begin
+            diff[4*i+j] = src_pixel(addr, py + by + i, px + bx + j) - pred[16*(by+i)+bx+j];
+          end
+        end
+        sum += kul_satd4(diff);
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic bit better(int cost, int vx, int vy, int best_cost, int best_x, int best_y);
+    int l_new = ((vx < 0) ? -vx : vx) + ((vy < 0) ? -vy : vy);
+    int l_old = ((best_x < 0) ? -best_x : best_x) + ((best_y < 0) ? -best_y : best_y);
+    if (cost != best_cost) return cost < best_cost;
+    if (l_new != l_old) return l_new < l_old;
+    if (vy != best_y) return vy < best_y;
+    return vx < best_x;
+  endfunction
+
+  // Expected macroblock: result fields and the 72 output beats
+  function automatic void model_mb(int addr, output fme_result_t res, output beat_t beats[72]);
+    int part = int'(mb_search[addr].part);
+    int lam = int'(lambda(mb_search[addr].token.qp));
+    int mvx[4];
+    int mvy[4];
+    int total = 0;
+    int pred[256];
+    int x0 = 16 * (addr % width_mbs);
+    int y0 = 16 * (addr / width_mbs);
+    int nb[16];
+    int skip_mv[2];
+    res = '0;
+    res.token = make_token(addr);
+    res.part = mb_search[addr].part;
+    for (int i = 0; i < 4; i++) begin
+      mvx[i] = 0;
+      mvy[i] = 0;
+    end
+    for (int b = 0; b < 24; b++) beats[b] = mb_beats[addr][b];
+    for (int k = 0; k < part_count(part); k++) begin
+      int px;
+      int py;
+      int pw;
+      int ph;
+      int mvp[2];
+      int best_cost = -1;
+      int best_x = 0;
+      int best_y = 0;
+      int cx = int'(mb_search[addr].mv[k].x);
+      int cy = int'(mb_search[addr].mv[k].y);
+      part_rect(part, k, px, py, pw, ph);
+      neighbours(addr, part, k, mvx, mvy, 0, nb);
+      kul_mvp(part, k, nb, mvp);
+      for (int step = 0; step < 2; step++) begin
+        int bx = (step == 0) ? cx : best_x;
+        int by = (step == 0) ? cy : best_y;
+        int scale = (step == 0) ? 2 : 1;
+        for (int oy = -1; oy <= 1; oy++) begin
+          for (int ox = -1; ox <= 1; ox++) begin
+            int vx = bx + scale * ox;
+            int vy = by + scale * oy;
+            int cost;
+            if (vx < -259 || vx > 255 || vy < -131 || vy > 127) continue;
+            cost = satd_rect(addr, px, py, pw, ph, vx, vy, pred) +
+                lam * kul_mvbits(vx, vy, mvp[0], mvp[1]);
+            if (best_cost < 0 || better(cost, vx, vy, best_cost, best_x, best_y)) begin
+              best_cost = cost;
+              best_x = vx;
+              best_y = vy;
+            end
+          end
+        end
+      end
+      mvx[k] = best_x;
+      mvy[k] = best_y;
+      if (best_x < -256 || best_x > 252 || best_y < -128 || best_y > 124) wide_vector_seen++;
+      total += best_cost;
+      res.mv[k].x = mv_comp_t'(best_x);
+      res.mv[k].y = mv_comp_t'(best_y);
+      void'(satd_rect(addr, px, py, pw, ph, best_x, best_y, pred));
+      for (int r = 0; r < ph; r++) begin
+        for (int c = 0; c < pw; c++) beats[24+py+r][8*(px+c)+:8] = 8'(pred[16*r+c]);
+      end
+      luma_frac_seen[4*(best_y&3)+(best_x&3)]   = 1;
+      chroma_frac_seen[8*(best_y&7)+(best_x&7)] = 1;
+      begin
+        int cb[64];
+        int cr[64];
+        kul_chroma_interp(ref_cb, 8 * width_mbs, 8 * height_mbs, x0 / 2 + px / 2, y0 / 2 + py / 2,
+                          best_x, best_y, pw / 2, ph / 2, cb);
+        kul_chroma_interp(ref_cr, 8 * width_mbs, 8 * height_mbs, x0 / 2 + px / 2, y0 / 2 + py / 2,
+                          best_x, best_y, pw / 2, ph / 2, cr);
+        for (int r = 0; r < ph / 2; r++) begin
+          for (int c = 0; c < pw / 2; c++) begin
+            beats[40+py/2+r][16*(px/2+c)+:8]   = 8'(cb[8*r+c]);
+            beats[40+py/2+r][16*(px/2+c)+8+:8] = 8'(cr[8*r+c]);
+          end
+        end
+      end
+    end
+    total += lam * ((part == 0) ? 1 : (part == 3) ? 9 : 3);
+    res.cost = cost_t'(total);
+    refine_part[addr] = part;
+    refine_mvx[addr] = mvx;
+    refine_mvy[addr] = mvy;
+
+    // Skip candidate from the left mode decision and the final records
+    neighbours(addr, 0, 0, mvx, mvy, 1, nb);
+    kul_pskip_mv(nb, skip_mv);
+    if (!nb[0] || !nb[4]) skip_zero_seen[0]++;
+    else if (nb[1] == 0 && nb[2] == 0 && nb[3] == 0) skip_zero_seen[1]++;
+    else if (nb[5] == 0 && nb[6] == 0 && nb[7] == 0) skip_zero_seen[2]++;
+    res.skip_mv.x = mv_comp_t'(skip_mv[0]);
+    res.skip_mv.y = mv_comp_t'(skip_mv[1]);
+    res.skip_valid = skip_mv[0] >= -259 && skip_mv[0] <= 255 && skip_mv[1] >= -131 &&
+        skip_mv[1] <= 127;
+    if (res.skip_valid) begin
+      int cb[64];
+      int cr[64];
+      res.skip_cost = cost_t'(satd_rect(addr, 0, 0, 16, 16, skip_mv[0], skip_mv[1], pred));
+      for (int r = 0; r < 16; r++) begin
+        for (int c = 0; c < 16; c++) beats[48+r][8*c+:8] = 8'(pred[16*r+c]);
+      end
+      kul_chroma_interp(ref_cb, 8 * width_mbs, 8 * height_mbs, x0 / 2, y0 / 2, skip_mv[0],
+                        skip_mv[1], 8, 8, cb);
+      kul_chroma_interp(ref_cr, 8 * width_mbs, 8 * height_mbs, x0 / 2, y0 / 2, skip_mv[0],
+                        skip_mv[1], 8, 8, cr);
+      for (int r = 0; r < 8; r++) begin
+        for (int c = 0; c < 8; c++) begin
+          beats[64+r][16*c+:8]   = 8'(cb[8*r+c]);
+          beats[64+r][16*c+8+:8] = 8'(cr[8*r+c]);
+        end
+      end
+      luma_frac_seen[4*(skip_mv[1]&3)+(skip_mv[0]&3)]   = 1;
+      chroma_frac_seen[8*(skip_mv[1]&7)+(skip_mv[0]&7)] = 1;
+    end
+  endfunction
+
+  // Window responder for luma and chroma reads of the refine copy
+
+  int lock_x;
+  int lock_y;
+  int lock_held;
+  int lock_wait;
+  logic [WinRdLatency:0] rd_pipe_valid;
+  logic [WinRdLatency:0][WinPixels-1:0][7:0] rd_pipe_data;
+
+  function automatic int luma_at(int px, int py);
+    return ref_luma[128*clampi(0, 16*height_mbs-1, py)+clampi(0, 16*width_mbs-1, px)];
+  endfunction
+
+  function automatic int chroma_at(bit cr, int px, int py);
+    int i = 64 * clampi(0, 8 * height_mbs - 1, py) + clampi(0, 8 * width_mbs - 1, px);
+    return cr ? ref_cr[i] : ref_cb[i];
+  endfunction
+
+  initial begin
+    lock_held = 0;
+    lock_wait = -1;
+    rd_pipe_valid = '0;
+  end
+
+  always @(negedge clk) begin
+    for (int s = WinRdLatency; s > 0; s--) begin
+      rd_pipe_valid[s] = rd_pipe_valid[s-1];
+      rd_pipe_data[s]  = rd_pipe_data[s-1];
+    end
+    rd_pipe_valid[0] = rst_n && win_req.rd_valid;
+    if (rd_pipe_valid[0]) begin
+      int col;
+      int row;
+      bit bad;
+      col = int'(win_req.rd.col);
+      row = int'(win_req.rd.row);
+      bad = !lock_held || col < lock_x - 5 || col + 2 > lock_x + 5;
+      if (win_req.rd.chroma) bad |= row < 8 * lock_y - 17 || row > 8 * lock_y + 24;
+      else bad |= row < 16 * lock_y - 35 || row > 16 * lock_y + 50;
+      if (bad) begin
+        $display("ERROR: window read col %0d row %0d chroma %0d outside lock (%0d, %0d)", col, row,
+                 win_req.rd.chroma, lock_x, lock_y);
+        errors++;
+      end
+      for (int i = 0; i < WinPixels; i++) begin
+        if (win_req.rd.chroma) rd_pipe_data[0][i] = 8'(chroma_at(i[0], 8 * col + i / 2, row));
+        else rd_pipe_data[0][i] = 8'(luma_at(16 * col + i, row));
+      end
+    end
+    win_rsp.rd_valid = rd_pipe_valid[WinRdLatency];
+    win_rsp.rd_data = rd_pipe_valid[WinRdLatency] ? rd_pipe_data[WinRdLatency] : 'x;
+
+    win_rsp.lock_ready = 1'b0;
+    if (rst_n && win_req.lock_valid) begin
+      if (lock_wait < 0) lock_wait = (lock_delay_max > 0) ? $urandom_range(lock_delay_max) : 0;
+      if (lock_wait == 0) begin
+        win_rsp.lock_ready = 1'b1;
+        lock_held = 1;
+        lock_x = int'(win_req.lock_x);
+        lock_y = int'(win_req.lock_y);
+        lock_wait = -1;
+      end else begin
+        lock_wait--;
+      end
+    end
+  end
+
+  // Driver, output checker, mode decision notices and final records
+
+  int drv_mb;
+  int drv_beat;
+  bit drv_fire;
+  bit drv_active;
+  int mon_beat;
+  fme_result_t mon_result;
+  beat_t exp_beats[72];
+  int notice_queue[$];
+  int notice_wait;
+
+  always @(negedge clk) begin
+    if (drv_fire) begin
+      drv_beat++;
+      if (drv_beat == SrcBeats) begin
+        drv_beat = 0;
+        drv_mb++;
+      end
+    end
+    drv_fire  = 0;
+    in_valid  = 1'b0;
+    in_result = 'x;
+    in_beat   = 'x;
+    if (rst_n && drv_active && drv_mb < num_mbs &&
+        (serial ? drv_mb <= notices_sent : drv_mb <= notices_sent + 1) &&
+        (drv_beat != 0 || $urandom_range(
+            99
+        ) >= in_gap_pct)) begin
+      in_valid = 1'b1;
+      in_result = mb_search[drv_mb];
+      in_result.token = make_token(drv_mb);
+      in_beat.data = mb_beats[drv_mb][drv_beat];
+      in_beat.last = (drv_beat == SrcBeats - 1);
+      drv_fire = in_ready;
+    end
+  end
+
+  function automatic md_notice_t make_notice(int addr);
+    md_notice_t n;
+    n = '0;
+    n.addr = mb_addr_t'(addr);
+    if (sweep) begin
+      // every eighth-sample phase in turn, between opposite upper neighbours
+      int fx = (addr % width_mbs - 1 + sweep / 2) % 8;
+      int fy = (addr / width_mbs - 1 + 4 * (sweep % 2)) % 8;
+      n.mv[1].x = mv_comp_t'(8 * ((addr % 5) - 2) + fx);
+      n.mv[1].y = mv_comp_t'(8 * ((addr % 3) - 1) + fy);
+      n.mv[0]   = n.mv[1];
+      n.mv[2]   = n.mv[1];
+      n.mv[3]   = n.mv[1];
+      return n;
+    end
+    n.intra = ($urandom_range(5) == 0);
+    if ($urandom_range(7) == 0) begin
+      n.mv = '0;
+    end else begin
+      for (int q = 0; q < 4; q++) begin
+        n.mv[q].x = mv_comp_t'(int'($urandom_range(200)) - 100);
+        n.mv[q].y = mv_comp_t'(int'($urandom_range(120)) - 60);
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic mb_rec_t make_record(int addr);
+    mb_rec_t r;
+    int kind;
+    r = '0;
+    r.token = make_token(addr);
+    if (sweep) begin
+      int s = ((addr % width_mbs) % 2) ? 1 : -1;
+      r.mb_type = MbP16x16;
+      for (int q = 0; q < 4; q++) begin
+        r.mv[q].x = mv_comp_t'(s * 200);
+        r.mv[q].y = mv_comp_t'(s * 100);
+      end
+      return r;
+    end
+    kind = $urandom_range(9);
+    case (kind)
+      0: r.mb_type = MbI16x16;
+      1: r.mb_type = MbIPcm;
+      2: r.mb_type = MbPSkip;
+      3: r.mb_type = MbP16x8;
+      4: r.mb_type = MbP8x16;
+      5: r.mb_type = MbP8x8;
+      default: r.mb_type = MbP16x16;
+    endcase
+    for (int i = 0; i < 4; i++) begin
+      r.mv[i].x = mv_comp_t'(int'($urandom_range(518)) - 259);
+      r.mv[i].y = mv_comp_t'(int'($urandom_range(262)) - 131);
+      if ($urandom_range(9) == 0) r.mv[i] = '0;
+    end
+    return r;
+  endfunction
+
+  function automatic void check_mb(int addr, fme_result_t got, beat_t got_beats[72]);
+    fme_result_t exp;
+    beat_t beats[72];
+    bit bad = 0;
+    int count = p_picture ? OutBeats : SrcBeats;
+    if (p_picture) begin
+      model_mb(addr, exp, beats);
+    end else begin
+      exp = '0;
+      exp.token = make_token(addr);
+      for (int b = 0; b < 24; b++) beats[b] = mb_beats[addr][b];
+    end
+    if (got.token != exp.token) bad = 1;
+    if (p_picture) begin
+      if (got.part != exp.part || got.cost != exp.cost || got.skip_valid != exp.skip_valid ||
+          got.skip_mv != exp.skip_mv)
+        bad = 1;
+      if (exp.skip_valid && got.skip_cost != exp.skip_cost) bad = 1;
+      for (int k = 0; k < part_count(int'(exp.part)); k++) if (got.mv[k] != exp.mv[k]) bad = 1;
+    end
+    if (bad) begin
+      $display(
+          "ERROR: MB %0d result: part %0d cost %0d mv (%0d,%0d) (%0d,%0d) skip %0d (%0d,%0d) %0d",
+          addr, got.part, got.cost, got.mv[0].x, got.mv[0].y, got.mv[1].x, got.mv[1].y,
+          got.skip_valid, got.skip_mv.x, got.skip_mv.y, got.skip_cost);
+      $display("       expected: part %0d cost %0d mv (%0d,%0d) (%0d,%0d) skip %0d (%0d,%0d) %0d",
+               exp.part, exp.cost, exp.mv[0].x, exp.mv[0].y, exp.mv[1].x, exp.mv[1].y,
+               exp.skip_valid, exp.skip_mv.x, exp.skip_mv.y, exp.skip_cost);
+    end
+    for (int b = 0; b < count; b++) begin
+      if (b >= 48 && !exp.skip_valid) continue;
+      if (got_beats[b] != beats[b]) begin
+        $display("ERROR: MB %0d beat %0d got %h expected %h", addr, b, got_beats[b], beats[b]);
+        bad = 1;
+      end
+    end
+    if (bad) errors++;
+  endfunction
+
+  beat_t got_beats[72];
+
+  always @(negedge clk) begin
+    // mode decision notices and final records, in order, after the output of each macroblock
+    md_valid = 1'b0;
+    md = 'x;
+    final_valid = 1'b0;
+    final_rec = 'x;
+    if (notice_queue.size() > 0) begin
+      if (notice_wait > 0) begin
+        notice_wait--;
+      end else begin
+        int addr;
+        addr = notice_queue.pop_front();
+        md_valid = 1'b1;
+        md = notices[addr];
+        final_valid = 1'b1;
+        final_rec = recs[addr];
+        notices_sent = addr + 1;
+        notice_wait = (notice_delay_max > 0) ? $urandom_range(notice_delay_max) : 0;
+      end
+    end
+
+    out_ready = rst_n && ($urandom_range(99) >= out_stall_pct);
+    if (out_valid && out_ready) begin
+      int addr;
+      int count;
+      addr  = results_seen;
+      count = p_picture ? OutBeats : SrcBeats;
+      if (mon_beat == 0) begin
+        mb_first_beat_cycle[addr] = cycle;
+        mon_result = out_result;
+      end else if (out_result != mon_result) begin
+        $display("ERROR: MB %0d header changed inside the macroblock", addr);
+        errors++;
+      end
+      if (out_beat.last != (mon_beat == count - 1)) begin
+        $display("ERROR: MB %0d last flag on beat %0d", addr, mon_beat);
+        errors++;
+      end
+      got_beats[mon_beat] = out_beat.data;
+      if (mon_beat == count - 1) begin
+        check_mb(addr, mon_result, got_beats);
+        if (trace) $display("%0d MB %0d checked", cycle, addr);
+        notices[addr] = make_notice(addr);
+        recs[addr] = make_record(addr);
+        notice_queue.push_back(addr);
+        results_seen++;
+        mon_beat = 0;
+      end else begin
+        mon_beat++;
+      end
+    end
+  end
+
+  // Pictures
+
+  function automatic void fill_picture(int flat, int qp_lo, int qp_hi, int part_mode);
+    for (int y = 0; y < 16 * height_mbs; y++) begin
+      for (int x = 0; x < 16 * width_mbs; x++) begin
+        ref_luma[128*y+x] = flat ? 77 : ((x * 7 + y * 13) % 97 + $urandom_range(158));
+      end
+    end
+    for (int y = 0; y < 8 * height_mbs; y++) begin
+      for (int x = 0; x < 8 * width_mbs; x++) begin
+        ref_cb[64*y+x] = flat ? 120 : $urandom_range(255);
+        ref_cr[64*y+x] = flat ? 130 : $urandom_range(255);
+      end
+    end
+    for (int m = 0; m < num_mbs; m++) begin
+      int x0 = 16 * (m % width_mbs);
+      int y0 = 16 * (m / width_mbs);
+      int vx = $urandom_range(40) - 20;
+      int vy = $urandom_range(20) - 10;
+      ime_result_t s;
+      // search results feed only the refinement, so any in-range vector will do
+      s = '0;
+      s.token.qp = qp_t'($urandom_range(qp_hi - qp_lo) + qp_lo);
+      s.part = part_e'((part_mode >= 0) ? part_mode : $urandom_range(3));
+      for (int k = 0; k < 4; k++) begin
+        int ex = (k == 0 || $urandom_range(2) == 0) ? 0 : $urandom_range(6) - 3;
+        int ey = (k == 0 || $urandom_range(2) == 0) ? 0 : $urandom_range(6) - 3;
+        if ($urandom_range(7) == 0) begin
+          ex = $urandom_range(1) ? 63 - vx : -64 - vx;
+          ey = $urandom_range(1) ? 31 - vy : -32 - vy;
+        end
+        s.mv[k].x = mv_comp_t'(4 * clampi(-64, 63, vx + ex));
+        s.mv[k].y = mv_comp_t'(4 * clampi(-32, 31, vy + ey));
+      end
+      for (int k = (s.part == Part16x16) ? 1 : (s.part == Part8x8) ? 4 : 2; k < 4; k++) begin
+        s.mv[k] = '0;
+      end
+      mb_search[m] = s;
+      for (int r = 0; r < 16; r++) begin
+        for (int c = 0; c < 16; c++) begin
+          int v = luma_at(x0 + c + vx, y0 + r + vy) + $urandom_range(8) - 4;
+          mb_beats[m][r][8*c+:8] = flat ? 8'd90 : 8'(clampi(0, 255, v));
+        end
+      end
+      for (int r = 16; r < 24; r++) mb_beats[m][r] = {$urandom, $urandom, $urandom, $urandom};
+    end
+  endfunction
+
+  task automatic setup_picture(int w, int h, bit p, int flat, int qp_lo, int qp_hi, int part_mode,
+                               int slices[$]);
+    width_mbs = w;
+    height_mbs = h;
+    num_mbs = w * h;
+    p_picture = p;
+    slice_start = slices;
+    fill_picture(flat, qp_lo, qp_hi, part_mode);
+    pic = '0;
+    pic.width_mbs = 9'(w);
+    pic.height_mbs = 9'(h);
+    pic.num_mbs = mb_addr_t'(num_mbs);
+    pic.p_pic = p;
+    results_seen = 0;
+    notices_sent = 0;
+    drv_mb = 0;
+    drv_beat = 0;
+    mon_beat = 0;
+  endtask
+
+  task automatic finish_picture(string name, int errors_before);
+    while (results_seen < num_mbs || notice_queue.size() > 0) @(negedge clk);
+    drv_active = 0;
+    repeat (20) @(negedge clk);
+    if (errors == errors_before) $display("TEST %s PASS", name);
+    else $display("TEST %s FAIL", name);
+  endtask
+
+  task automatic run_picture(string name, int w, int h, bit p, int flat, int qp_lo, int qp_hi,
+                             int part_mode, int slices[$]);
+    int errors_before = errors;
+    setup_picture(w, h, p, flat, qp_lo, qp_hi, part_mode, slices);
+    @(negedge clk);
+    pic_start = 1'b1;
+    @(negedge clk);
+    pic_start  = 1'b0;
+    drv_active = 1;
+    finish_picture(name, errors_before);
+  endtask
+
+  // Reset in the middle of a picture, then a new picture offered from the first cycle
+  task automatic run_reset(string name, int cycles_before);
+    int errors_before = errors;
+    int one_slice[$];
+    one_slice = {0};
+    setup_picture(4, 3, 1, 0, 20, 40, -1, one_slice);
+    @(negedge clk);
+    pic_start = 1'b1;
+    @(negedge clk);
+    pic_start  = 1'b0;
+    drv_active = 1;
+    repeat (cycles_before) @(negedge clk);
+    rst_n = 1'b0;
+    drv_active = 0;
+    repeat (4) begin
+      @(negedge clk);
+      if (in_ready || out_valid || win_req.lock_valid || win_req.rd_valid) begin
+        $display("ERROR: a port is active in reset");
+        errors++;
+      end
+    end
+    notice_queue.delete();
+    notice_wait = 0;
+    lock_held = 0;
+    lock_wait = -1;
+    rd_pipe_valid = '0;
+    drv_fire = 0;
+    setup_picture(4, 3, 1, 0, 20, 40, -1, one_slice);
+    rst_n = 1'b1;
+    pic_start = 1'b1;
+    drv_active = 1;
+    @(negedge clk);
+    pic_start = 1'b0;
+    finish_picture(name, errors_before);
+  endtask
+
+  int cycles_per_mb;
+  int worst_cycles;
+
+  initial begin
+    int one_slice[$];
+    int two_slices[$];
+    int luma_count;
+    int chroma_count;
+    one_slice = {0};
+    two_slices = {0, 9};
+    errors = 0;
+    worst_cycles = 0;
+    cycle = 0;
+    drv_active = 0;
+    drv_fire = 0;
+    pic_start = 1'b0;
+    pic = '0;
+    final_valid = 1'b0;
+    md_valid = 1'b0;
+    out_ready = 1'b0;
+    in_valid = 1'b0;
+    notice_wait = 0;
+    sweep = 0;
+    serial = 0;
+    win_rsp = '0;
+    void'($urandom(32'h5EED));
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    // Each partitioning alone at full rate, measuring cycles per macroblock
+    lock_delay_max = 0;
+    out_stall_pct = 0;
+    in_gap_pct = 0;
+    notice_delay_max = 0;
+    for (int mode = 0; mode < 4; mode++) begin
+      string name;
+      name = $sformatf("fme_part_%0d", mode);
+      run_picture(name, 5, 3, 1, 0, 20, 32, mode, one_slice);
+      cycles_per_mb = (mb_first_beat_cycle[num_mbs-1] - mb_first_beat_cycle[1]) / (num_mbs - 2);
+      $display("INFO kul_fme cycles per macroblock, partitioning %0d: %0d", mode, cycles_per_mb);
+      if (cycles_per_mb > worst_cycles) worst_cycles = cycles_per_mb;
+    end
+    if (worst_cycles <= 330) begin
+      $display("TEST fme_cycles_per_mb PASS");
+    end else begin
+      $display("TEST fme_cycles_per_mb FAIL");
+      errors++;
+    end
+
+    // Random partitions, vectors, neighbours and slices with backpressure
+    lock_delay_max = 5;
+    out_stall_pct = 25;
+    in_gap_pct = 20;
+    notice_delay_max = 30;
+    run_picture("fme_random", 6, 4, 1, 0, 0, 51, -1, two_slices);
+    run_picture("fme_flat_ties", 4, 3, 1, 1, 10, 51, -1, one_slice);
+    run_picture("fme_i_bypass", 3, 2, 0, 0, 10, 40, -1, one_slice);
+    run_picture("fme_p_after_i", 4, 2, 1, 0, 10, 40, -1, two_slices);
+
+    // Each macroblock enters only after the left one's final record, so the row store
+    // column of the upper-left neighbour already holds the left macroblock's record
+    serial = 1;
+    notice_delay_max = 2;
+    run_picture("fme_upper_left", 4, 5, 1, 0, 20, 51, -1, one_slice);
+    run_picture("fme_upper_left_8x8", 3, 4, 1, 0, 20, 51, 3, one_slice);
+    serial = 0;
+    notice_delay_max = 30;
+
+    // Reset under traffic
+    run_reset("fme_reset_mid_refine", 600);
+    run_reset("fme_reset_mid_output", 1250);
+
+    // Skip vectors walking through every eighth-sample phase
+    notice_delay_max = 3;
+    for (int i = 0; i < 4; i++) begin
+      sweep = i + 1;
+      run_picture($sformatf("fme_frac_sweep_%0d", i), 8, 5, 1, 0, 20, 30, -1, one_slice);
+    end
+    sweep = 0;
+    luma_count = 0;
+    chroma_count = 0;
+    for (int i = 0; i < 16; i++) luma_count += luma_frac_seen[i];
+    for (int i = 0; i < 64; i++) chroma_count += chroma_frac_seen[i];
+    $display("INFO luma fractional positions %0d of 16, chroma %0d of 64", luma_count,
+             chroma_count);
+    if (luma_count == 16 && chroma_count == 64) begin
+      $display("TEST fme_frac_coverage PASS");
+    end else begin
+      $display("TEST fme_frac_coverage FAIL");
+      errors++;
+    end
+    $display("INFO skip vector zero by availability %0d, by A %0d, by B %0d", skip_zero_seen[0],
+             skip_zero_seen[1], skip_zero_seen[2]);
+    $display("INFO refined vectors outside the integer range: %0d", wide_vector_seen);
+    if (skip_zero_seen[0] > 0 && skip_zero_seen[1] > 0 && skip_zero_seen[2] > 0) begin
+      $display("TEST fme_skip_zero_cases PASS");
+    end else begin
+      $display("TEST fme_skip_zero_cases FAIL");
+      errors++;
+    end
+
+    if (errors == 0) begin
+      $display("TEST fme_all PASS");
+      $finish;
+    end else begin
+      $display("TEST fme_all FAIL");
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+-f rtl/common.f
+-f rtl/motion.f
++incdir+dv/model
+dv/unit/kul_ime/tb_kul_ime.sv

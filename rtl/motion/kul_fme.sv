@@ -1,0 +1,716 @@
+// Fractional refinement, inter prediction and the skip candidate. For each partition of
+// the searched mode we load a 22 by 22 luma region around the integer vector, score the
+// nine half-sample and eight quarter-sample candidates with two interpolator and SATD
+// lanes, rebuild the winner's prediction and stream its chroma. The skip vector follows
+// once mode decision of the left macroblock is known, and both predictions leave with
+// the source beats.
+module kul_fme
+  import kul_pkg::*;
+  import kul_motion_pkg::*;
+#(
+  parameter cfg_t Cfg = EncCfg
+) (
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the width and the picture type are used
+  input  pic_t        pic_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic        pic_start_i,
+  input  logic        in_valid_i,
+  output logic        in_ready_o,
+  input  ime_result_t in_result_i,
+  input  mb_beat_t    in_beat_i,
+  output win_req_t    win_req_o,
+  input  win_rsp_t    win_rsp_i,
+  input  logic        final_valid_i,
+  input  mb_rec_t     final_i,
+  input  logic        md_valid_i,
+  input  md_notice_t  md_i,
+  output logic        out_valid_o,
+  input  logic        out_ready_i,
+  output fme_result_t out_result_o,
+  output mb_beat_t    out_beat_o
+);
+
+  localparam int unsigned ColWidth = (Cfg.max_width_mbs > 1) ? unsigned'($clog2(
+      Cfg.max_width_mbs
+  )) : 32'd1;
+  localparam int unsigned RegionSize = 22;
+
+  typedef struct packed {
+    logic skip;
+    logic [2:0] row;
+    logic [2:0] col;
+  } chroma_tag_t;
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StNeighbours,
+    StLoad,
+    StHalf,
+    StQuarter,
+    StFinal,
+    StSkipWait,
+    StSkipLoad,
+    StSkipLuma,
+    StDone
+  } state_e;
+
+  // Input beats and the next macroblock
+  logic [4:0] in_count_q;
+  logic next_full_q;
+  ime_result_t next_result_q;
+  beat_t [15:0] next_luma_q;
+  logic in_fire;
+  logic beat_in_ready;
+  mb_beat_t beat_push_data;
+  logic take_next;
+
+  // No input is accepted during reset
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign in_ready_o = active_q && !next_full_q && beat_in_ready;
+  assign in_fire = in_valid_i && in_ready_o;
+  assign beat_push_data.data = in_beat_i.data;
+  assign beat_push_data.last = (in_count_q == 5'(SrcBeats - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_count_q <= '0;
+      next_full_q <= 1'b0;
+      next_result_q <= '0;
+    end else begin
+      if (in_fire) begin
+        if (in_count_q == '0) begin
+          next_result_q <= in_result_i;
+        end
+        if (in_beat_i.last) begin
+          in_count_q  <= '0;
+          next_full_q <= 1'b1;
+        end else begin
+          in_count_q <= in_count_q + 5'd1;
+        end
+      end
+      if (take_next) begin
+        next_full_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire && (in_count_q < 5'd16)) begin
+      next_luma_q[in_count_q[3:0]] <= in_beat_i.data;
+    end
+  end
+
+  // Macroblock state
+  logic load_started_q;
+  logic chroma_busy;
+  state_e state_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The search cost is not needed here
+  ime_result_t cur_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  beat_t [15:0] src_q;
+  logic slot_free;
+  fme_result_t res_q;
+  logic res_push;
+  logic [1:0] part_q;
+  logic [1:0] num_parts;
+  logic [4:0] part_x;
+  logic [4:0] part_y;
+  logic [4:0] part_w;
+  logic [4:0] part_h;
+  logic [6:0] lambda_cur;
+  mv_t [3:0] refined_q;
+  cost_t [3:0] part_cost_q;
+  mv_t pred_mv_q;
+  logic last_part;
+  mb_x_t cur_x;
+  mb_y_t cur_y;
+
+  assign cur_x = cur_q.token.x;
+  assign cur_y = cur_q.token.y;
+  assign lambda_cur = lambda(cur_q.token.qp);
+  // The slot flag is stale in the cycle a result is handed over, so no start then
+  assign take_next = ((state_q == StIdle) && next_full_q && slot_free && !res_push &&
+      !pic_start_i) && (!pic_i.p_pic || win_rsp_i.lock_ready);
+
+  logic  skip_phase;
+  part_e geometry;
+
+  // The skip candidate is handled as one 16x16 partition
+  assign skip_phase = (state_q == StSkipWait) || (state_q == StSkipLoad) || (state_q == StSkipLuma);
+  assign geometry = skip_phase ? Part16x16 : cur_q.part;
+
+  always_comb begin
+    case (cur_q.part)
+      Part16x8:  num_parts = 2'd1;
+      Part8x16:  num_parts = 2'd1;
+      Part8x8:   num_parts = 2'd3;
+      Part16x16: num_parts = 2'd0;
+      default:   num_parts = 2'd0;
+    endcase
+    part_w = ((geometry == Part16x16) || (geometry == Part16x8)) ? 5'd16 : 5'd8;
+    part_h = ((geometry == Part16x16) || (geometry == Part8x16)) ? 5'd16 : 5'd8;
+    part_x = ((geometry == Part8x16) || (geometry == Part8x8)) ? {1'b0, part_q[0], 3'b0} : 5'd0;
+    part_y = (geometry == Part16x8) ? {1'b0, part_q[0], 3'b0} :
+        (geometry == Part8x8) ? {1'b0, part_q[1], 3'b0} : 5'd0;
+  end
+
+  assign last_part = (part_q == num_parts);
+
+  // Row store of final vectors and the saved upper-left entry
+  logic [1:0] nb_step_q;
+  row_entry_t rs_entry;
+  ref_mv_t up2_q;
+  ref_mv_t up3_q;
+  ref_mv_t up_right2_q;
+  ref_mv_t up_left3_q;
+  ref_mv_t saved_up3_q;
+
+  kul_mv_rowstore #(
+    .Cfg(Cfg)
+  ) u_rowstore (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .final_valid_i(final_valid_i),
+    .final_i      (final_i),
+    .rd_valid_i   ((state_q == StNeighbours) && (nb_step_q != 2'd2)),
+    .rd_col_i     ((nb_step_q == '0) ? ColWidth'(cur_x) : ColWidth'(cur_x + 8'd1)),
+    .rd_entry_o   (rs_entry)
+  );
+
+  // Left estimate and mode decision notice
+  part_e left_part_q;
+  mv_t [3:0] left_mv_q;
+  logic md_seen_q;
+  md_notice_t md_q;
+  mb_nb_t nb;
+  logic [MbXWidth:0] width_mbs;
+
+  assign width_mbs = pic_i.width_mbs;
+
+  always_comb begin
+    logic left_ok;
+    logic up_ok;
+    left_ok = avail_left(cur_q.token);
+    up_ok = avail_up(cur_q.token, width_mbs);
+    nb.left1 = '{avail: left_ok, inter: 1'b1, mv: quad_mv(left_part_q, left_mv_q, 1)};
+    nb.left3 = '{avail: left_ok, inter: 1'b1, mv: quad_mv(left_part_q, left_mv_q, 3)};
+    nb.up2 = '{avail: up_ok, inter: up2_q.inter, mv: up2_q.mv};
+    nb.up3 = '{avail: up_ok, inter: up3_q.inter, mv: up3_q.mv};
+    nb.up_right2 = '{
+        avail: avail_up_right(cur_q.token, width_mbs),
+        inter: up_right2_q.inter,
+        mv: up_right2_q.mv
+    };
+    nb.up_left3 = '{
+        avail: avail_up_left(cur_q.token, width_mbs),
+        inter: up_left3_q.inter,
+        mv: up_left3_q.mv
+    };
+    for (int unsigned q = 0; q < 3; q++) begin
+      nb.cur[q] = quad_mv(cur_q.part, refined_q, q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      md_seen_q <= 1'b0;
+      md_q <= '0;
+    end else if (pic_start_i) begin
+      md_seen_q <= 1'b0;
+    end else if (md_valid_i) begin
+      md_seen_q <= 1'b1;
+      md_q <= md_i;
+    end
+  end
+
+  // Skip vector, A from the left mode decision
+  nb_mv_t skip_a;
+  nb_mv_t skip_c;
+  mv_t skip_mv;
+  logic skip_in_range;
+  logic skip_ready;
+
+  always_comb begin
+    skip_a.avail = nb.left1.avail;
+    skip_a.inter = !md_q.intra;
+    skip_a.mv = md_q.intra ? '0 : md_q.mv[1];
+    skip_c = nb.up_right2.avail ? nb.up_right2 : nb.up_left3;
+    skip_mv = pskip_mv(skip_a, nb.up2, skip_c);
+    skip_in_range = (skip_mv.x >= -12'sd259) && (skip_mv.x <= 12'sd255) &&
+        (skip_mv.y >= -12'sd131) && (skip_mv.y <= 12'sd127);
+    skip_ready = !nb.left1.avail || (md_seen_q && (md_q.addr + mb_addr_t'(1) == cur_q.token.addr));
+  end
+
+  // Region loads and chroma reads
+  logic [5:0] rd_count_q;
+  logic rd_active_q;
+  logic rd_chroma_q;
+  logic rd_skip_q;
+  mv_t rd_mv_q;
+  logic [5:0] rd_rows;
+  logic rd_fire;
+  logic signed [12:0] luma_x0;
+  logic signed [12:0] luma_y0;
+  logic signed [12:0] chroma_x0;
+  logic signed [12:0] chroma_y0;
+  logic signed [MbXWidth+1:0] rd_col;
+  logic signed [12:0] rd_row;
+  logic [4:0] rd_offset;
+  logic signed [MbXWidth+1:0] col_limit;
+  logic [1:0] rd_part_q;
+  logic [4:0] rd_part_x;
+  logic [4:0] rd_part_y;
+  logic prefetched_q;
+
+  assign rd_part_x = ((geometry == Part8x16) || (geometry == Part8x8)) ?
+      {1'b0, rd_part_q[0], 3'b0} : 5'd0;
+  assign rd_part_y = (geometry == Part16x8) ? {1'b0, rd_part_q[0], 3'b0} :
+      (geometry == Part8x8) ? {1'b0, rd_part_q[1], 3'b0} : 5'd0;
+
+  assign rd_fire = rd_active_q;
+  assign col_limit = signed'({2'b00, cur_x}) + 10'sd3;
+
+  always_comb begin
+    logic signed [12:0] base_x;
+    logic signed [12:0] base_y;
+    logic signed [MbXWidth+1:0] strip;
+    base_x = signed'({1'b0, cur_x, 4'b0000}) + signed'(13'(rd_part_x));
+    base_y = signed'({1'b0, cur_y, 4'b0000}) + signed'(13'(rd_part_y));
+    luma_x0 = base_x + 13'(rd_mv_q.x >>> 2) - 13'sd3;
+    luma_y0 = base_y + 13'(rd_mv_q.y >>> 2) - 13'sd3;
+    chroma_x0 = (base_x >>> 1) + 13'(rd_mv_q.x >>> 3);
+    chroma_y0 = (base_y >>> 1) + 13'(rd_mv_q.y >>> 3);
+    if (rd_chroma_q) begin
+      strip = (MbXWidth + 2)'(chroma_x0 >>> 3);
+      rd_col = (strip > col_limit) ? col_limit : strip;
+      rd_row = chroma_y0 + signed'(13'(rd_count_q));
+      rd_offset = 5'(unsigned'(chroma_x0 - 13'(rd_col <<< 3)));
+    end else begin
+      strip = (MbXWidth + 2)'(luma_x0 >>> 4);
+      rd_col = (strip > col_limit) ? col_limit : strip;
+      rd_row = luma_y0 + signed'(13'(rd_count_q));
+      rd_offset = 5'(unsigned'(luma_x0 - 13'(rd_col <<< 4)));
+    end
+    rd_rows = rd_chroma_q ? (6'(part_h >> 1) + 6'd1) : (6'(part_h) + 6'd6);
+  end
+
+  // Read alignment to the returning data
+  logic [WinRdLatency-1:0] ret_valid_q;
+  logic [WinRdLatency-1:0] ret_chroma_q;
+  logic [WinRdLatency-1:0][5:0] ret_row_q;
+  logic [WinRdLatency-1:0][4:0] ret_offset_q;
+  logic [WinRdLatency-1:0] ret_skip_q;
+  logic [WinRdLatency-1:0] ret_buf_q;
+  logic [WinRdLatency-1:0][2:0] ret_frac_x_q;
+  logic [WinRdLatency-1:0][2:0] ret_frac_y_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_valid_q <= '0;
+      ret_chroma_q <= '0;
+      ret_row_q <= '0;
+      ret_offset_q <= '0;
+      ret_skip_q <= '0;
+      ret_buf_q <= '0;
+      ret_frac_x_q <= '0;
+      ret_frac_y_q <= '0;
+    end else begin
+      ret_valid_q[0] <= rd_fire;
+      ret_chroma_q[0] <= rd_chroma_q;
+      ret_row_q[0] <= rd_count_q;
+      ret_offset_q[0] <= rd_offset;
+      ret_skip_q[0] <= rd_skip_q;
+      ret_buf_q[0] <= rd_part_q[0];
+      ret_frac_x_q[0] <= unsigned'(rd_mv_q.x[2:0]);
+      ret_frac_y_q[0] <= unsigned'(rd_mv_q.y[2:0]);
+      for (int unsigned i = 1; i < WinRdLatency; i++) begin
+        ret_valid_q[i] <= ret_valid_q[i-1];
+        ret_chroma_q[i] <= ret_chroma_q[i-1];
+        ret_row_q[i] <= ret_row_q[i-1];
+        ret_offset_q[i] <= ret_offset_q[i-1];
+        ret_skip_q[i] <= ret_skip_q[i-1];
+        ret_buf_q[i] <= ret_buf_q[i-1];
+        ret_frac_x_q[i] <= ret_frac_x_q[i-1];
+        ret_frac_y_q[i] <= ret_frac_y_q[i-1];
+      end
+    end
+  end
+
+  localparam int unsigned Ret = WinRdLatency - 1;
+
+  logic ret_luma;
+  logic ret_chroma;
+
+  assign ret_luma   = ret_valid_q[Ret] && !ret_chroma_q[Ret];
+  assign ret_chroma = ret_valid_q[Ret] && ret_chroma_q[Ret];
+
+  // Luma regions, two so that the next partition's region loads during the search
+  logic [1:0][RegionSize-1:0][RegionSize-1:0][7:0] region_q;
+
+  always_ff @(posedge clk_i) begin
+    if (ret_luma) begin
+      for (int unsigned c = 0; c < RegionSize; c++) begin
+        region_q[ret_buf_q[Ret]][ret_row_q[Ret]][c] <=
+            win_rsp_i.rd_data[6'(ret_offset_q[Ret])+6'(c)];
+      end
+    end
+  end
+
+  always_comb begin
+    win_req_o = '0;
+    win_req_o.lock_valid = (state_q == StIdle) && next_full_q && pic_i.p_pic &&
+        slot_free && !res_push && !pic_start_i;
+    win_req_o.lock_x = next_result_q.token.x;
+    win_req_o.lock_y = next_result_q.token.y;
+    win_req_o.rd_valid = rd_fire;
+    win_req_o.rd.col = rd_col;
+    win_req_o.rd.row = rd_row;
+    win_req_o.rd.chroma = rd_chroma_q;
+  end
+
+  // Candidate engine
+  logic search_start;
+  lane_mode_e search_mode;
+  logic search_quarter;
+  mv_t search_mv;
+  mv_t search_region_mv;
+  logic search_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The distance field only matters inside the compare
+  fme_key_t best;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [19:0] skip_satd;
+  logic [1:0] luma_write;
+  logic [1:0] luma_skip;
+  logic [1:0][1:0] luma_bx;
+  logic [1:0][1:0] luma_by;
+  logic [1:0][3:0][3:0][7:0] luma_pred;
+
+  kul_fme_search u_search (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .start_i     (search_start),
+    .mode_i      (search_mode),
+    .quarter_i   (search_quarter),
+    .mv_i        (search_mv),
+    .region_mv_i (search_region_mv),
+    .pred_mv_i   (pred_mv_q),
+    .lambda_i    (lambda_cur),
+    .part_x_i    (part_x),
+    .part_y_i    (part_y),
+    .part_w_i    (part_w),
+    .part_h_i    (part_h),
+    .region_i    (region_q[part_q[0]]),
+    .src_i       (src_q),
+    .busy_o      (search_busy),
+    .best_o      (best),
+    .skip_satd_o (skip_satd),
+    .luma_valid_o(luma_write),
+    .luma_skip_o (luma_skip),
+    .luma_bx_o   (luma_bx),
+    .luma_by_o   (luma_by),
+    .luma_pred_o (luma_pred)
+  );
+
+  // Chroma prediction
+  logic chroma_valid;
+  chroma_tag_t chroma_tag;
+  logic [7:0][1:0][7:0] chroma_pred;
+  chroma_tag_t chroma_in_tag;
+
+  assign chroma_in_tag.skip = ret_skip_q[Ret];
+  assign chroma_in_tag.row  = 3'(ret_row_q[Ret] - 6'd1 + 6'(part_y >> 1));
+  assign chroma_in_tag.col  = 3'(part_x >> 1);
+
+  kul_fme_chroma #(
+    .tag_t(chroma_tag_t)
+  ) u_chroma (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (ret_chroma),
+    .first_i (ret_row_q[Ret] == '0),
+    .tag_i   (chroma_in_tag),
+    .data_i  (win_rsp_i.rd_data),
+    .offset_i(ret_offset_q[Ret][3:0]),
+    .frac_x_i(ret_frac_x_q[Ret]),
+    .frac_y_i(ret_frac_y_q[Ret]),
+    .valid_o (chroma_valid),
+    .tag_o   (chroma_tag),
+    .pred_o  (chroma_pred),
+    .busy_o  (chroma_busy)
+  );
+
+  // Sequencer
+  logic work_idle;
+
+  assign work_idle = !rd_active_q && (ret_valid_q == '0) && !search_busy;
+
+  // Steps start on the transition itself to save a cycle per step
+  always_comb begin
+    search_start = 1'b0;
+    search_mode = LaneSearch;
+    search_quarter = 1'b0;
+    search_mv = fme_key_mv(best.vx, best.vy);
+    search_region_mv = cur_q.mv[part_q];
+    case (state_q)
+      StLoad: begin
+        search_start = load_started_q && work_idle;
+        search_mv = cur_q.mv[part_q];
+      end
+      StHalf: begin
+        search_start   = work_idle;
+        search_quarter = 1'b1;
+      end
+      StQuarter: begin
+        search_start = work_idle;
+        search_mode  = LaneFinal;
+      end
+      StSkipLoad: begin
+        search_start = work_idle;
+        search_mode = LaneSkip;
+        search_mv = rd_mv_q;
+        search_region_mv = rd_mv_q;
+      end
+      StIdle, StNeighbours, StFinal, StSkipWait, StSkipLuma, StDone: ;
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      cur_q <= '0;
+      part_q <= '0;
+      refined_q <= '0;
+      part_cost_q <= '0;
+      pred_mv_q <= '0;
+      nb_step_q <= '0;
+      up2_q <= '0;
+      up3_q <= '0;
+      up_right2_q <= '0;
+      up_left3_q <= '0;
+      saved_up3_q <= '0;
+      left_part_q <= Part16x16;
+      left_mv_q <= '0;
+      rd_active_q <= 1'b0;
+      rd_count_q <= '0;
+      rd_chroma_q <= 1'b0;
+      rd_skip_q <= 1'b0;
+      rd_mv_q <= '0;
+      load_started_q <= 1'b0;
+      rd_part_q <= '0;
+      prefetched_q <= 1'b0;
+      res_q <= '0;
+      res_push <= 1'b0;
+    end else begin
+      res_push <= 1'b0;
+
+      // Region and chroma reads
+      if (rd_active_q) begin
+        if (rd_count_q + 6'd1 == rd_rows) begin
+          rd_active_q <= 1'b0;
+          rd_count_q  <= '0;
+        end else begin
+          rd_count_q <= rd_count_q + 6'd1;
+        end
+      end
+
+      case (state_q)
+        StIdle: begin
+          if (take_next) begin
+            cur_q <= next_result_q;
+            src_q <= next_luma_q;
+            refined_q <= '0;
+            part_cost_q <= '0;
+            part_q <= '0;
+            state_q <= pic_i.p_pic ? StNeighbours : StDone;
+            nb_step_q <= '0;
+          end
+        end
+        StNeighbours: begin
+          nb_step_q <= nb_step_q + 2'd1;
+          if (nb_step_q == 2'd1) begin
+            up2_q <= '{inter: rs_entry.inter, mv: rs_entry.q2};
+            up3_q <= '{inter: rs_entry.inter, mv: rs_entry.q3};
+            up_left3_q <= saved_up3_q;
+            saved_up3_q <= '{inter: rs_entry.inter, mv: rs_entry.q3};
+          end
+          if (nb_step_q == 2'd2) begin
+            up_right2_q <= '{inter: rs_entry.inter, mv: rs_entry.q2};
+            state_q <= StLoad;
+          end
+        end
+        StLoad: begin
+          // Start the region read unless it was prefetched, then the half step once every
+          // row is in, prefetching the next partition's region meanwhile
+          pred_mv_q <= mvp_part(cur_q.part, part_q, nb);
+          if (!load_started_q) begin
+            load_started_q <= 1'b1;
+            rd_active_q <= 1'b1;
+            rd_chroma_q <= 1'b0;
+            rd_skip_q <= 1'b0;
+            rd_part_q <= part_q;
+            rd_mv_q <= cur_q.mv[part_q];
+          end else if (work_idle) begin
+            load_started_q <= 1'b0;
+            prefetched_q   <= !last_part;
+            if (!last_part) begin
+              rd_active_q <= 1'b1;
+              rd_chroma_q <= 1'b0;
+              rd_skip_q <= 1'b0;
+              rd_part_q <= part_q + 2'd1;
+              rd_mv_q <= cur_q.mv[part_q+2'd1];
+            end
+            state_q <= StHalf;
+          end
+        end
+        StHalf: begin
+          if (work_idle) begin
+            state_q <= StQuarter;
+          end
+        end
+        StQuarter: begin
+          if (work_idle) begin
+            state_q <= StFinal;
+            refined_q[part_q] <= fme_key_mv(best.vx, best.vy);
+            part_cost_q[part_q] <= cost_t'(best.cost);
+            rd_active_q <= 1'b1;
+            rd_chroma_q <= 1'b1;
+            rd_part_q <= part_q;
+            rd_mv_q <= fme_key_mv(best.vx, best.vy);
+          end
+        end
+        StFinal: begin
+          // The final luma and the chroma reads run together
+          if (work_idle && !chroma_busy) begin
+            if (last_part) begin
+              state_q <= StSkipWait;
+            end else begin
+              part_q <= part_q + 2'd1;
+              load_started_q <= prefetched_q;
+              state_q <= StLoad;
+            end
+          end
+        end
+        StSkipWait: begin
+          part_q <= '0;
+          if (skip_ready) begin
+            if (skip_in_range) begin
+              state_q <= StSkipLoad;
+              rd_active_q <= 1'b1;
+              rd_chroma_q <= 1'b0;
+              rd_skip_q <= 1'b1;
+              rd_part_q <= '0;
+              rd_mv_q <= skip_mv;
+            end else begin
+              state_q <= StDone;
+            end
+            res_q.skip_valid <= skip_in_range;
+            res_q.skip_mv <= skip_mv;
+          end
+        end
+        StSkipLoad: begin
+          if (work_idle) begin
+            state_q <= StSkipLuma;
+            rd_active_q <= 1'b1;
+            rd_chroma_q <= 1'b1;
+          end
+        end
+        StSkipLuma: begin
+          if (work_idle && !chroma_busy) begin
+            state_q <= StDone;
+          end
+        end
+        StDone: begin
+          // Publish the result and hand the slot to the output
+          state_q <= StIdle;
+          res_push <= 1'b1;
+          res_q.token <= cur_q.token;
+          res_q.part <= cur_q.part;
+          res_q.cost <= part_cost_q[0] + part_cost_q[1] + part_cost_q[2] +
+              part_cost_q[3] + cost_t'(lambda_cur) * ((cur_q.part == Part16x16) ? 20'd1 :
+              (cur_q.part == Part8x8) ? 20'd9 : 20'd3);
+          res_q.skip_cost <= cost_t'(skip_satd);
+          for (int unsigned q = 0; q < 4; q++) begin
+            res_q.mv[q] <= (2'(q) <= num_parts) ? refined_q[q] : '0;
+          end
+          if (!pic_i.p_pic) begin
+            res_q <= '0;
+            res_q.token <= cur_q.token;
+          end
+          if (pic_i.p_pic) begin
+            left_part_q <= cur_q.part;
+            left_mv_q   <= refined_q;
+          end
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // Prediction buffers and output
+
+  kul_fme_out u_out (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .pic_start_i   (pic_start_i),
+    .p_pic_i       (pic_i.p_pic),
+    .src_valid_i   (in_fire),
+    .src_ready_o   (beat_in_ready),
+    .src_beat_i    (beat_push_data),
+    .slot_free_o   (slot_free),
+    .luma_valid_i  (luma_write),
+    .luma_skip_i   (luma_skip),
+    .luma_bx_i     (luma_bx),
+    .luma_by_i     (luma_by),
+    .luma_pred_i   (luma_pred),
+    .chroma_valid_i(chroma_valid),
+    .chroma_skip_i (chroma_tag.skip),
+    .chroma_row_i  (chroma_tag.row),
+    .chroma_col_i  (chroma_tag.col),
+    .chroma_width_i(4'(part_w >> 1)),
+    .chroma_pred_i (chroma_pred),
+    .done_i        (res_push),
+    .result_i      (res_q),
+    .out_valid_o   (out_valid_o),
+    .out_ready_i   (out_ready_i),
+    .out_result_o  (out_result_o),
+    .out_beat_o    (out_beat_o)
+  );
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  input_last_on_final_beat : assert property (@(posedge clk_i) disable iff (!rst_ni) in_fire |->
+      (in_beat_i.last == (in_count_q == 5'(SrcBeats - 1))))
+    else $error("kul_fme: input macroblock is not %0d beats", SrcBeats);
+  read_data_returns : assert property (@(posedge clk_i) disable iff (!rst_ni) ret_valid_q[Ret] |->
+      win_rsp_i.rd_valid)
+    else $error("kul_fme: window read data missing");
+  lock_stable : assert property (@(posedge clk_i) disable iff (!rst_ni) win_req_o.lock_valid &&
+      !win_rsp_i.lock_ready |=> win_req_o.lock_valid && $stable(win_req_o.lock_x) &&
+      $stable(win_req_o.lock_y))
+    else $error("kul_fme: lock request dropped or changed");
+  region_offset_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni) rd_fire &&
+      !rd_chroma_q |-> (32'(rd_offset) + RegionSize <= WinPixels))
+    else $error("kul_fme: luma region outside the three strips");
+  left_is_previous : assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StSkipWait)
+      && skip_ready && nb.left1.avail |-> md_seen_q && (md_q.addr + mb_addr_t'(1) ==
+      cur_q.token.addr))
+    else $error("kul_fme: skip built without the left notice");
+`endif
+// verilog_format: on
+
+endmodule

@@ -1,0 +1,279 @@
+// Search datapath of kul_ime. A 16 by 47 register array shifts in one window row a
+// cycle and presents 32 horizontally adjacent candidates to the absolute difference
+// array. The 4x4 sums are added up into the nine partition SADs, the vector cost is
+// added, and a two-stage minimum per partition feeds the running best of the macroblock.
+module kul_ime_sad
+  import kul_pkg::*;
+  import kul_motion_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  logic                         load_i,
+  input  logic     [ ImeCols-1:0][7:0] row_i,
+  input  ime_tag_t                     tag_i,
+  input  beat_t    [        15:0]      src_i,
+  input  mv_t      [         1:0]      pest_i,
+  input  logic     [         1:0][6:0] lambda_i,
+  output logic                         best_valid_o,
+  output logic                         best_slot_o,
+  output ime_key_t [ImeParts-1:0]      best_o,
+  output logic                         busy_o
+);
+
+  localparam int unsigned Lanes = ImeLanes;
+  localparam int unsigned Groups = 8;
+  localparam int unsigned GroupLanes = Lanes / Groups;
+
+  typedef logic [9:0] row_sum_t;
+  typedef logic [11:0] sad4_t;
+  typedef logic [13:0] sad8_t;
+  typedef logic [15:0] sad_t;
+  typedef logic [12:0] mv_cost_t;
+
+  // Reference array
+  logic [15:0][ImeCols-1:0][7:0] array_q;
+  ime_tag_t tag0_q;
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      for (int unsigned r = 0; r < 15; r++) begin
+        array_q[r] <= array_q[r+1];
+      end
+      array_q[15] <= row_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag0_q <= '0;
+    end else begin
+      tag0_q <= tag_i;
+      tag0_q.valid <= load_i && tag_i.valid;
+    end
+  end
+
+  // Absolute differences, summed per 4-pixel row of each 4x4 block
+  row_sum_t [Lanes-1:0][15:0][3:0] row_sum_d;
+  row_sum_t [Lanes-1:0][15:0][3:0] row_sum_q;
+  logic [Lanes-1:0][3:0] len_x_d;
+  logic [3:0] len_y_d;
+  ime_tag_t tag1_q;
+  logic [Lanes-1:0][3:0] len_x_q;
+  logic [3:0] len_y_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      for (int unsigned b = 0; b < 16; b++) begin
+        for (int unsigned i = 0; i < 4; i++) begin
+          row_sum_d[k][b][i] = '0;
+          for (int unsigned j = 0; j < 4; j++) begin
+            logic [7:0] s;
+            logic [7:0] r;
+            logic [7:0] ad;
+            s  = src_i[4*(b>>2)+i][8*(4*(b&3)+j)+:8];
+            r  = array_q[4*(b>>2)+i][k+4*(b&3)+j];
+            ad = (s > r) ? s - r : r - s;
+            row_sum_d[k][b][i] += row_sum_t'(ad);
+          end
+        end
+      end
+    end
+  end
+
+  // Vector cost lengths against the macroblock's predictor
+  always_comb begin
+    mv_t pest;
+    logic signed [13:0] dy4;
+    pest = pest_i[tag0_q.slot];
+    dy4 = signed'(14'({tag0_q.dy_index, 2'b00})) - 14'sd128;
+    len_y_d = mvd_bitlen(dy4 - 14'(pest.y));
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      logic [6:0] dx_offset;
+      logic signed [13:0] dx4;
+      dx_offset = {tag0_q.band, 5'(k)};
+      dx4 = signed'(14'({dx_offset, 2'b00})) - 14'sd256;
+      len_x_d[k] = mvd_bitlen(dx4 - 14'(pest.x));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    row_sum_q <= row_sum_d;
+    len_x_q   <= len_x_d;
+    len_y_q   <= len_y_d;
+  end
+
+  // 4x4 sums
+  sad4_t [Lanes-1:0][15:0] sad4_d;
+  sad4_t [Lanes-1:0][15:0] sad4_q;
+  logic [Lanes-1:0][5:0] bits_q;
+  ime_tag_t tag2_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      for (int unsigned b = 0; b < 16; b++) begin
+        sad4_d[k][b] = sad4_t'(row_sum_q[k][b][0]) + sad4_t'(row_sum_q[k][b][1]) +
+            sad4_t'(row_sum_q[k][b][2]) + sad4_t'(row_sum_q[k][b][3]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sad4_q <= sad4_d;
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      bits_q[k] <= ((6'(len_x_q[k]) + 6'(len_y_q)) << 1) + 6'd2;
+    end
+  end
+
+  // 8x8 sums and the lambda product
+  sad8_t [Lanes-1:0][3:0] sad8_d;
+  sad8_t [Lanes-1:0][3:0] sad8_q;
+  mv_cost_t [Lanes-1:0] mv_cost3_q;
+  ime_tag_t tag3_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      for (int unsigned q = 0; q < 4; q++) begin
+        int unsigned b0;
+        b0 = 8 * (q >> 1) + 2 * (q & 1);
+        sad8_d[k][q] = sad8_t'(sad4_q[k][b0]) + sad8_t'(sad4_q[k][b0+1]) +
+            sad8_t'(sad4_q[k][b0+4]) + sad8_t'(sad4_q[k][b0+5]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sad8_q <= sad8_d;
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      mv_cost3_q[k] <= mv_cost_t'(lambda_i[tag2_q.slot]) * mv_cost_t'(bits_q[k]);
+    end
+  end
+
+  // Partition sums: 16x16, 16x8 top and bottom, 8x16 left and right, four 8x8
+  sad_t [Lanes-1:0][ImeParts-1:0] part_q;
+  mv_cost_t [Lanes-1:0] mv_cost4_q;
+  ime_tag_t tag4_q;
+
+  always_ff @(posedge clk_i) begin
+    mv_cost4_q <= mv_cost3_q;
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      part_q[k][0] <= sad_t'(sad8_q[k][0]) + sad_t'(sad8_q[k][1]) + sad_t'(sad8_q[k][2]) +
+          sad_t'(sad8_q[k][3]);
+      part_q[k][1] <= sad_t'(sad8_q[k][0]) + sad_t'(sad8_q[k][1]);
+      part_q[k][2] <= sad_t'(sad8_q[k][2]) + sad_t'(sad8_q[k][3]);
+      part_q[k][3] <= sad_t'(sad8_q[k][0]) + sad_t'(sad8_q[k][2]);
+      part_q[k][4] <= sad_t'(sad8_q[k][1]) + sad_t'(sad8_q[k][3]);
+      for (int unsigned q = 0; q < 4; q++) begin
+        part_q[k][5+q] <= sad_t'(sad8_q[k][q]);
+      end
+    end
+  end
+
+  // Costs and compare keys
+  ime_key_t [Lanes-1:0][ImeParts-1:0] key_q;
+  ime_tag_t tag5_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      logic [6:0] dx_offset;
+      logic [6:0] abs_dx;
+      logic [6:0] abs_dy;
+      dx_offset = {tag4_q.band, 5'(k)};
+      abs_dx = dx_offset[6] ? {1'b0, dx_offset[5:0]} : 7'd64 - dx_offset;
+      abs_dy = tag4_q.dy_index[5] ? {2'b0, tag4_q.dy_index[4:0]} : 7'd32 - {1'b0, tag4_q.dy_index};
+      for (int unsigned p = 0; p < ImeParts; p++) begin
+        key_q[k][p].cost <= ImeCostWidth'(part_q[k][p]) + ImeCostWidth'(mv_cost4_q[k]);
+        key_q[k][p].l1   <= abs_dx + abs_dy;
+        key_q[k][p].dy   <= tag4_q.dy_index;
+        key_q[k][p].dx   <= dx_offset;
+      end
+    end
+  end
+
+  // Minimum over the lanes: 32 to 8, 8 to 2, then 2 to 1 with the running best
+  ime_key_t [Groups-1:0][ImeParts-1:0] group_min_q;
+  ime_key_t [1:0][ImeParts-1:0] pair_min_q;
+  ime_tag_t tag6_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The last stage needs only the flags of its tag
+  ime_tag_t tag7_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < ImeParts; p++) begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        group_min_q[g][p] <= key_min(
+            key_min(
+                key_q[GroupLanes*g][p], key_q[GroupLanes*g+1][p]
+            ),
+            key_min(
+                key_q[GroupLanes*g+2][p], key_q[GroupLanes*g+3][p])
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < ImeParts; p++) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        pair_min_q[h][p] <= key_min(
+            key_min(
+                group_min_q[4*h][p], group_min_q[4*h+1][p]
+            ),
+            key_min(
+                group_min_q[4*h+2][p], group_min_q[4*h+3][p])
+        );
+      end
+    end
+  end
+
+  // Running best of the macroblock
+  ime_key_t [ImeParts-1:0] best_q;
+
+  always_ff @(posedge clk_i) begin
+    if (tag7_q.valid) begin
+      for (int unsigned p = 0; p < ImeParts; p++) begin
+        ime_key_t row_min;
+        row_min = key_min(pair_min_q[0][p], pair_min_q[1][p]);
+        best_q[p] <= tag7_q.first ? row_min : key_min(best_q[p], row_min);
+      end
+    end
+  end
+
+  // Stage tags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag1_q <= '0;
+      tag2_q <= '0;
+      tag3_q <= '0;
+      tag4_q <= '0;
+      tag5_q <= '0;
+      tag6_q <= '0;
+      tag7_q <= '0;
+      best_valid_o <= 1'b0;
+      best_slot_o <= 1'b0;
+    end else begin
+      tag1_q <= tag0_q;
+      tag2_q <= tag1_q;
+      tag3_q <= tag2_q;
+      tag4_q <= tag3_q;
+      tag5_q <= tag4_q;
+      tag6_q <= tag5_q;
+      tag7_q <= tag6_q;
+      best_valid_o <= tag7_q.valid && tag7_q.last;
+      best_slot_o <= tag7_q.slot;
+    end
+  end
+
+  assign best_o = best_q;
+  assign busy_o = tag0_q.valid || tag1_q.valid || tag2_q.valid || tag3_q.valid ||
+      tag4_q.valid || tag5_q.valid || tag6_q.valid || tag7_q.valid;
+
+// verilog_format: off
+`ifndef SYNTHESIS
+  first_before_last : assert property (@(posedge clk_i) disable iff (!rst_ni) tag7_q.valid &&
+      tag7_q.last |-> !tag7_q.first)
+    else $error("kul_ime_sad: a macroblock with a single candidate row");
+`endif
+// verilog_format: on
+
+endmodule
