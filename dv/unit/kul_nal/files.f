@@ -1,0 +1,6 @@
+-f rtl/common.f
+rtl/bitstream/kul_cavlc_pkg.sv
+rtl/bitstream/kul_nal_pack.sv
+rtl/bitstream/kul_nal_ring.sv
+rtl/bitstream/kul_nal.sv
+dv/unit/kul_nal/tb_kul_nal.sv

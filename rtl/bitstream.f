@@ -1,0 +1,9 @@
+rtl/bitstream/kul_cavlc_pkg.sv
+rtl/bitstream/kul_cavlc_scan.sv
+rtl/bitstream/kul_cavlc_len.sv
+rtl/bitstream/kul_ec_block.sv
+rtl/bitstream/kul_ec_pack.sv
+rtl/bitstream/kul_ec.sv
+rtl/bitstream/kul_nal_pack.sv
+rtl/bitstream/kul_nal_ring.sv
+rtl/bitstream/kul_nal.sv

@@ -1,0 +1,691 @@
+// Macroblock syntax and CAVLC. Records enter a front stage that keeps the total_coeff
+// neighbour stores and gives each coefficient block its nC, and the scanned blocks queue
+// for the code engine. A sequencer writes each macroblock's slice markers, header codes
+// and residual in syntax order, and the packer turns the codes into fields for kul_nal.
+module kul_ec
+  import kul_pkg::*;
+  import kul_cavlc_pkg::*;
+#(
+  parameter cfg_t Cfg = EncCfg
+) (
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  pic_t       pic_i,
+  input  logic       pic_start_i,
+  input  logic       rec_valid_i,
+  output logic       rec_ready_o,
+  input  mb_rec_t    rec_i,
+  input  logic       blk_valid_i,
+  output logic       blk_ready_o,
+  input  coef_blk_t  blk_i,
+  output logic       out_valid_o,
+  input  logic       out_ready_i,
+  output bit_field_t out_o
+);
+
+  localparam int unsigned ColumnWidth = $clog2(Cfg.max_width_mbs);
+  localparam int unsigned TcWidth = 5;
+  localparam int unsigned RowStoreWidth = 8 * TcWidth;
+  localparam int unsigned HeaderPairs = 8;
+  localparam int unsigned RunWidth = 17;
+
+  // What the sequencer needs of a record
+  typedef struct packed {
+    mb_token_t token;
+    mb_type_e mb_type;
+    logic transform_8x8;
+    logic [1:0] i16_mode;
+    logic [1:0] chroma_mode;
+    logic [15:0] prev_intra_flag;
+    logic [15:0][2:0] rem_intra_mode;
+    mv_t [3:0] mvd;
+    logic [5:0] cbp;
+    logic signed [6:0] qp_delta;
+  } syntax_t;
+
+  typedef enum logic [1:0] {
+    FrontIdle,
+    FrontLoad,
+    FrontBlocks,
+    FrontFinish
+  } front_e;
+
+  typedef enum logic [3:0] {
+    SeqIdle,
+    SeqStart,
+    SeqBody,
+    SeqHeader,
+    SeqAlign,
+    SeqResidual,
+    SeqSkipLast,
+    SeqMbEnd,
+    SeqSliceEnd
+  } seq_e;
+
+  function automatic logic has_blocks(input mb_type_e mb_type, input logic [5:0] cbp);
+    return (mb_type == MbIPcm) || (mb_type == MbI16x16) || (mb_type != MbPSkip && cbp != '0);
+  endfunction
+
+  function automatic logic is_intra(input mb_type_e mb_type);
+    return (mb_type == MbI4x4) || (mb_type == MbI8x8) || (mb_type == MbI16x16) ||
+        (mb_type == MbIPcm);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Front: neighbour counts and nC
+
+  front_e front_q;
+  logic [ColumnWidth-1:0] front_x_q;
+  logic front_left_q;
+  logic front_up_q;
+  logic [15:0][TcWidth-1:0] luma_tc_q;
+  logic [1:0][3:0][TcWidth-1:0] chroma_tc_q;
+  logic [3:0][TcWidth-1:0] left_luma_q;
+  logic [1:0][1:0][TcWidth-1:0] left_chroma_q;
+  logic [3:0][TcWidth-1:0] up_luma_q;
+  logic [1:0][1:0][TcWidth-1:0] up_chroma_q;
+  logic [RowStoreWidth-1:0] row_rdata;
+  logic [RowStoreWidth-1:0] row_wdata;
+  logic row_write;
+  logic emit_in_ready;
+  logic rec_take;
+  logic blk_take;
+  logic front_has_blocks_q;
+
+  logic s1_valid_q;
+  logic s1_ready;
+  coef_blk_t s1_blk_q;
+  logic signed [5:0] s1_nc_q;
+  logic [4:0] s1_max_q;
+
+  assign rec_ready_o = (front_q == FrontIdle) && emit_in_ready;
+  assign rec_take = rec_valid_i && rec_ready_o;
+  assign blk_ready_o = (front_q == FrontBlocks) && (!s1_valid_q || s1_ready);
+  assign blk_take = blk_valid_i && blk_ready_o;
+  assign row_write = (front_q == FrontFinish);
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      row_wdata[i*TcWidth+:TcWidth] = luma_tc_q[12+i];
+    end
+    for (int c = 0; c < 2; c++) begin
+      for (int i = 0; i < 2; i++) begin
+        row_wdata[(4+2*c+i)*TcWidth+:TcWidth] = chroma_tc_q[c][2+i];
+      end
+    end
+  end
+
+  kul_ram_1r1w #(
+    .Depth(Cfg.max_width_mbs),
+    .Width(RowStoreWidth)
+  ) u_row_store (
+    .clk_i  (clk_i),
+    .we_i   (row_write),
+    .waddr_i(front_x_q),
+    .wdata_i(row_wdata),
+    .re_i   (rec_take),
+    .raddr_i(ColumnWidth'(rec_i.token.x)),
+    .rdata_o(row_rdata)
+  );
+
+  // Block position and its nC
+  logic [1:0] blk_x;
+  logic [1:0] blk_y;
+  logic blk_chroma;
+  logic blk_comp;
+  logic [TcWidth-1:0] count_a;
+  logic [TcWidth-1:0] count_b;
+  logic avail_a;
+  logic avail_b;
+  logic signed [5:0] blk_nc;
+  logic [4:0] blk_max;
+  logic [4:0] blk_total;
+
+  always_comb begin
+    blk_chroma = (blk_i.kind == BlkChromaAc);
+    blk_comp = blk_i.index[2];
+    if (blk_chroma) begin
+      blk_x = {1'b0, blk_i.index[0]};
+      blk_y = {1'b0, blk_i.index[1]};
+    end else if (blk_i.kind == BlkLumaDc) begin
+      blk_x = '0;
+      blk_y = '0;
+    end else begin
+      blk_x = {blk_i.index[2], blk_i.index[0]};
+      blk_y = {blk_i.index[3], blk_i.index[1]};
+    end
+
+    avail_a = (blk_x != '0) || front_left_q;
+    avail_b = (blk_y != '0) || front_up_q;
+    if (blk_chroma) begin
+      count_a = (blk_x != '0) ? chroma_tc_q[blk_comp][{blk_y[0], 1'b0}] :
+          left_chroma_q[blk_comp][blk_y[0]];
+      count_b = (blk_y != '0) ? chroma_tc_q[blk_comp][{1'b0, blk_x[0]}] :
+          up_chroma_q[blk_comp][blk_x[0]];
+    end else begin
+      count_a = (blk_x != '0) ? luma_tc_q[{blk_y, blk_x - 2'd1}] : left_luma_q[blk_y];
+      count_b = (blk_y != '0) ? luma_tc_q[{blk_y - 2'd1, blk_x}] : up_luma_q[blk_x];
+    end
+
+    // nC from the available neighbours
+    if (blk_i.kind == BlkChromaDc) blk_nc = -6'sd1;
+    else if (avail_a && avail_b) blk_nc = 6'((count_a + count_b + TcWidth'(1)) >> 1);
+    else if (avail_a) blk_nc = 6'(count_a);
+    else if (avail_b) blk_nc = 6'(count_b);
+    else blk_nc = '0;
+
+    case (blk_i.kind)
+      BlkLumaAc, BlkChromaAc: blk_max = 5'd15;
+      BlkChromaDc: blk_max = 5'd4;
+      default: blk_max = 5'd16;
+    endcase
+
+    blk_total = '0;
+    for (int i = 0; i < 16; i++) begin
+      blk_total = blk_total + 5'((blk_i.level[i] != '0) && (5'(i) < blk_max));
+    end
+  end
+
+  // Front state and counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_q <= FrontIdle;
+      front_x_q <= '0;
+      front_left_q <= 1'b0;
+      front_up_q <= 1'b0;
+      front_has_blocks_q <= 1'b0;
+      luma_tc_q <= '0;
+      chroma_tc_q <= '0;
+      left_luma_q <= '0;
+      left_chroma_q <= '0;
+      up_luma_q <= '0;
+      up_chroma_q <= '0;
+    end else begin
+      case (front_q)
+        FrontIdle: begin
+          if (rec_take) begin
+            front_q <= FrontLoad;
+            front_x_q <= ColumnWidth'(rec_i.token.x);
+            front_left_q <= avail_left(rec_i.token);
+            front_up_q <= avail_up(rec_i.token, pic_i.width_mbs);
+            front_has_blocks_q <= has_blocks(rec_i.mb_type, rec_i.cbp);
+            // I_PCM counts 16 in every block, other blocks start at zero
+            for (int i = 0; i < 16; i++) begin
+              luma_tc_q[i] <= (rec_i.mb_type == MbIPcm) ? TcWidth'(16) : '0;
+            end
+            for (int c = 0; c < 2; c++) begin
+              for (int i = 0; i < 4; i++) begin
+                chroma_tc_q[c][i] <= (rec_i.mb_type == MbIPcm) ? TcWidth'(16) : '0;
+              end
+            end
+          end
+        end
+
+        FrontLoad: begin
+          for (int i = 0; i < 4; i++) begin
+            up_luma_q[i] <= row_rdata[i*TcWidth+:TcWidth];
+          end
+          for (int c = 0; c < 2; c++) begin
+            for (int i = 0; i < 2; i++) begin
+              up_chroma_q[c][i] <= row_rdata[(4+2*c+i)*TcWidth+:TcWidth];
+            end
+          end
+          front_q <= front_has_blocks_q ? FrontBlocks : FrontFinish;
+        end
+
+        FrontBlocks: begin
+          if (blk_take) begin
+            if (blk_i.kind == BlkLuma4x4 || blk_i.kind == BlkLumaAc) begin
+              luma_tc_q[{blk_y, blk_x}] <= blk_total;
+            end else if (blk_chroma) begin
+              chroma_tc_q[blk_comp][{blk_y[0], blk_x[0]}] <= blk_total;
+            end
+            if (blk_i.last) front_q <= FrontFinish;
+          end
+        end
+
+        default: begin
+          for (int i = 0; i < 4; i++) begin
+            left_luma_q[i] <= luma_tc_q[{2'(i), 2'd3}];
+          end
+          for (int c = 0; c < 2; c++) begin
+            for (int i = 0; i < 2; i++) begin
+              left_chroma_q[c][i] <= chroma_tc_q[c][{1'(i), 1'b1}];
+            end
+          end
+          front_q <= FrontIdle;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Scan and code engine
+
+  scan_blk_t scan;
+  level_t [15:0] scan_list;
+  logic scan_ready;
+  logic queue_valid;
+  logic queue_ready;
+  scan_blk_t queue_head;
+  logic engine_valid;
+  logic engine_ready;
+  chunk_t engine_chunk;
+  logic engine_mb_last;
+
+  assign s1_ready = scan_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_blk_q <= '0;
+      s1_nc_q <= '0;
+      s1_max_q <= '0;
+    end else if (!s1_valid_q || s1_ready) begin
+      s1_valid_q <= blk_take;
+      if (blk_take) begin
+        s1_blk_q <= blk_i;
+        s1_nc_q <= blk_nc;
+        s1_max_q <= blk_max;
+      end
+    end
+  end
+
+  kul_cavlc_scan u_scan (
+    .level_i    (s1_blk_q.level),
+    .max_coeff_i(s1_max_q),
+    .total_o    (scan.total),
+    .ones_o     (scan.ones),
+    .ones_sign_o(scan.ones_sign),
+    .zeros_o    (scan.zeros),
+    .list_o     (scan_list),
+    .run_o      (scan.run)
+  );
+
+  always_comb begin
+    scan.kind = s1_blk_q.kind;
+    scan.mb_last = s1_blk_q.last;
+    scan.table_sel = token_table(s1_nc_q);
+    scan.full = (scan.total == s1_max_q);
+    // I_PCM samples pass in block order
+    scan.list = (s1_blk_q.kind == BlkPcm) ? s1_blk_q.level : scan_list;
+  end
+
+  kul_fifo #(
+    .data_t(scan_blk_t),
+    .Depth (2)
+  ) u_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
+    .in_valid_i (s1_valid_q),
+    .in_ready_o (scan_ready),
+    .in_data_i  (scan),
+    .out_valid_o(queue_valid),
+    .out_ready_i(queue_ready),
+    .out_data_o (queue_head),
+    .count_o    ()
+  );
+
+  kul_ec_block u_block (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .in_valid_i   (queue_valid),
+    .in_ready_o   (queue_ready),
+    .in_i         (queue_head),
+    .out_valid_o  (engine_valid),
+    .out_ready_i  (engine_ready),
+    .out_o        (engine_chunk),
+    .out_mb_last_o(engine_mb_last)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Sequencer
+
+  logic emit_valid;
+  logic emit_pop;
+  syntax_t emit_in;
+  syntax_t emit_head;
+  syntax_t mb_q;
+  seq_e seq_q;
+  logic slice_open_q;
+  logic held_q;
+  mb_addr_t held_addr_q;
+  epoch_t held_epoch_q;
+  logic [RunWidth-1:0] skip_run_q;
+  logic [HeaderPairs-1:0] pairs_left_q;
+  logic chunk_valid_q;
+  chunk_t chunk_q;
+  logic chunk_ready;
+  logic chunk_free;
+  logic head_starts;
+
+  assign emit_in = '{
+      token: rec_i.token,
+      mb_type: rec_i.mb_type,
+      transform_8x8: rec_i.transform_8x8,
+      i16_mode: rec_i.i16_mode,
+      chroma_mode: rec_i.chroma_mode,
+      prev_intra_flag: rec_i.prev_intra_flag,
+      rem_intra_mode: rec_i.rem_intra_mode,
+      mvd: rec_i.mvd,
+      cbp: rec_i.cbp,
+      qp_delta: rec_i.qp_delta
+  };
+
+  kul_fifo #(
+    .data_t(syntax_t),
+    .Depth (2)
+  ) u_emit (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
+    .in_valid_i (rec_take),
+    .in_ready_o (emit_in_ready),
+    .in_data_i  (emit_in),
+    .out_valid_o(emit_valid),
+    .out_ready_i(emit_pop),
+    .out_data_o (emit_head),
+    .count_o    ()
+  );
+
+  assign chunk_free = !chunk_valid_q || chunk_ready;
+  assign head_starts = emit_valid && (emit_head.token.addr == emit_head.token.slice_first);
+
+  function automatic chunk_t data_chunk(input code_t first, input code_t second);
+    chunk_t chunk;
+    chunk = '0;
+    chunk.kind = FieldData;
+    chunk.bits = (ChunkWidth'(first.bits) << second.len) | ChunkWidth'(second.bits);
+    chunk.len = ChunkLenWidth'(first.len) + ChunkLenWidth'(second.len);
+    return chunk;
+  endfunction
+
+  function automatic chunk_t marker_chunk(input field_kind_e kind, input logic [31:0] bits);
+    chunk_t chunk;
+    chunk = '0;
+    chunk.marker = 1'b1;
+    chunk.kind = kind;
+    chunk.marker_bits = bits;
+    return chunk;
+  endfunction
+
+  function automatic code_t bit_code(input logic [31:0] bits, input int unsigned len);
+    return '{bits: bits, len: 6'(len)};
+  endfunction
+
+  // Intra prediction modes of blocks first to first + count - 1
+  function automatic code_t mode_code(input syntax_t mb, input int unsigned first,
+                                      input int unsigned count);
+    code_t code;
+    code = '0;
+    for (int unsigned i = first; i < first + count; i++) begin
+      if (mb.prev_intra_flag[i]) begin
+        code.bits = (code.bits << 1) | 32'd1;
+        code.len = code.len + 6'd1;
+      end else begin
+        code.bits = (code.bits << 4) | 32'(mb.rem_intra_mode[i]);
+        code.len = code.len + 6'd4;
+      end
+    end
+    return code;
+  endfunction
+
+  // Header pairs of one macroblock, in syntax order
+  code_t [HeaderPairs-1:0] pair_first;
+  code_t [HeaderPairs-1:0] pair_second;
+  logic [HeaderPairs-1:0] pair_used;
+
+  always_comb begin
+    logic [5:0] i_type;
+    logic [5:0] type_value;
+    logic intra;
+    logic [2:0] partitions;
+    code_t cbp_code;
+
+    intra = is_intra(mb_q.mb_type);
+    case (mb_q.mb_type)
+      MbI16x16: i_type = 6'd1 + 6'(mb_q.i16_mode) + 6'd4 * 6'(mb_q.cbp[5:4]) +
+          ((mb_q.cbp[3:0] != '0) ? 6'd12 : 6'd0);
+      MbIPcm: i_type = 6'd25;
+      default: i_type = '0;
+    endcase
+    if (!pic_i.p_pic) type_value = i_type;
+    else if (intra) type_value = i_type + 6'd5;
+    else begin
+      case (mb_q.mb_type)
+        MbP16x8: type_value = 6'd1;
+        MbP8x16: type_value = 6'd2;
+        MbP8x8: type_value = 6'd3;
+        default: type_value = 6'd0;
+      endcase
+    end
+    case (mb_q.mb_type)
+      MbP16x16: partitions = 3'd1;
+      MbP16x8, MbP8x16: partitions = 3'd2;
+      MbP8x8: partitions = 3'd4;
+      default: partitions = 3'd0;
+    endcase
+
+    pair_first = '0;
+    pair_second = '0;
+
+    // mb_skip_run and mb_type
+    if (pic_i.p_pic) pair_first[0] = ue_code(skip_run_q);
+    pair_second[0] = ue_code(17'(type_value));
+
+    // transform_size_8x8_flag, sub_mb_type and the intra modes
+    if (mb_q.mb_type == MbI4x4 || mb_q.mb_type == MbI8x8) begin
+      pair_first[1] = bit_code(32'(mb_q.transform_8x8), 1);
+    end else if (mb_q.mb_type == MbP8x8) begin
+      pair_first[1] = bit_code(32'hf, 4);
+    end
+    if (mb_q.mb_type == MbI4x4) begin
+      pair_second[1] = mode_code(mb_q, 0, 8);
+      pair_first[2] = mode_code(mb_q, 8, 8);
+    end else if (mb_q.mb_type == MbI8x8) begin
+      pair_second[1] = mode_code(mb_q, 0, 4);
+    end
+    if (intra && mb_q.mb_type != MbIPcm) pair_second[2] = ue_code(17'(mb_q.chroma_mode));
+
+    // mvd_l0
+    for (int i = 0; i < 4; i++) begin
+      if (3'(i) < partitions) begin
+        pair_first[3+i] = se_code(16'(mb_q.mvd[i].x));
+        pair_second[3+i] = se_code(16'(mb_q.mvd[i].y));
+      end
+    end
+
+    // coded_block_pattern with the inter transform flag, then mb_qp_delta
+    cbp_code = ue_code(17'(cbp_code_num(mb_q.cbp, intra)));
+    if (!intra && mb_q.cbp[3:0] != '0) begin
+      cbp_code.bits = (cbp_code.bits << 1) | 32'(mb_q.transform_8x8);
+      cbp_code.len = cbp_code.len + 6'd1;
+    end
+    if (mb_q.mb_type != MbI16x16 && mb_q.mb_type != MbIPcm) pair_first[7] = cbp_code;
+    if (mb_q.mb_type == MbI16x16 || (mb_q.mb_type != MbIPcm && mb_q.cbp != '0)) begin
+      pair_second[7] = se_code(16'(mb_q.qp_delta));
+    end
+
+    for (int i = 0; i < HeaderPairs; i++) begin
+      pair_used[i] = (pair_first[i].len != '0) || (pair_second[i].len != '0);
+    end
+  end
+
+  // Next header pair to send
+  logic [2:0] pair_next;
+  logic pair_found;
+  logic [HeaderPairs-1:0] pairs_after;
+
+  always_comb begin
+    pair_next = '0;
+    pair_found = 1'b0;
+    for (int i = HeaderPairs - 1; i >= 0; i--) begin
+      if (pairs_left_q[i]) begin
+        pair_next = 3'(i);
+        pair_found = 1'b1;
+      end
+    end
+    pairs_after = pairs_left_q & ~(HeaderPairs'(1) << pair_next);
+  end
+
+  assign engine_ready = (seq_q == SeqResidual) && chunk_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q <= SeqIdle;
+      mb_q <= '0;
+      slice_open_q <= 1'b0;
+      held_q <= 1'b0;
+      held_addr_q <= '0;
+      held_epoch_q <= '0;
+      skip_run_q <= '0;
+      pairs_left_q <= '0;
+      chunk_valid_q <= 1'b0;
+      chunk_q <= '0;
+    end else if (pic_start_i) begin
+      seq_q <= SeqIdle;
+      slice_open_q <= 1'b0;
+      held_q <= 1'b0;
+      skip_run_q <= '0;
+      if (chunk_ready) chunk_valid_q <= 1'b0;
+    end else begin
+      if (chunk_ready) chunk_valid_q <= 1'b0;
+
+      if (chunk_free) begin
+        case (seq_q)
+          SeqIdle: begin
+            if (emit_valid) begin
+              if (held_q && head_starts && skip_run_q != '0) begin
+                // The slice ended in skipped macroblocks, whose run goes with the last one
+                chunk_valid_q <= 1'b1;
+                chunk_q <= data_chunk('0, ue_code(skip_run_q));
+                skip_run_q <= '0;
+              end else if (held_q) begin
+                chunk_valid_q <= 1'b1;
+                chunk_q <= marker_chunk(FieldMbEnd, {13'd0, held_epoch_q, held_addr_q});
+                held_q <= 1'b0;
+              end else if (head_starts && slice_open_q) begin
+                chunk_valid_q <= 1'b1;
+                chunk_q <= marker_chunk(FieldSliceEnd, '0);
+                slice_open_q <= 1'b0;
+              end else begin
+                mb_q <= emit_head;
+                seq_q <= SeqStart;
+              end
+            end
+          end
+
+          SeqStart: begin
+            if (mb_q.token.addr == mb_q.token.slice_first) begin
+              chunk_valid_q <= 1'b1;
+              chunk_q <= marker_chunk(FieldSliceStart, {10'd0, mb_q.token.qp, mb_q.token.addr});
+              slice_open_q <= 1'b1;
+              skip_run_q <= '0;
+            end
+            seq_q <= SeqBody;
+          end
+
+          SeqBody: begin
+            if (mb_q.mb_type == MbPSkip) begin
+              skip_run_q <= skip_run_q + RunWidth'(1);
+              if (mb_q.token.last) begin
+                seq_q <= SeqSkipLast;
+              end else begin
+                held_q <= 1'b1;
+                held_addr_q <= mb_q.token.addr;
+                held_epoch_q <= mb_q.token.epoch;
+                seq_q <= SeqIdle;
+              end
+            end else begin
+              pairs_left_q <= pair_used;
+              seq_q <= SeqHeader;
+            end
+          end
+
+          SeqHeader: begin
+            if (pair_found) begin
+              chunk_valid_q <= 1'b1;
+              chunk_q <= data_chunk(pair_first[pair_next], pair_second[pair_next]);
+            end
+            pairs_left_q <= pairs_after;
+            if (pairs_after == '0) begin
+              skip_run_q <= '0;
+              if (mb_q.mb_type == MbIPcm) seq_q <= SeqAlign;
+              else if (has_blocks(mb_q.mb_type, mb_q.cbp)) seq_q <= SeqResidual;
+              else seq_q <= SeqMbEnd;
+            end
+          end
+
+          SeqAlign: begin
+            // pcm_alignment_zero_bit depends on the slice header length, so kul_nal pads
+            chunk_valid_q <= 1'b1;
+            chunk_q <= marker_chunk(FieldData, 32'd1);
+            seq_q <= SeqResidual;
+          end
+
+          SeqResidual: begin
+            if (engine_valid) begin
+              chunk_valid_q <= 1'b1;
+              chunk_q <= engine_chunk;
+              if (engine_mb_last) seq_q <= SeqMbEnd;
+            end
+          end
+
+          SeqSkipLast: begin
+            chunk_valid_q <= 1'b1;
+            chunk_q <= data_chunk('0, ue_code(skip_run_q));
+            skip_run_q <= '0;
+            seq_q <= SeqMbEnd;
+          end
+
+          SeqMbEnd: begin
+            chunk_valid_q <= 1'b1;
+            chunk_q <= marker_chunk(FieldMbEnd, {13'd0, mb_q.token.epoch, mb_q.token.addr});
+            seq_q <= mb_q.token.last ? SeqSliceEnd : SeqIdle;
+          end
+
+          default: begin
+            chunk_valid_q <= 1'b1;
+            chunk_q <= marker_chunk(FieldSliceEnd, '0);
+            slice_open_q <= 1'b0;
+            seq_q <= SeqIdle;
+          end
+        endcase
+      end
+    end
+  end
+
+  assign emit_pop = (seq_q == SeqIdle) && chunk_free && emit_valid && !held_q &&
+      !(head_starts && slice_open_q) && !pic_start_i;
+
+  kul_ec_pack u_pack (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (chunk_valid_q),
+    .in_ready_o (chunk_ready),
+    .in_i       (chunk_q),
+    .out_valid_o(out_valid_o),
+    .out_ready_i(out_ready_i),
+    .out_o      (out_o)
+  );
+
+`ifndef SYNTHESIS
+  rec_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_valid_i && !rec_ready_o |=> rec_valid_i && $stable(rec_i))
+    else $error("kul_ec: record changed under backpressure");
+  blk_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      blk_valid_i && !blk_ready_o |=> blk_valid_i && $stable(blk_i))
+    else $error("kul_ec: block changed under backpressure");
+  out_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
+    else $error("kul_ec: field changed under backpressure");
+  pcm_blocks_only_for_pcm : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_q == SeqResidual && engine_valid |-> has_blocks(mb_q.mb_type, mb_q.cbp))
+    else $error("kul_ec: residual chunk for a macroblock without blocks");
+  skip_in_p_only : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_q == SeqBody && mb_q.mb_type == MbPSkip |-> pic_i.p_pic)
+    else $error("kul_ec: P_Skip in an I picture");
+`endif
+
+endmodule

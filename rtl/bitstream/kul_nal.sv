@@ -1,0 +1,452 @@
+// NAL assembler. A header sequencer writes the parameter sets, the SEI and each slice
+// header as bit items and passes the slice data fields of kul_ec between them. Items are
+// packed into bytes with emulation prevention and start codes, and the ring writer puts
+// them in the bitstream ring. Each macroblock is committed at its FieldMbEnd.
+module kul_nal
+  import kul_pkg::*;
+  import kul_cavlc_pkg::*;
+#(
+  parameter cfg_t Cfg = EncCfg,
+  parameter type dma_wr_req_t = kul_pkg::dma_wr_req_t,
+  parameter type dma_wr_rsp_t = kul_pkg::dma_wr_rsp_t
+) (
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  pic_t        pic_i,
+  input  logic        pic_start_i,
+  input  logic        in_valid_i,
+  output logic        in_ready_o,
+  input  bit_field_t  in_i,
+  output logic        commit_valid_o,
+  output commit_t     commit_o,
+  input  logic        rc_seq_ready_i,
+  input  logic [23:0] init_cpb_delay_i,
+  output logic        pic_bits_valid_o,
+  output logic [31:0] pic_bits_o,
+  input  logic        filler_valid_i,
+  input  logic [31:0] filler_bytes_i,
+  input  ring_t       ring_i,
+  output logic [31:0] ring_wr_ptr_o,
+  output dma_wr_req_t dma_req_o,
+  input  dma_wr_rsp_t dma_rsp_i,
+  output logic        pic_done_o,
+  output logic [31:0] pic_bytes_o,
+  output logic [31:0] pic_offset_o
+);
+
+  localparam logic [1:0] CtlData = 2'd0;
+  localparam logic [1:0] CtlNalStart = 2'd1;
+  localparam logic [1:0] CtlMark = 2'd2;
+  localparam logic [1:0] CtlFlush = 2'd3;
+
+  typedef enum logic [3:0] {
+    NalIdle,
+    NalSps,
+    NalPps,
+    NalSeiWait,
+    NalSei,
+    NalFields,
+    NalSlice,
+    NalMark,
+    NalMarkWait,
+    NalFillerWait,
+    NalFiller,
+    NalFlush,
+    NalDoneWait
+  } state_e;
+
+  typedef struct packed {
+    logic used;
+    logic [1:0] ctl;
+    logic [31:0] bits;
+    logic [5:0] len;
+  } item_t;
+
+  state_e state_q;
+  logic [4:0] step_q;
+  logic [2:0] bit_pos_q;
+  logic [15:0] mb_bits_q;
+  logic last_mb_q;
+  mb_addr_t first_mb_q;
+  qp_t slice_qp_q;
+  logic [31:0] filler_left_q;
+
+  logic item_valid_q;
+  item_t item_q;
+  logic item_ready;
+  logic item_free;
+
+  logic mark;
+  logic [31:0] mark_bytes;
+  logic flush_done;
+  logic [31:0] flush_bytes;
+
+  // ue(v) of values up to 32 bits, leading zeros implied past 32 bits
+  function automatic item_t ue_item(input logic [31:0] value);
+    logic [32:0] plus_one;
+    logic [5:0] length;
+    plus_one = {1'b0, value} + 33'd1;
+    length = '0;
+    for (int i = 0; i < 33; i++) begin
+      if (plus_one[i]) length = 6'(i + 1);
+    end
+    return '{used: 1'b1, ctl: CtlData, bits: plus_one[31:0], len: 6'(2 * length - 6'd1)};
+  endfunction
+
+  function automatic item_t se_item(input logic signed [15:0] value);
+    code_t code;
+    code = se_code(value);
+    return '{used: 1'b1, ctl: CtlData, bits: code.bits, len: code.len};
+  endfunction
+
+  function automatic item_t fixed_item(input logic [31:0] bits, input int unsigned len);
+    return '{used: 1'b1, ctl: CtlData, bits: bits, len: 6'(len)};
+  endfunction
+
+  function automatic item_t nal_item(input logic [7:0] header);
+    return '{used: 1'b1, ctl: CtlNalStart, bits: 32'(header), len: 6'd0};
+  endfunction
+
+  // Sequence parameters derived from the picture context
+  logic [MbXWidth:0] width_mbs;
+  logic [MbYWidth:0] height_mbs;
+  logic cropping;
+  logic [31:0] crop_right;
+  logic [31:0] crop_bottom;
+  logic idr;
+  logic rc;
+  logic [2:0] trailing_len;
+
+  assign width_mbs = pic_i.width_mbs;
+  assign height_mbs = pic_i.height_mbs;
+  assign crop_right = 32'(({width_mbs, 4'd0} - 13'(pic_i.cmd.seq.width)) >> 1);
+  assign crop_bottom = 32'(({height_mbs, 4'd0} - 13'(pic_i.cmd.seq.height)) >> 1);
+  assign cropping = (crop_right != '0) || (crop_bottom != '0);
+  assign idr = pic_i.cmd.frame.idr;
+  assign rc = pic_i.cmd.seq.rc_enable;
+  assign trailing_len = 3'd0 - bit_pos_q;
+
+  // rbsp_trailing_bits, a one and zeros to the byte boundary
+  item_t trailing;
+  assign trailing = fixed_item(32'd1 << (4'd7 - 4'(bit_pos_q)), 32'd8 - 32'(bit_pos_q));
+
+  // Header items by step
+  item_t item;
+  logic last_step;
+
+  always_comb begin
+    item = '0;
+    last_step = 1'b0;
+    case (state_q)
+      NalSps: begin
+        case (step_q)
+          5'd0: item = nal_item(8'h67);
+          5'd1: item = fixed_item({8'd100, 8'd0, 8'd51}, 24);
+          5'd2: item = fixed_item(32'hacb4, 16);
+          5'd3: item = ue_item(32'(width_mbs) - 32'd1);
+          5'd4: item = ue_item(32'(height_mbs) - 32'd1);
+          5'd5: item = fixed_item({29'd0, 2'b11, cropping}, 3);
+          5'd6: if (cropping) item = ue_item('0);
+          5'd7: if (cropping) item = ue_item(crop_right);
+          5'd8: if (cropping) item = ue_item('0);
+          5'd9: if (cropping) item = ue_item(crop_bottom);
+          5'd10: item = fixed_item(32'h21, 6);
+          5'd11: item = fixed_item(32'(pic_i.cmd.seq.fps_den), 32);
+          5'd12: item = fixed_item({15'd0, pic_i.cmd.seq.fps_num, 1'b0}, 32);
+          5'd13: item = fixed_item({31'd1, rc}, 2);
+          5'd14: if (rc) item = fixed_item(32'h100, 9);
+          5'd15: if (rc) item = ue_item((pic_i.cmd.seq.bitrate >> 6) - 32'd1);
+          5'd16: if (rc) item = ue_item((pic_i.cmd.seq.cpb_size >> 4) - 32'd1);
+          5'd17: if (rc) item = fixed_item({1'b1, 5'd23, 5'd23, 5'd23, 5'd24}, 21);
+          5'd18: item = fixed_item('0, rc ? 4 : 3);
+          default: begin
+            item = trailing;
+            last_step = 1'b1;
+          end
+        endcase
+      end
+
+      NalPps: begin
+        case (step_q)
+          5'd0: item = nal_item(8'h68);
+          5'd1: item = fixed_item(32'hce3, 12);
+          5'd2: item = se_item(16'(pic_i.cmd.seq.chroma_qp_offset));
+          5'd3: item = fixed_item(32'h12, 5);
+          5'd4: item = se_item(16'(pic_i.cmd.seq.chroma_qp_offset));
+          default: begin
+            item = trailing;
+            last_step = 1'b1;
+          end
+        endcase
+      end
+
+      NalSei: begin
+        case (step_q)
+          5'd0: item = nal_item(8'h06);
+          5'd1: if (idr) item = fixed_item(32'h0007, 16);
+          5'd2: if (idr) item = fixed_item({7'd0, 1'b1, init_cpb_delay_i}, 25);
+          5'd3: if (idr) item = fixed_item(32'h40, 31);
+          5'd4: item = fixed_item(32'h0106, 16);
+          5'd5: item = fixed_item({7'd0, pic_i.pics_since_idr, 1'b0}, 24);
+          5'd6: item = fixed_item('0, 24);
+          default: begin
+            item = trailing;
+            last_step = 1'b1;
+          end
+        endcase
+      end
+
+      NalSlice: begin
+        case (step_q)
+          5'd0: item = nal_item(idr ? 8'h65 : 8'h61);
+          5'd1: item = ue_item(32'(first_mb_q));
+          5'd2: item = ue_item(pic_i.p_pic ? 32'd0 : 32'd2);
+          5'd3: item = fixed_item({27'd1, pic_i.frame_num}, 5);
+          5'd4: if (idr) item = ue_item(32'(pic_i.idr_pic_id));
+          5'd5: if (pic_i.p_pic) item = fixed_item('0, 2);
+          5'd6: item = fixed_item('0, idr ? 2 : 1);
+          5'd7: item = se_item(16'(slice_qp_q) - 16'sd26);
+          5'd8: item = ue_item(32'(pic_i.cmd.seq.deblock_disable));
+          5'd9: if (!pic_i.cmd.seq.deblock_disable) item = se_item(16'(pic_i.cmd.seq.alpha_offset_div2));
+          default: begin
+            if (!pic_i.cmd.seq.deblock_disable) item = se_item(16'(pic_i.cmd.seq.beta_offset_div2));
+            last_step = 1'b1;
+          end
+        endcase
+      end
+
+      default: ;
+    endcase
+  end
+
+  assign item_free = !item_valid_q || item_ready;
+
+  // Fields from kul_ec
+  logic field_take;
+  item_t field_item;
+
+  always_comb begin
+    field_item = '0;
+    if (in_i.kind == FieldData) begin
+      if (in_i.len != '0) begin
+        field_item = '{used: 1'b1, ctl: CtlData, bits: in_i.bits, len: in_i.len};
+      end else if (bit_pos_q != '0) begin
+        // pcm_alignment_zero_bit up to the byte boundary
+        field_item = fixed_item('0, 32'(trailing_len));
+      end
+    end else if (in_i.kind == FieldSliceEnd) begin
+      field_item = trailing;
+    end
+  end
+
+  assign field_take = (state_q == NalFields) && in_valid_i && item_free;
+  assign in_ready_o = (state_q == NalFields) && item_free;
+
+  // Sequencer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= NalIdle;
+      step_q <= '0;
+      bit_pos_q <= '0;
+      mb_bits_q <= '0;
+      last_mb_q <= 1'b0;
+      first_mb_q <= '0;
+      slice_qp_q <= '0;
+      filler_left_q <= '0;
+      item_valid_q <= 1'b0;
+      item_q <= '0;
+      commit_valid_o <= 1'b0;
+      commit_o <= '0;
+      pic_done_o <= 1'b0;
+      pic_bytes_o <= '0;
+    end else begin
+      commit_valid_o <= 1'b0;
+      pic_done_o <= 1'b0;
+      if (item_ready) item_valid_q <= 1'b0;
+
+      case (state_q)
+        NalIdle: begin
+          if (pic_start_i) begin
+            step_q <= '0;
+            last_mb_q <= 1'b0;
+            mb_bits_q <= '0;
+            if (idr) state_q <= NalSps;
+            else if (rc) state_q <= NalSeiWait;
+            else state_q <= NalFields;
+          end
+        end
+
+        NalSps, NalPps, NalSei, NalSlice: begin
+          if (item_free) begin
+            item_valid_q <= item.used;
+            item_q <= item;
+            if (item.used) begin
+              bit_pos_q <= (item.ctl == CtlNalStart) ? 3'd0 : bit_pos_q + 3'(item.len);
+            end
+            step_q <= step_q + 5'd1;
+            if (last_step) begin
+              step_q <= '0;
+              case (state_q)
+                NalSps: state_q <= NalPps;
+                NalPps: state_q <= rc ? NalSeiWait : NalFields;
+                default: state_q <= NalFields;
+              endcase
+            end
+          end
+        end
+
+        NalSeiWait: begin
+          if (rc_seq_ready_i) state_q <= NalSei;
+        end
+
+        NalFields: begin
+          if (field_take) begin
+            item_valid_q <= field_item.used;
+            item_q <= field_item;
+            if (field_item.used) bit_pos_q <= bit_pos_q + 3'(field_item.len);
+            case (in_i.kind)
+              FieldData: mb_bits_q <= mb_bits_q + 16'(in_i.len);
+              FieldSliceStart: begin
+                first_mb_q <= in_i.bits[15:0];
+                slice_qp_q <= in_i.bits[21:16];
+                step_q <= '0;
+                state_q <= NalSlice;
+              end
+              FieldMbEnd: begin
+                commit_valid_o <= 1'b1;
+                commit_o <= '{addr: in_i.bits[15:0], epoch: in_i.bits[18:16], bits: mb_bits_q};
+                mb_bits_q <= '0;
+                if (32'(in_i.bits[15:0]) + 32'd1 == 32'(pic_i.num_mbs)) last_mb_q <= 1'b1;
+              end
+              default: begin
+                if (last_mb_q) state_q <= NalMark;
+              end
+            endcase
+          end
+        end
+
+        NalMark: begin
+          if (item_free) begin
+            item_valid_q <= 1'b1;
+            item_q <= '{used: 1'b1, ctl: CtlMark, bits: '0, len: '0};
+            state_q <= NalMarkWait;
+          end
+        end
+
+        NalMarkWait: begin
+          if (mark) state_q <= NalFillerWait;
+        end
+
+        NalFillerWait: begin
+          if (filler_valid_i) begin
+            filler_left_q <= filler_bytes_i - 32'd6;
+            step_q <= '0;
+            state_q <= (filler_bytes_i >= 32'd6) ? NalFiller : NalFlush;
+          end
+        end
+
+        NalFiller: begin
+          if (item_free) begin
+            item_valid_q <= 1'b1;
+            if (step_q == '0) begin
+              item_q <= nal_item(8'h0c);
+              step_q <= 5'd1;
+            end else if (filler_left_q >= 32'd4) begin
+              item_q <= fixed_item(32'hffff_ffff, 32);
+              filler_left_q <= filler_left_q - 32'd4;
+            end else if (filler_left_q != '0) begin
+              item_q <= fixed_item(32'hffff_ffff >> (6'd32 - 6'(8 * filler_left_q[1:0])),
+                                   32'(8 * filler_left_q[1:0]));
+              filler_left_q <= '0;
+            end else begin
+              item_q <= fixed_item(32'h80, 8);
+              state_q <= NalFlush;
+            end
+          end
+        end
+
+        NalFlush: begin
+          if (item_free) begin
+            item_valid_q <= 1'b1;
+            item_q <= '{used: 1'b1, ctl: CtlFlush, bits: '0, len: '0};
+            state_q <= NalDoneWait;
+          end
+        end
+
+        default: begin
+          if (flush_done) begin
+            pic_done_o <= 1'b1;
+            pic_bytes_o <= flush_bytes;
+            state_q <= NalIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Bytes
+  logic bytes_valid;
+  logic bytes_ready;
+  logic [3:0] bytes_count;
+  logic [7:0][7:0] bytes;
+  logic [1:0] bytes_ctl;
+
+  kul_nal_pack u_pack (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (item_valid_q),
+    .in_ready_o (item_ready),
+    .in_ctl_i   (item_q.ctl),
+    .in_bits_i  (item_q.bits),
+    .in_len_i   (item_q.len),
+    .out_valid_o(bytes_valid),
+    .out_ready_i(bytes_ready),
+    .out_count_o(bytes_count),
+    .out_bytes_o(bytes),
+    .out_ctl_o  (bytes_ctl)
+  );
+
+  kul_nal_ring #(
+    .Cfg         (Cfg),
+    .dma_wr_req_t(dma_wr_req_t),
+    .dma_wr_rsp_t(dma_wr_rsp_t)
+  ) u_ring (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .pic_start_i  (pic_start_i),
+    .in_valid_i   (bytes_valid),
+    .in_ready_o   (bytes_ready),
+    .in_count_i   (bytes_count),
+    .in_bytes_i   (bytes),
+    .in_ctl_i     (bytes_ctl),
+    .ring_i       (ring_i),
+    .ring_wr_ptr_o(ring_wr_ptr_o),
+    .dma_req_o    (dma_req_o),
+    .dma_rsp_i    (dma_rsp_i),
+    .pic_offset_o (pic_offset_o),
+    .mark_o       (mark),
+    .mark_bytes_o (mark_bytes),
+    .flush_done_o (flush_done),
+    .flush_bytes_o(flush_bytes)
+  );
+
+  assign pic_bits_valid_o = mark;
+  assign pic_bits_o = {mark_bytes[28:0], 3'd0};
+
+`ifndef SYNTHESIS
+  in_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_i))
+    else $error("kul_nal: field changed under backpressure");
+  field_length : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i |-> in_i.len <= 6'd32)
+    else $error("kul_nal: field longer than 32 bits");
+  start_when_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pic_start_i |-> state_q == NalIdle)
+    else $error("kul_nal: picture start while a picture is open");
+  filler_size : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      filler_valid_i && state_q == NalFillerWait |->
+      filler_bytes_i == '0 || filler_bytes_i >= 32'd6)
+    else $error("kul_nal: filler below six bytes");
+`endif
+
+endmodule

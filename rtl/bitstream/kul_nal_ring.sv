@@ -1,0 +1,312 @@
+// Bitstream ring writer. Bytes land in a two-beat window at their ring offset, full
+// beats queue for the DMA once the ring has room for them, and consecutive beats are
+// grouped into commands of up to eight. A flush writes the partial beat with its strobes
+// and leaves it in the window, so the next picture continues in the same beat.
+module kul_nal_ring
+  import kul_pkg::*;
+#(
+  parameter cfg_t Cfg = EncCfg,
+  parameter type dma_wr_req_t = kul_pkg::dma_wr_req_t,
+  parameter type dma_wr_rsp_t = kul_pkg::dma_wr_rsp_t
+) (
+  input  logic            clk_i,
+  input  logic            rst_ni,
+  input  logic            pic_start_i,
+  input  logic            in_valid_i,
+  output logic            in_ready_o,
+  input  logic [3:0]      in_count_i,
+  input  logic [7:0][7:0] in_bytes_i,
+  input  logic [1:0]      in_ctl_i,
+  input  ring_t           ring_i,
+  output logic [31:0]     ring_wr_ptr_o,
+  output dma_wr_req_t     dma_req_o,
+  input  dma_wr_rsp_t     dma_rsp_i,
+  output logic [31:0]     pic_offset_o,
+  output logic            mark_o,
+  output logic [31:0]     mark_bytes_o,
+  output logic            flush_done_o,
+  output logic [31:0]     flush_bytes_o
+);
+
+  localparam logic [1:0] CtlMark = 2'd2;
+  localparam logic [1:0] CtlFlush = 2'd3;
+  localparam int unsigned MaxBurst = 8;
+  localparam int unsigned BeatDepth = 16;
+  localparam int unsigned Outstanding = (Cfg.wr_outstanding > 0) ? Cfg.wr_outstanding : 2;
+
+  typedef struct packed {
+    beat_t data;
+    strb_t strb;
+  } beat_entry_t;
+
+  typedef struct packed {
+    addr_t addr;
+    logic [7:0] len;
+    logic [31:0] end_ptr;
+  } command_t;
+
+  logic [31:0] pos_q;
+  logic [31:0] beat_offset_q;
+  logic [31:0] push_ptr_q;
+  logic [31:0][7:0] window_q;
+  logic [31:0] strobe_q;
+  logic [31:0] pic_bytes_q;
+  logic flush_pending_q;
+
+  logic open_q;
+  logic [31:0] open_offset_q;
+  logic [7:0] open_beats_q;
+
+  logic beat_in_ready;
+  logic cmd_in_ready;
+  beat_entry_t beat_in;
+  command_t cmd_in;
+  logic [4:0] lane;
+  logic [4:0] lane_end;
+  logic is_flush;
+  logic need_push;
+  logic [4:0] push_bytes;
+  logic [31:0] free_bytes;
+  logic can_push;
+  logic take;
+  logic push;
+  logic close;
+  logic [31:0] next_beat_offset;
+
+  function automatic logic [31:0] ring_add(input logic [31:0] offset, input logic [31:0] count,
+                                           input logic [31:0] size);
+    logic [32:0] sum;
+    sum = {1'b0, offset} + {1'b0, count};
+    return (sum >= {1'b0, size}) ? 32'(sum - {1'b0, size}) : sum[31:0];
+  endfunction
+
+  assign lane = {1'b0, pos_q[3:0]};
+  assign lane_end = lane + 5'(in_count_i);
+  assign is_flush = in_valid_i && (in_ctl_i == CtlFlush);
+  assign need_push = (in_valid_i && in_ctl_i != CtlFlush && lane_end >= 5'd16) ||
+      (is_flush && strobe_q[15:0] != '0);
+  assign push_bytes = 5'($countones(beat_in.strb));
+
+  // Free bytes counted from the last byte handed to the DMA
+  assign free_bytes = ring_add(ring_i.rd_ptr, ring_i.size - push_ptr_q - 32'd1, ring_i.size);
+  assign can_push = beat_in_ready && cmd_in_ready && (free_bytes >= 32'(push_bytes));
+  assign take = in_valid_i && (!need_push || can_push) && !(is_flush && flush_pending_q);
+  assign push = take && need_push;
+  assign in_ready_o = take;
+  assign next_beat_offset = ring_add(beat_offset_q, 32'd16, ring_i.size);
+
+  // A command closes at eight beats, at the ring end and at a flush
+  assign close = push && (is_flush || open_beats_q == 8'(MaxBurst - 1) || next_beat_offset == '0);
+
+  always_comb begin
+    logic [31:0][7:0] merged;
+    logic [31:0] merged_strobe;
+    merged = window_q;
+    merged_strobe = strobe_q;
+    for (int i = 0; i < 8; i++) begin
+      if (4'(i) < in_count_i && in_ctl_i != CtlFlush) begin
+        merged[lane+5'(i)] = in_bytes_i[i];
+        merged_strobe[lane+5'(i)] = 1'b1;
+      end
+    end
+    beat_in.data = merged[15:0];
+    beat_in.strb = merged_strobe[15:0];
+    cmd_in.addr = ring_i.base + (open_q ? addr_t'(open_offset_q) : addr_t'(beat_offset_q));
+    cmd_in.len = open_q ? open_beats_q : 8'd0;
+    cmd_in.end_ptr = is_flush ? pos_q : next_beat_offset;
+  end
+
+  // Window and pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_q <= '0;
+      beat_offset_q <= '0;
+      push_ptr_q <= '0;
+      window_q <= '0;
+      strobe_q <= '0;
+      pic_bytes_q <= '0;
+      open_q <= 1'b0;
+      open_offset_q <= '0;
+      open_beats_q <= '0;
+    end else begin
+      if (pic_start_i) pic_bytes_q <= '0;
+      if (take && in_ctl_i != CtlFlush) begin
+        for (int i = 0; i < 8; i++) begin
+          if (4'(i) < in_count_i) begin
+            window_q[lane+5'(i)] <= in_bytes_i[i];
+            strobe_q[lane+5'(i)] <= 1'b1;
+          end
+        end
+        pos_q <= ring_add(pos_q, 32'(in_count_i), ring_i.size);
+        if (!pic_start_i) pic_bytes_q <= pic_bytes_q + 32'(in_count_i);
+      end
+      if (push) begin
+        push_ptr_q <= ring_add(push_ptr_q, 32'(push_bytes), ring_i.size);
+        if (is_flush) begin
+          strobe_q[15:0] <= '0;
+        end else begin
+          // The window moves down by a beat
+          for (int i = 0; i < 16; i++) begin
+            window_q[i] <= window_q[i+16];
+            strobe_q[i] <= 1'b0;
+            strobe_q[i+16] <= 1'b0;
+          end
+          for (int i = 0; i < 8; i++) begin
+            if (4'(i) < in_count_i && lane + 5'(i) >= 5'd16) begin
+              window_q[lane+5'(i)-5'd16] <= in_bytes_i[i];
+              strobe_q[lane+5'(i)-5'd16] <= 1'b1;
+            end
+          end
+          beat_offset_q <= next_beat_offset;
+        end
+        if (close) begin
+          open_q <= 1'b0;
+          open_beats_q <= '0;
+        end else begin
+          if (!open_q) open_offset_q <= beat_offset_q;
+          open_q <= 1'b1;
+          open_beats_q <= open_q ? open_beats_q + 8'd1 : 8'd1;
+        end
+      end
+    end
+  end
+
+  // DMA side
+  logic beat_valid;
+  logic beat_ready;
+  beat_entry_t beat_head;
+  logic cmd_valid;
+  logic cmd_ready;
+  command_t cmd_head;
+  logic track_in_ready;
+  logic track_valid;
+  logic [31:0] track_head;
+  logic burst_in_ready;
+  logic burst_valid;
+  logic [7:0] burst_head;
+  logic [7:0] sent_q;
+  logic issue;
+  logic send;
+
+  kul_fifo #(
+    .data_t(beat_entry_t),
+    .Depth (BeatDepth)
+  ) u_beats (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
+    .in_valid_i (push),
+    .in_ready_o (beat_in_ready),
+    .in_data_i  (beat_in),
+    .out_valid_o(beat_valid),
+    .out_ready_i(beat_ready),
+    .out_data_o (beat_head),
+    .count_o    ()
+  );
+
+  kul_fifo #(
+    .data_t(command_t),
+    .Depth (4)
+  ) u_commands (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
+    .in_valid_i (close),
+    .in_ready_o (cmd_in_ready),
+    .in_data_i  (cmd_in),
+    .out_valid_o(cmd_valid),
+    .out_ready_i(cmd_ready),
+    .out_data_o (cmd_head),
+    .count_o    ()
+  );
+
+  // Issued commands: beats still to send, and ring offsets to publish on response
+  assign issue = cmd_valid && dma_rsp_i.cmd_ready && track_in_ready && burst_in_ready;
+  assign cmd_ready = issue;
+
+  kul_fifo #(
+    .data_t(logic [7:0]),
+    .Depth (Outstanding)
+  ) u_bursts (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
+    .in_valid_i (issue),
+    .in_ready_o (burst_in_ready),
+    .in_data_i  (cmd_head.len),
+    .out_valid_o(burst_valid),
+    .out_ready_i(send && sent_q == burst_head),
+    .out_data_o (burst_head),
+    .count_o    ()
+  );
+
+  kul_fifo #(
+    .data_t(logic [31:0]),
+    .Depth (Outstanding)
+  ) u_track (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
+    .in_valid_i (issue),
+    .in_ready_o (track_in_ready),
+    .in_data_i  (cmd_head.end_ptr),
+    .out_valid_o(track_valid),
+    .out_ready_i(dma_rsp_i.resp_valid),
+    .out_data_o (track_head),
+    .count_o    ()
+  );
+
+  assign send = burst_valid && beat_valid && dma_rsp_i.data_ready;
+  assign beat_ready = send;
+
+  always_comb begin
+    dma_req_o = '0;
+    dma_req_o.cmd_valid = cmd_valid && track_in_ready && burst_in_ready;
+    dma_req_o.cmd.addr = cmd_head.addr;
+    dma_req_o.cmd.len = cmd_head.len;
+    dma_req_o.data_valid = burst_valid && beat_valid;
+    dma_req_o.data = beat_head.data;
+    dma_req_o.strb = beat_head.strb;
+    dma_req_o.data_last = (sent_q == burst_head);
+    dma_req_o.resp_ready = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+      ring_wr_ptr_o <= '0;
+      flush_pending_q <= 1'b0;
+      pic_offset_o <= '0;
+    end else begin
+      if (send) sent_q <= (sent_q == burst_head) ? 8'd0 : sent_q + 8'd1;
+      if (dma_rsp_i.resp_valid && track_valid) ring_wr_ptr_o <= track_head;
+      if (pic_start_i) pic_offset_o <= pos_q;
+      if (take && is_flush) flush_pending_q <= 1'b1;
+      else if (flush_done_o) flush_pending_q <= 1'b0;
+    end
+  end
+
+  assign flush_done_o = flush_pending_q && !beat_valid && !cmd_valid && !track_valid &&
+      !open_q && !close;
+  assign flush_bytes_o = pic_bytes_q;
+  assign mark_o = take && (in_ctl_i == CtlMark);
+  assign mark_bytes_o = pic_bytes_q;
+
+`ifndef SYNTHESIS
+  response_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dma_rsp_i.resp_valid |-> track_valid)
+    else $error("kul_nal_ring: write response without a command");
+  cmd_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dma_req_o.cmd_valid && !dma_rsp_i.cmd_ready |=> dma_req_o.cmd_valid &&
+      $stable(dma_req_o.cmd))
+    else $error("kul_nal_ring: command changed under backpressure");
+  data_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dma_req_o.data_valid && !dma_rsp_i.data_ready |=> dma_req_o.data_valid &&
+      $stable(dma_req_o.data) && $stable(dma_req_o.strb))
+    else $error("kul_nal_ring: beat changed under backpressure");
+  ring_aligned : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_i.size[3:0] == '0 && ring_i.base[3:0] == '0)
+    else $error("kul_nal_ring: ring base and size must be multiples of 16");
+`endif
+
+endmodule
