@@ -83,13 +83,21 @@ another. The blocks are exactly those that the syntax codes, in syntax order, ea
 chroma DC in entries 0 to 3). A block of an 8x8 transform goes as its four interleaved
 4x4 blocks, ``level[k]`` of block ``i`` being coefficient ``4k + i`` of the 8x8 scan.
 An I_PCM macroblock goes as 24 ``BlkPcm`` blocks of 16 samples in ``pcm_sample`` order.
+``index`` is the luma4x4BlkIdx of a luma block, the component (0 for Cb, 1 for Cr) of a
+chroma DC block, and four times the component plus the block of a chroma AC block.
+Record arrays of 16 entries are indexed by luma4x4BlkIdx, and an Intra8x8 macroblock
+keeps its four prediction-mode flags and remainders in entries 0 to 3.
 ``last`` marks the macroblock's final block. A macroblock without blocks sends none.
 
 ``kul_ec`` sends ``kul_nal`` bit fields of up to 32 bits, right-aligned. A
 ``FieldSliceStart`` field (length 0) opens a slice with ``first_mb_in_slice`` in bits
 15:0 and the slice QP in bits 21:16. Data fields follow. ``FieldMbEnd`` (length 0, the
-macroblock address in bits 15:0) closes each macroblock, including each skipped one, so
-``kul_nal`` can commit it. ``FieldSliceEnd`` closes the slice after any pending
+macroblock address in bits 15:0 and its epoch in bits 18:16) closes each macroblock,
+including each skipped one, so ``kul_nal`` can commit it. ``kul_ec`` holds back the
+``FieldMbEnd`` of a skipped macroblock until it knows whether the slice ends there, and
+writes the final ``mb_skip_run`` before it when it does. A data field of length 0 with
+bit 0 set asks ``kul_nal`` for the I_PCM alignment bits, which are zeros up to the next
+byte boundary of the slice data. ``FieldSliceEnd`` closes the slice after any pending
 ``mb_skip_run``, and ``kul_nal`` adds the trailing bits.
 
 The final bus
@@ -102,8 +110,9 @@ what it needs in its own row store: ``kul_ime`` and ``kul_fme`` the bottom vecto
 interlock. Every store keeps the entry of the upper-left macroblock until the macroblock
 to its right has read it, so a store indexed by column holds ``W + 1`` entries.
 
-``kul_rec`` also pulses ``md_valid`` with an ``md_notice_t`` when mode decision of a
-macroblock is done. ``kul_fme`` waits for the notice of the left macroblock before it
+Vectors in a record and in an ``md_notice_t`` are per 8x8 quadrant in raster order, so
+a 16x16 or P_Skip macroblock has the same vector in all four entries. ``kul_rec`` also
+pulses ``md_valid`` with an ``md_notice_t`` when mode decision of a macroblock is done. ``kul_fme`` waits for the notice of the left macroblock before it
 builds the skip candidate.
 
 ``kul_ec`` and ``kul_dbf`` take their neighbour state from the records they receive in

@@ -431,7 +431,8 @@ macroblock ``n - D`` and is::
 
 The bits committed for a macroblock are the bits of its syntax in the slice data,
 including the ``mb_skip_run`` written before it and the I_PCM alignment bits. A skipped
-macroblock commits 0 bits, and a skip run that ends a slice counts towards no macroblock.
+macroblock commits 0 bits, except the last one of a slice, which commits the final
+``mb_skip_run``.
 Every IDR picture starts a new sequence and so takes the command QP.
 
 After the picture's slices, ``b`` is eight times the bytes of all its NAL units with
@@ -439,12 +440,15 @@ their start codes, without filler. Then::
 
    F = F - b                 (underflow is reported when F < 0, and F is not clamped)
    R = fb_q + (acc + fb_r >= FPS_NUM ? 1 : 0)
-   E = F + R - CPB_SIZE
+   E = F + R - (CPB_SIZE >> 1)
    if E > 0: S = 6 + max(0, ((E + 7) >> 3) - 6), a filler NAL unit of S bytes is
              appended, and F = F - 8 * S
    avgQP = (sum of QP(n) over the picture * recip) >> 24
 
-The done record reports ``avgQP`` with rate control on or off.
+Filler holds the fullness at the level it starts from, half the CPB, rather than at the
+top. Content that needs fewer bits than the rate then still spends the rate in every
+window of pictures, and the CPB can never overflow. The done record reports ``avgQP``
+with rate control on or off.
 
 Deblocking
 ----------

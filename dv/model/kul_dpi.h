@@ -67,6 +67,19 @@ int kul_rc_filler_bytes(int fullness, int rise, int cpb_size);
 // Byte stream
 int kul_emulation_prevent(const char rbsp[4096], int length, char out[6144]);
 
+// One macroblock of slice data as the entropy coder writes it
+int kul_ec_mb(const int mb[64], const int blocks[512], const int nb[50], char bits[8192]);
+
+// Stage traces written by the model with --stages
+int kul_trace_load(const char *dir);
+int kul_trace_lines(const char *stage);
+int kul_trace_has(const char *stage, int pic, int addr);
+int kul_trace_int(const char *stage, int pic, int addr, const char *key, int *value);
+int kul_trace_list(const char *stage, int pic, int addr, const char *key, int values[32],
+                   char known[32]);
+int kul_trace_hex(const char *stage, int pic, int addr, const char *key, char data[512],
+                  char known[512]);
+
 #ifdef __cplusplus
 }
 #endif

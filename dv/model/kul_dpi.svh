@@ -100,4 +100,16 @@ import "DPI-C" function int kul_rc_filler_bytes(input int fullness, input int ri
 import "DPI-C" function int kul_emulation_prevent(input byte rbsp[4096], input int length,
                                                   output byte out[6144]);
 
+// One macroblock of slice data: the pending mb_skip_run (P slices) and macroblock_layer(),
+// bits MSB first, one per byte, with the count as the result. A P_Skip macroblock gives 0.
+// mb: 0 P slice, 1 mb_skip_run, 2 slice bit position mod 8 (I_PCM alignment), 3 mb_type
+// (kul_pkg::mb_type_e), 4 transform_8x8, 5 i16_mode, 6 chroma_mode, 7 cbp (chroma in 5:4),
+// 8 qp_delta, 9 to 24 prev_intra_flag, 25 to 40 rem_intra_mode, 41 to 48 mvd x, y of
+// partitions 0 to 3. blocks: the count, then per block kind, index and 16 levels as on the
+// coefficient channel. nb: left available, its 16 luma totals by luma4x4BlkIdx and 8 chroma
+// totals (Cb blocks 0 to 3, then Cr), then the same 25 for the upper macroblock. A P_Skip
+// neighbour counts 0 and an I_PCM neighbour 16.
+import "DPI-C" function int kul_ec_mb(input int mb[64], input int blocks[512], input int nb[50],
+                                      output byte bits[8192]);
+
 `endif

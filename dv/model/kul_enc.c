@@ -5,6 +5,7 @@
 
 #include "kul_dpi.h"
 #include "kul_enc.h"
+#include "kul_stage.h"
 
 // Byte buffer for one access unit
 
@@ -176,6 +177,7 @@ typedef struct {
   int skip_run;
   int *commit_bits;
   FILE *trace;
+  kul_stage_out_t stages;
 } kul_run_t;
 
 static const char *const type_names[9] = {"MbPSkip",  "MbP16x16", "MbP16x8",
@@ -213,8 +215,12 @@ static void slice_open(kul_run_t *run, int first, int qp) {
   }
 }
 
-static void slice_close(kul_run_t *run, kul_bytes_t *au) {
-  if (run->skip_run > 0) kul_put_ue(&run->slice, (uint32_t)run->skip_run);
+// A final skip run is committed with the last skipped macroblock of the slice
+static void slice_close(kul_run_t *run, kul_bytes_t *au, int last) {
+  if (run->skip_run > 0) {
+    kul_put_ue(&run->slice, (uint32_t)run->skip_run);
+    run->commit_bits[last] += kul_ue_len((uint32_t)run->skip_run);
+  }
   kul_put_trailing(&run->slice);
   nal_emit(au, &run->slice);
 }
@@ -259,6 +265,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
   kul_bits_init(&mbw, 1024);
 
   enc->p_pic = !idr;
+  kul_stage_picture_start(&run->stages, enc, pic);
   if (idr) {
     run->frame_num = 0;
     run->pics_since_idr = 0;
@@ -328,13 +335,13 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     if (m == 0) {
       slice_open(run, 0, qp);
     } else if (cfg->row_slices && m % enc->mb_w == 0) {
-      slice_close(run, au);
+      slice_close(run, au, m - 1);
       slice_open(run, m, qp);
     } else if (cfg->slice_max > 0 && m - KUL_RC_LAG >= run->slice_first) {
       long long k = m - KUL_RC_LAG - run->slice_first + 1, s = 0;
       for (int j = run->slice_first; j <= m - KUL_RC_LAG; j++) s += run->commit_bits[j];
       if (s * (k + KUL_RC_LAG) > 8LL * cfg->slice_max * k) {
-        slice_close(run, au);
+        slice_close(run, au, m - 1);
         slice_open(run, m, qp);
       }
     }
@@ -349,7 +356,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     // Exact slice size check, restart as the first macroblock of a new slice
     if (cfg->slice_max > 0 && m > run->slice_first &&
         slice_size_with(run, &mb, &mbw, from) > cfg->slice_max) {
-      slice_close(run, au);
+      slice_close(run, au, m - 1);
       slice_open(run, m, qp);
       token.slice_first = m;
       mb.qp_pred = qp;
@@ -357,9 +364,16 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
       mb_bits(run, &mb, &mbw, &from);
     }
 
-    // Commit
-    append_from(&run->slice, &mbw, from);
+    // Commit. A skipped macroblock that ends its slice at the picture or row end carries
+    // the final mb_skip_run; a slice closed by the size rules adds it in slice_close.
     run->skip_run = mb.type == KUL_MB_PSKIP ? run->skip_run + 1 : 0;
+    if (mb.type == KUL_MB_PSKIP &&
+        (m == n_mbs - 1 || (cfg->row_slices && (m + 1) % enc->mb_w == 0))) {
+      kul_put_ue(&mbw, (uint32_t)run->skip_run);
+      run->skip_run = 0;
+    }
+    kul_stage_mb(&run->stages, enc, pic, &mb, &mbw, from, m == run->slice_first, run->slice_qp);
+    append_from(&run->slice, &mbw, from);
     run->commit_bits[m] = (int)(mbw.nbits - from);
     kul_mb_final(&mb, &enc->fin[m]);
     qp_prev = mb.qp_final;
@@ -378,7 +392,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
               f->mv[3][1], run->commit_bits[m]);
     }
   }
-  slice_close(run, au);
+  slice_close(run, au, n_mbs - 1);
 
   // Buffer model after the picture
   long long bits = 8LL * au->size;
@@ -389,7 +403,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     run->fullness -= bits;
     underflow = run->fullness < 0;
     long long rise = run->fb_q + (run->acc + run->fb_r >= cfg->fps_num ? 1 : 0);
-    long long excess = run->fullness + rise - cfg->cpb_size;
+    long long excess = run->fullness + rise - (cfg->cpb_size >> 1);
     if (excess > 0) {
       filler = 6 + (((excess + 7) >> 3) - 6 > 0 ? ((excess + 7) >> 3) - 6 : 0);
       run->fullness -= 8 * filler;
@@ -541,7 +555,8 @@ static FILE *open_out(const char *dir, const char *name, const char *mode) {
   return f;
 }
 
-int kul_model_run(const char *case_path, const char *input_path, const char *out_dir) {
+int kul_model_run(const char *case_path, const char *input_path, const char *out_dir,
+                  int stages) {
   kul_run_t *run = (kul_run_t *)calloc(1, sizeof(kul_run_t));
   kul_enc_t *enc = &run->enc;
   kul_case_t *cfg = &enc->cfg;
@@ -588,6 +603,7 @@ int kul_model_run(const char *case_path, const char *input_path, const char *out
   run->trace = open_out(out_dir, "trace.txt", "w");
   if (!in) fprintf(stderr, "kul_model: cannot read %s\n", input_path);
   if (!in || !stream || !recon || !cpb || !run->trace) return 1;
+  if (stages && kul_stage_open(&run->stages, out_dir) != 0) return 1;
   fprintf(cpb, "# pic bits fullness filler avg_qp underflow bytes\n");
 
   long frame_size = (long)cfg->width * cfg->height * 3 / 2;
@@ -624,6 +640,7 @@ int kul_model_run(const char *case_path, const char *input_path, const char *out
             filler, avg_qp, underflow, au.size);
 
     deblock_picture(enc, out);
+    kul_stage_deblocked(&run->stages, enc, pic, out);
     for (int k = 0; k < 3; k++) {
       int size = k ? chroma_size : luma_size;
       fwrite(out[k], 1, (size_t)size, recon);
@@ -636,6 +653,7 @@ int kul_model_run(const char *case_path, const char *input_path, const char *out
   fclose(recon);
   fclose(cpb);
   fclose(run->trace);
+  kul_stage_close(&run->stages);
   free(frame);
   free(au.data);
   for (int k = 0; k < 3; k++) {

@@ -78,6 +78,72 @@ typedef struct {
   int i8_modes[4];
 } kul_ipe_est_t;
 
+// Coefficient block kinds, numbered as kul_pkg::blk_kind_e
+enum {
+  KUL_BLK_LUMA4X4 = 0,
+  KUL_BLK_LUMA_DC = 1,
+  KUL_BLK_LUMA_AC = 2,
+  KUL_BLK_CHROMA_DC = 3,
+  KUL_BLK_CHROMA_AC = 4,
+  KUL_BLK_PCM = 5
+};
+
+#define KUL_MAX_BLOCKS 27
+
+typedef struct {
+  int kind;
+  int index;
+  int level[16];
+} kul_blk_t;
+
+// Syntax elements of one macroblock_layer(), before nC is known
+typedef struct {
+  int p_pic;
+  int type;
+  int t8;
+  int i16_mode;
+  int chroma_mode;
+  int cbp;
+  int qp_delta;
+  int prev_flag[16];
+  int rem_mode[16];
+  int mvd[4][2];
+  int nblk;
+  kul_blk_t blk[KUL_MAX_BLOCKS];
+} kul_syntax_t;
+
+// Neighbour totals for nC, luma by luma4x4BlkIdx, chroma by component and block
+typedef struct {
+  int avail_left;
+  int avail_up;
+  int left_tc[16];
+  int up_tc[16];
+  int left_ctc[2][4];
+  int up_ctc[2][4];
+} kul_ec_nb_t;
+
+int kul_syntax_write(const kul_syntax_t *syn, const kul_ec_nb_t *nb, kul_bits_t *bw);
+
+// What the stage traces need beyond the coded macroblock
+typedef struct {
+  int ime_part;
+  int ime_mv[4][2];
+  int ime_cost;
+  int fme_part;
+  int fme_mv[4][2];
+  int fme_cost;
+  int skip_valid;
+  int skip_mv[2];
+  int skip_cost;
+  int j4;
+  int j8;
+  int j16;
+  int i16_mode;
+  int chroma_mode;
+  uint8_t inter_pred[384];
+  uint8_t skip_pred[384];
+} kul_stage_t;
+
 // Result of one macroblock before commit
 typedef struct {
   kul_token_t token;
@@ -105,6 +171,7 @@ typedef struct {
   kul_mvest_t md;
   kul_ipe_est_t ipe;
   int layer_bits;
+  kul_stage_t stage;
 } kul_mb_t;
 
 typedef struct {
@@ -132,6 +199,8 @@ typedef struct {
 // Macroblock stages
 void kul_mb_encode(kul_enc_t *enc, const kul_token_t *token, kul_mb_t *mb);
 int kul_mb_write(const kul_enc_t *enc, const kul_mb_t *mb, kul_bits_t *bw);
+void kul_mb_syntax(const kul_enc_t *enc, const kul_mb_t *mb, kul_syntax_t *syn,
+                   kul_ec_nb_t *nb);
 void kul_mb_final(const kul_mb_t *mb, kul_final_t *fin);
 void kul_mb_init_search(kul_enc_t *enc);
 

@@ -449,7 +449,8 @@ static void sad_quadrants(const uint8_t *src, const uint8_t *ref, int pitch, int
 #endif
 }
 
-static void integer_search(const kul_enc_t *enc, const kul_token_t *t, kul_mvest_t *result) {
+static void integer_search(const kul_enc_t *enc, const kul_token_t *t, kul_mvest_t *result,
+                           kul_stage_t *stage) {
   static const int mode_bits[4] = {1, 3, 3, 9};
   int lambda = kul_lambda(t->qp);
   kul_mvctx_t ctx;
@@ -504,6 +505,7 @@ static void integer_search(const kul_enc_t *enc, const kul_token_t *t, kul_mvest
     }
   }
   int mv[4][2];
+  memset(mv, 0, sizeof(mv));
   for (int k = 0; k < part_count[best_mode]; k++) {
     mv[k][0] = 4 * enc->ime_order[best_index[first[best_mode] + k]][0];
     mv[k][1] = 4 * enc->ime_order[best_index[first[best_mode] + k]][1];
@@ -511,6 +513,9 @@ static void integer_search(const kul_enc_t *enc, const kul_token_t *t, kul_mvest
   result->part = best_mode;
   result->intra = 0;
   quadrants(best_mode, mv, result->mv);
+  stage->ime_part = best_mode;
+  stage->ime_cost = best_total;
+  memcpy(stage->ime_mv, mv, sizeof(mv));
 }
 
 // Refinement
@@ -608,6 +613,14 @@ static int refine(const kul_enc_t *enc, const kul_token_t *t, const int *src,
   result->intra = 0;
   quadrants(part, (const int(*)[2])mv, result->mv);
   return total;
+}
+
+static void pack_pred(const int *luma, const int *cb, const int *cr, uint8_t *out) {
+  for (int k = 0; k < 256; k++) out[k] = (uint8_t)luma[k];
+  for (int k = 0; k < 64; k++) {
+    out[256 + k] = (uint8_t)cb[k];
+    out[320 + k] = (uint8_t)cr[k];
+  }
 }
 
 // Reconstruction
@@ -840,6 +853,11 @@ void kul_mb_encode(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
   if (!enc->p_pic) {
     kul_ipe_cost_t cost;
     intra_estimate(enc, t, src, src_cb, src_cr, &mb->ipe, &cost);
+    mb->stage.j4 = cost.j4;
+    mb->stage.j8 = cost.j8;
+    mb->stage.j16 = cost.j16;
+    mb->stage.i16_mode = cost.i16_mode;
+    mb->stage.chroma_mode = cost.chroma_mode;
     memcpy(mb->i4_modes, mb->ipe.i4_modes, sizeof(mb->i4_modes));
     memcpy(mb->i8_modes, mb->ipe.i8_modes, sizeof(mb->i8_modes));
     mb->i16_mode = cost.i16_mode;
@@ -862,8 +880,15 @@ void kul_mb_encode(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
     recon_chroma(enc, t, mb, src_cb, src_cr, pred_cb, pred_cr, 1);
   } else {
     int mv[4][2];
-    integer_search(enc, t, &mb->ime);
+    kul_stage_t *stage = &mb->stage;
+    memset(mv, 0, sizeof(mv));
+    integer_search(enc, t, &mb->ime, stage);
     int j_inter = refine(enc, t, src, &mb->ime, mv, &mb->fme);
+    stage->fme_part = mb->fme.part;
+    stage->fme_cost = j_inter;
+    memcpy(stage->fme_mv, mv, sizeof(mv));
+    inter_pred(enc, t, mb->fme.part, (const int(*)[2])mv, pred, pred_cb, pred_cr);
+    pack_pred(pred, pred_cb, pred_cr, stage->inter_pred);
 
     int smv_x, smv_y, skip = 0, j_skip = 0;
     int skip_pred[256], skip_cb[64], skip_cr[64];
@@ -873,7 +898,12 @@ void kul_mb_encode(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
       inter_pred(enc, t, 0, (const int(*)[2])one, skip_pred, skip_cb, skip_cr);
       j_skip = satd_area(src, 16, skip_pred, 16, 16, 16);
       skip = 1;
+      pack_pred(skip_pred, skip_cb, skip_cr, stage->skip_pred);
     }
+    stage->skip_valid = skip;
+    stage->skip_mv[0] = smv_x;
+    stage->skip_mv[1] = smv_y;
+    stage->skip_cost = j_skip;
 
     if (skip && j_skip <= j_inter) {
       mb->type = KUL_MB_P16X16;
@@ -885,7 +915,6 @@ void kul_mb_encode(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
     } else {
       mb->type = KUL_MB_P16X16 + mb->fme.part;
       memcpy(mb->part_mv, mv, sizeof(mv));
-      inter_pred(enc, t, mb->fme.part, (const int(*)[2])mv, pred, pred_cb, pred_cr);
     }
     mb->md.part = mb->type - KUL_MB_P16X16;
     mb->md.intra = 0;
@@ -927,141 +956,94 @@ void kul_mb_encode(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
   }
 }
 
-// Macroblock syntax
+// Macroblock syntax from the encoder state
 
-// coded_block_pattern by codeNum for chroma format 1 (intra, inter)
-static const uint8_t cbp_by_code[48][2] = {
-  {47, 0},  {31, 16}, {15, 1},  {0, 2},   {23, 4},  {27, 8},  {29, 32}, {30, 3},
-  {7, 5},   {11, 10}, {13, 12}, {14, 15}, {39, 47}, {43, 7},  {45, 11}, {46, 13},
-  {16, 14}, {3, 6},   {5, 9},   {10, 31}, {12, 35}, {19, 37}, {21, 42}, {26, 44},
-  {28, 33}, {35, 34}, {37, 36}, {42, 40}, {44, 39}, {1, 43},  {2, 45},  {4, 46},
-  {8, 17},  {17, 18}, {18, 20}, {20, 24}, {24, 19}, {6, 21},  {9, 26},  {22, 28},
-  {25, 23}, {32, 27}, {33, 29}, {34, 30}, {36, 22}, {40, 25}, {38, 38}, {41, 41}};
-
-static int cbp_code(int cbp, int intra) {
-  for (int code = 0; code < 48; code++)
-    if (cbp_by_code[code][intra ? 0 : 1] == cbp) return code;
-  return 0;
+static void final_totals(const kul_final_t *f, int *tc, int ctc[2][4]) {
+  for (int blk = 0; blk < 16; blk++) tc[blk] = f->tc[4 * kul_blk4x4_y[blk] + kul_blk4x4_x[blk]];
+  memcpy(ctc, f->tc_chroma, sizeof(f->tc_chroma));
 }
 
-static int nc_luma(const kul_enc_t *enc, const kul_mb_t *mb, int bx, int by) {
-  const kul_token_t *t = &mb->token;
-  int avail_a = 1, avail_b = 1, na = 0, nb = 0;
-  if (bx > 0)
-    na = mb->tc[4 * by + bx - 1];
-  else if (kul_avail_left(enc, t))
-    na = enc->fin[t->addr - 1].tc[4 * by + 3];
-  else
-    avail_a = 0;
-  if (by > 0)
-    nb = mb->tc[4 * (by - 1) + bx];
-  else if (kul_avail_up(enc, t))
-    nb = enc->fin[t->addr - enc->mb_w].tc[12 + bx];
-  else
-    avail_b = 0;
-  if (avail_a && avail_b) return (na + nb + 1) >> 1;
-  if (avail_a) return na;
-  if (avail_b) return nb;
-  return 0;
+static void add_block(kul_syntax_t *syn, int kind, int index, const int *level, int count) {
+  kul_blk_t *b = &syn->blk[syn->nblk++];
+  memset(b, 0, sizeof(*b));
+  b->kind = kind;
+  b->index = index;
+  for (int k = 0; k < count; k++) b->level[k] = level[k];
 }
 
-static int nc_chroma(const kul_enc_t *enc, const kul_mb_t *mb, int comp, int blk) {
+void kul_mb_syntax(const kul_enc_t *enc, const kul_mb_t *mb, kul_syntax_t *syn,
+                   kul_ec_nb_t *nb) {
   const kul_token_t *t = &mb->token;
-  int bx = blk & 1, by = blk >> 1;
-  int avail_a = 1, avail_b = 1, na = 0, nb = 0;
-  if (bx > 0)
-    na = mb->tc_chroma[comp][blk - 1];
-  else if (kul_avail_left(enc, t))
-    na = enc->fin[t->addr - 1].tc_chroma[comp][2 * by + 1];
-  else
-    avail_a = 0;
-  if (by > 0)
-    nb = mb->tc_chroma[comp][blk - 2];
-  else if (kul_avail_up(enc, t))
-    nb = enc->fin[t->addr - enc->mb_w].tc_chroma[comp][2 + bx];
-  else
-    avail_b = 0;
-  if (avail_a && avail_b) return (na + nb + 1) >> 1;
-  if (avail_a) return na;
-  if (avail_b) return nb;
-  return 0;
-}
-
-int kul_mb_write(const kul_enc_t *enc, const kul_mb_t *mb, kul_bits_t *bw) {
-  long start = bw->nbits;
-  const kul_token_t *t = &mb->token;
-  int offset = enc->p_pic ? 5 : 0;
   int type = mb->type;
   int cbp_luma = mb->cbp & 15, cbp_chroma = mb->cbp >> 4;
 
-  if (type == KUL_MB_PSKIP) return 0;
-
-  if (type == KUL_MB_IPCM) {
-    kul_put_ue(bw, (uint32_t)(offset + 25));
-    while (bw->nbits & 7) kul_put(bw, 0, 1);
-    for (int k = 0; k < 384; k++) kul_put(bw, mb->pcm[k], 8);
-    return (int)(bw->nbits - start);
-  }
-
-  // mb_type and prediction
-  if (type == KUL_MB_I16X16) {
-    kul_put_ue(bw, (uint32_t)(offset + 1 + mb->i16_mode + 4 * cbp_chroma + (cbp_luma ? 12 : 0)));
-    kul_put_ue(bw, (uint32_t)mb->chroma_mode);
-  } else if (type == KUL_MB_I4X4 || type == KUL_MB_I8X8) {
-    kul_put_ue(bw, (uint32_t)offset);
-    kul_put(bw, type == KUL_MB_I8X8, 1);
-    if (type == KUL_MB_I4X4) {
-      for (int blk = 0; blk < 16; blk++) {
-        int predicted = pred_mode4(enc, t, blk, mb->i4_modes, NULL);
-        int mode = mb->i4_modes[blk];
-        kul_put(bw, mode == predicted, 1);
-        if (mode != predicted) kul_put(bw, (uint32_t)(mode < predicted ? mode : mode - 1), 3);
-      }
-    } else {
-      for (int blk8 = 0; blk8 < 4; blk8++) {
-        int predicted = pred_mode8(enc, t, blk8, mb->i8_modes, NULL);
-        int mode = mb->i8_modes[blk8];
-        kul_put(bw, mode == predicted, 1);
-        if (mode != predicted) kul_put(bw, (uint32_t)(mode < predicted ? mode : mode - 1), 3);
-      }
-    }
-    kul_put_ue(bw, (uint32_t)mb->chroma_mode);
-  } else {
-    int part = type - KUL_MB_P16X16;
-    kul_put_ue(bw, (uint32_t)part);
-    if (part == 3)
-      for (int k = 0; k < 4; k++) kul_put_ue(bw, 0);
-    for (int i = 0; i < part_count[part]; i++) {
-      kul_put_se(bw, mb->mvd[i][0]);
-      kul_put_se(bw, mb->mvd[i][1]);
-    }
-  }
-
-  // Pattern, transform size and QP
-  if (type != KUL_MB_I16X16) {
-    int intra = type == KUL_MB_I4X4 || type == KUL_MB_I8X8;
-    kul_put_ue(bw, (uint32_t)cbp_code(mb->cbp, intra));
-    if (!intra && cbp_luma) kul_put(bw, (uint32_t)mb->t8, 1);
-  }
-  if (mb->cbp == 0 && type != KUL_MB_I16X16) return (int)(bw->nbits - start);
+  memset(syn, 0, sizeof(*syn));
+  syn->p_pic = enc->p_pic;
+  syn->type = type;
+  syn->t8 = mb->t8;
+  syn->i16_mode = mb->i16_mode;
+  syn->chroma_mode = mb->chroma_mode;
+  syn->cbp = type == KUL_MB_IPCM ? 0 : mb->cbp;
   int delta = t->qp - mb->qp_pred + 26;
-  delta = ((delta % 52) + 52) % 52 - 26;
-  kul_put_se(bw, delta);
+  syn->qp_delta = ((delta % 52) + 52) % 52 - 26;
+  memcpy(syn->mvd, mb->mvd, sizeof(mb->mvd));
 
-  // Residual
-  if (type == KUL_MB_I16X16) kul_cavlc_write(bw, mb->luma_dc, 16, nc_luma(enc, mb, 0, 0));
+  // Neighbour totals
+  memset(nb, 0, sizeof(*nb));
+  nb->avail_left = kul_avail_left(enc, t);
+  nb->avail_up = kul_avail_up(enc, t);
+  if (nb->avail_left) final_totals(&enc->fin[t->addr - 1], nb->left_tc, nb->left_ctc);
+  if (nb->avail_up) final_totals(&enc->fin[t->addr - enc->mb_w], nb->up_tc, nb->up_ctc);
+
+  // Intra mode flags against the predicted modes from final neighbours
+  if (type == KUL_MB_I4X4) {
+    for (int blk = 0; blk < 16; blk++) {
+      int predicted = pred_mode4(enc, t, blk, mb->i4_modes, NULL);
+      int mode = mb->i4_modes[blk];
+      syn->prev_flag[blk] = mode == predicted;
+      syn->rem_mode[blk] = mode < predicted ? mode : mode - 1;
+    }
+  } else if (type == KUL_MB_I8X8) {
+    for (int blk8 = 0; blk8 < 4; blk8++) {
+      int predicted = pred_mode8(enc, t, blk8, mb->i8_modes, NULL);
+      int mode = mb->i8_modes[blk8];
+      syn->prev_flag[blk8] = mode == predicted;
+      syn->rem_mode[blk8] = mode < predicted ? mode : mode - 1;
+    }
+  }
+
+  // Blocks in syntax order
+  if (type == KUL_MB_PSKIP) return;
+  if (type == KUL_MB_IPCM) {
+    int sample[16];
+    for (int k = 0; k < 24; k++) {
+      for (int i = 0; i < 16; i++) sample[i] = mb->pcm[16 * k + i];
+      add_block(syn, KUL_BLK_PCM, k, sample, 16);
+    }
+    return;
+  }
+  if (type == KUL_MB_I16X16) add_block(syn, KUL_BLK_LUMA_DC, 0, mb->luma_dc, 16);
   for (int blk = 0; blk < 16; blk++) {
     if (!(cbp_luma & (1 << (blk >> 2)))) continue;
-    int nc = nc_luma(enc, mb, kul_blk4x4_x[blk], kul_blk4x4_y[blk]);
-    kul_cavlc_write(bw, mb->luma[blk], type == KUL_MB_I16X16 ? 15 : 16, nc);
+    if (type == KUL_MB_I16X16)
+      add_block(syn, KUL_BLK_LUMA_AC, blk, mb->luma[blk], 15);
+    else
+      add_block(syn, KUL_BLK_LUMA4X4, blk, mb->luma[blk], 16);
   }
   if (cbp_chroma)
-    for (int comp = 0; comp < 2; comp++) kul_cavlc_write(bw, mb->chroma_dc[comp], 4, -1);
+    for (int comp = 0; comp < 2; comp++)
+      add_block(syn, KUL_BLK_CHROMA_DC, comp, mb->chroma_dc[comp], 4);
   if (cbp_chroma == 2)
     for (int comp = 0; comp < 2; comp++)
       for (int blk = 0; blk < 4; blk++)
-        kul_cavlc_write(bw, mb->chroma_ac[comp][blk], 15, nc_chroma(enc, mb, comp, blk));
-  return (int)(bw->nbits - start);
+        add_block(syn, KUL_BLK_CHROMA_AC, 4 * comp + blk, mb->chroma_ac[comp][blk], 15);
+}
+
+int kul_mb_write(const kul_enc_t *enc, const kul_mb_t *mb, kul_bits_t *bw) {
+  kul_syntax_t syn;
+  kul_ec_nb_t nb;
+  kul_mb_syntax(enc, mb, &syn, &nb);
+  return kul_syntax_write(&syn, &nb, bw);
 }
 
 void kul_mb_final(const kul_mb_t *mb, kul_final_t *fin) {

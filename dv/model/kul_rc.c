@@ -19,7 +19,7 @@ int kul_rc_mb_qp(int qp_pic, int committed_bits, int mb, int t_mb, int target, i
 }
 
 int kul_rc_filler_bytes(int fullness, int rise, int cpb_size) {
-  long long excess = (long long)fullness + rise - cpb_size;
+  long long excess = (long long)fullness + rise - (cpb_size >> 1);
   if (excess <= 0) return 0;
   return 6 + (int)kul_max(0, (int)(((excess + 7) >> 3) - 6));
 }

@@ -435,7 +435,7 @@ module kul_rc
             state_q <= RcLimit;
           end
           RcLimit: begin
-            excess_q <= excess_q - full_t'(pic_i.cmd.seq.cpb_size);
+            excess_q <= excess_q - half_cpb;
             state_q  <= RcFiller;
           end
           RcFiller: begin

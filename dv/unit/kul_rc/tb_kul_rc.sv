@@ -206,7 +206,7 @@ module tb_kul_rc;
     m_full = m_full - bits;
     under  = (m_full < 0);
     rise   = m_fb_q + ((m_acc + m_fb_r >= longint'(p.cmd.seq.fps_num)) ? 1 : 0);
-    excess = m_full + rise - longint'(p.cmd.seq.cpb_size);
+    excess = m_full + rise - (longint'(p.cmd.seq.cpb_size) >>> 1);
     if (excess > 0) begin
       filler = 6 + max2(0, ((excess + 7) >> 3) - 6);
     end
