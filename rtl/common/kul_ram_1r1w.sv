@@ -13,20 +13,138 @@ module kul_ram_1r1w #(
   output logic [Width-1:0]     rdata_o
 );
 
-  logic [Width-1:0] mem_q [Depth];
+  // The ASAP7 flow defines KUL_FAKERAM and refuses arrays over 4096 bits as flops
+`ifdef KUL_FAKERAM
+  // Macro kinds: fakeregfile_128x64, fakeregfile_64x64 and fakeregfile_32x46, with
+  // their areas in um^2
+  localparam int NumKinds = 3;
+  localparam int KindDepth[NumKinds] = '{128, 64, 32};
+  localparam int KindWidth[NumKinds] = '{64, 64, 46};
+  localparam int KindArea[NumKinds] = '{275, 229, 82};
 
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
+  // The kind whose tiling of Depth x Width takes the least area
+  function automatic int best_kind();
+    int best = 0;
+    int best_area = 0;
+    for (int k = 0; k < NumKinds; k++) begin
+      int tiles = ((Depth + KindDepth[k] - 1) / KindDepth[k]) *
+          ((Width + KindWidth[k] - 1) / KindWidth[k]);
+      if (k == 0 || tiles * KindArea[k] < best_area) begin
+        best = k;
+        best_area = tiles * KindArea[k];
+      end
+    end
+    return best;
+  endfunction
+
+  localparam bit UseMacro = (Depth * Width > 4096);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (!UseMacro) begin : g_model
+    logic [Width-1:0] mem_q [Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    // A read of the address written in the same cycle returns the old data
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_o <= mem_q[raddr_i];
+      end
     end
   end
 
-  // A read of the address written in the same cycle returns the old data
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_o <= mem_q[raddr_i];
+`ifdef KUL_FAKERAM
+  if (UseMacro) begin : g_macro
+    localparam int Kind = best_kind();
+    localparam int TileDepth = KindDepth[Kind];
+    localparam int TileWidth = KindWidth[Kind];
+    localparam int TileAddrWidth = $clog2(TileDepth);
+    localparam int Rows = (Depth + TileDepth - 1) / TileDepth;
+    localparam int Cols = (Width + TileWidth - 1) / TileWidth;
+    localparam int RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [31:0] waddr_wide;
+    logic [31:0] raddr_wide;
+    logic [TileAddrWidth-1:0] tile_waddr;
+    logic [TileAddrWidth-1:0] tile_raddr;
+    logic [RowWidth-1:0] wrow;
+    logic [RowWidth-1:0] rrow;
+    logic [RowWidth-1:0] rrow_q;
+    logic [Cols*TileWidth-1:0] wdata_wide;
+    logic [Cols*TileWidth-1:0] rdata_wide[Rows];
+
+    assign waddr_wide = 32'(waddr_i);
+    assign raddr_wide = 32'(raddr_i);
+    assign tile_waddr = waddr_wide[TileAddrWidth-1:0];
+    assign tile_raddr = raddr_wide[TileAddrWidth-1:0];
+    assign wrow = (Rows > 1) ? waddr_wide[TileAddrWidth+:RowWidth] : '0;
+    assign rrow = (Rows > 1) ? raddr_wide[TileAddrWidth+:RowWidth] : '0;
+    assign wdata_wide = (Cols * TileWidth)'(wdata_i);
+
+    // The macros hold their output between reads, so the row select does too
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rrow_q <= rrow;
+      end
+    end
+
+    assign rdata_o = rdata_wide[rrow_q][Width-1:0];
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic wen;
+      logic ren;
+
+      assign wen = we_i && (wrow == RowWidth'(r));
+      assign ren = re_i && (rrow == RowWidth'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        if (Kind == 0) begin : g_128x64
+          fakeregfile_128x64 u_ram (
+            .wclk     (clk_i),
+            .wen_in   (wen),
+            .waddr_in (tile_waddr),
+            .wdata_in (wdata_wide[c*TileWidth+:TileWidth]),
+            .wmask_in ({TileWidth{1'b1}}),
+            .rclk     (clk_i),
+            .ren_in   (ren),
+            .raddr_in (tile_raddr),
+            .rdata_out(rdata_wide[r][c*TileWidth+:TileWidth])
+          );
+        end else if (Kind == 1) begin : g_64x64
+          fakeregfile_64x64 u_ram (
+            .wclk     (clk_i),
+            .wen_in   (wen),
+            .waddr_in (tile_waddr),
+            .wdata_in (wdata_wide[c*TileWidth+:TileWidth]),
+            .wmask_in ({TileWidth{1'b1}}),
+            .rclk     (clk_i),
+            .ren_in   (ren),
+            .raddr_in (tile_raddr),
+            .rdata_out(rdata_wide[r][c*TileWidth+:TileWidth])
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_ram (
+            .wclk     (clk_i),
+            .wen_in   (wen),
+            .waddr_in (tile_waddr),
+            .wdata_in (wdata_wide[c*TileWidth+:TileWidth]),
+            .wmask_in ({TileWidth{1'b1}}),
+            .rclk     (clk_i),
+            .ren_in   (ren),
+            .raddr_in (tile_raddr),
+            .rdata_out(rdata_wide[r][c*TileWidth+:TileWidth])
+          );
+        end
+      end
     end
   end
+`endif
 
 `ifndef SYNTHESIS
   write_in_range : assert property (@(posedge clk_i) we_i |-> (32'(waddr_i) < Depth))

@@ -1,0 +1,128 @@
+#!/usr/bin/env bash
+# Synthesis and slow-corner timing on ASAP7: synth.sh OUTDIR [UNIT [pnr]], or U=UNIT
+set -u -o pipefail
+
+repo=$(cd "$(dirname "$0")/.." && pwd)
+out=${1:-build/synth}
+unit=${2:-${U:-kul_enc_top}}
+layout=${3:-}
+cores=${NUM_CORES:-3}
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+work=$out/$unit
+
+fail() {
+  echo "synth $unit: $*" >&2
+  exit 1
+}
+
+[ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || fail "FLOW_HOME does not point at the OpenROAD flow"
+
+# File list expansion
+expand_list() {
+  local list=$1 line
+  while read -r line || [ -n "$line" ]; do
+    line=${line%%//*}
+    line=$(echo "$line" | xargs)
+    case "$line" in
+      '') ;;
+      -f\ *) expand_list "$repo/${line#-f }" ;;
+      +incdir+*) ;;
+      dv/*) ;;
+      *) echo "$repo/$line" ;;
+    esac
+  done < "$list"
+}
+
+# The whole encoder uses its own list. A unit uses the area list that holds it, or
+# failing that the RTL part of its unit testbench list.
+if [ "$unit" = kul_enc_top ]; then
+  files=$(expand_list "$repo/rtl/kul_enc.f")
+else
+  area=$(grep -l "/$unit\.sv\$" "$repo"/rtl/*.f 2>/dev/null |
+    grep -v -e '/common\.f$' -e '/kul_enc\.f$' -e '/units\.f$' | head -1)
+  if [ -n "$area" ]; then
+    files=$( (expand_list "$repo/rtl/common.f"; expand_list "$area") | awk '!seen[$0]++')
+  elif [ -f "$repo/dv/unit/$unit/files.f" ]; then
+    files=$(expand_list "$repo/dv/unit/$unit/files.f" | awk '!seen[$0]++')
+  else
+    fail "no file list holds $unit"
+  fi
+fi
+for f in $files; do
+  [ -f "$f" ] || fail "missing source $f"
+done
+
+flow() {
+  make -C "$FLOW_HOME" --no-print-directory \
+    DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$work" NUM_CORES="$cores" \
+    KUL_TOP="$unit" KUL_FILES="$(echo $files)" KUL_SYN_DIR="$repo/syn" "$@"
+}
+
+# Synthesis
+mkdir -p "$work"
+flow clean_synth > "$work/flow.log" 2>&1
+if ! flow synth >> "$work/flow.log" 2>&1; then
+  grep -E -i 'error|refus|exceed' "$work/flow.log" | head -20
+  fail "synthesis failed, see $work/flow.log"
+fi
+
+# Post-synthesis timing
+summary=$work/summary.txt
+rm -f "$summary"
+if ! KUL_SUMMARY="$summary" flow run RUN_SCRIPT="$repo/syn/sta_synth.tcl" \
+    RUN_LOG_NAME_STEM=1_3_sta > "$work/sta.log" 2>&1; then
+  tail -20 "$work/sta.log"
+  fail "timing run failed, see $work/sta.log"
+fi
+
+field() {
+  sed -n "s/^$1 //p" "$summary" 2>/dev/null
+}
+number='^-?[0-9]+(\.[0-9]+)?$'
+for key in slack internal_slack cells macros area; do
+  [[ "$(field $key)" =~ $number ]] || fail "could not parse $key in $summary"
+done
+
+echo "unit $unit"
+echo "worst setup slack (WC) $(field slack) ps"
+echo "cells $(field cells) (macros $(field macros))"
+echo "area $(field area) um^2"
+echo "critical path $(field startpoint) -> $(field endpoint)"
+echo "logic levels $(field logic_levels): $(field logic)"
+echo "worst internal setup slack (WC) $(field internal_slack) ps"
+echo "internal path $(field internal_startpoint) -> $(field internal_endpoint)"
+echo "logic levels $(field internal_logic_levels): $(field internal_logic)"
+
+# What the front end and the checks said
+logs=$work/logs/asap7/$unit/base
+reports=$work/reports/asap7/$unit/base
+warnings=$(cat "$logs"/1_1_yosys_canonicalize.log "$logs"/1_2_yosys.log | grep -c -i 'warning')
+problems=$(sed -n 's/^Found and reported \([0-9]*\) problems.*/\1/p' "$reports/synth_check.txt" | tail -1)
+latches=$(awk '/(DHL|DLL)x/ { n += $1 } END { print n + 0 }' "$reports/synth_stat.txt")
+echo "yosys warnings $warnings, check problems ${problems:-unparsed}, latches $latches"
+echo "reports in $reports"
+
+[ "$layout" = pnr ] || exit 0
+
+# Floorplan to detailed route, then timing on the extracted parasitics
+if ! flow finish > "$work/pnr.log" 2>&1; then
+  grep -E '\[ERROR' "$work/pnr.log" | head -20
+  fail "place and route failed, see $work/pnr.log"
+fi
+if ! KUL_SUMMARY="$summary" flow run RUN_SCRIPT="$repo/syn/sta_route.tcl" \
+    RUN_LOG_NAME_STEM=6_3_sta > "$work/sta_route.log" 2>&1; then
+  tail -20 "$work/sta_route.log"
+  fail "routed timing run failed, see $work/sta_route.log"
+fi
+drc=$(python3 -c '
+import json, sys
+metrics = json.load(open(sys.argv[1]))
+print(next(v for k, v in metrics.items() if k.endswith("route__drc_errors")))
+' "$work/logs/asap7/$unit/base/5_2_route.json" 2>/dev/null)
+[[ "$drc" =~ $number ]] || fail "could not parse the router DRC count"
+for key in setup_slack_wc hold_slack_wc setup_slack_bc hold_slack_bc; do
+  [[ "$(field routed_$key)" =~ $number ]] || fail "could not parse routed $key"
+  echo "routed ${key//_/ } $(field routed_$key) ps"
+done
+echo "router DRC violations $drc"

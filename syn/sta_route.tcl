@@ -1,0 +1,21 @@
+# Routed timing at both corners from the extracted parasitics
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+set_propagated_clock [all_clocks]
+
+set summary [open $::env(KUL_SUMMARY) a]
+foreach scene {WC BC} {
+  foreach {check delay} {setup max hold min} {
+    set ends [find_timing_paths -path_delay $delay -group_path_count 1 -scenes $scene]
+    if { [llength $ends] == 0 } {
+      puts $summary "routed_${check}_slack_[string tolower $scene] none"
+    } else {
+      set slack [expr { [[lindex $ends 0] slack] * 1e12 }]
+      puts $summary [format "routed_%s_slack_%s %.1f" $check [string tolower $scene] $slack]
+    }
+    report_checks -path_delay $delay -scenes $scene -format full -fields {fanout net} \
+      > $::env(REPORTS_DIR)/route_${check}_[string tolower $scene].rpt
+  }
+}
+close $summary

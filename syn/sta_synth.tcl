@@ -1,0 +1,77 @@
+# Post-synthesis timing at the slow corner, summarized for scripts/synth.sh
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# Resets are still one unbuffered net, so recovery and removal wait for placement
+set sta_recovery_removal_checks_enabled 0
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set summary [open $::env(KUL_SUMMARY) w]
+
+# Cells and area
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  incr cells
+  if { [$master isBlock] } {
+    incr macros
+  }
+  set area [expr { $area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
+}
+puts $summary "cells $cells"
+puts $summary "macros $macros"
+puts $summary [format "area %.1f" $area]
+
+# Worst setup path at WC, over all paths and over the internal ones (group clk)
+proc summarize { summary prefix ends } {
+  if { [llength $ends] == 0 } {
+    puts $summary "${prefix}slack none"
+    return
+  }
+  set worst [lindex $ends 0]
+  set pins [lreverse [[$worst path] pins]]
+
+  # A path from a register starts at the clock port, so begin at the register pin
+  set clock_ports [get_full_name [get_property [lindex [all_clocks] 0] sources]]
+  if { [get_full_name [lindex $pins 0]] in $clock_ports } {
+    set pins [lrange $pins 1 end]
+  }
+  set start [lindex $pins 0]
+  puts $summary [format "${prefix}slack %.1f" [expr { [$worst slack] * 1e12 }]]
+  puts $summary "${prefix}startpoint [get_full_name $start]"
+  puts $summary "${prefix}endpoint [get_full_name [$worst pin]]"
+
+  set stages {}
+  foreach pin [lrange $pins 1 end] {
+    if { [$pin is_top_level_port] || [sta::pin_direction $pin] != "output" } {
+      continue
+    }
+    if { [$start is_top_level_port] || [$pin instance] != [$start instance] } {
+      lappend stages [regsub {_ASAP7_75t_[A-Z]+$} [get_property [$pin instance] ref_name] {}]
+    }
+  }
+  puts $summary "${prefix}logic_levels [llength $stages]"
+  puts $summary "${prefix}logic [join $stages { }]"
+}
+
+group_path -name ports -from [all_inputs]
+group_path -name ports -to [all_outputs]
+summarize $summary "" [find_timing_paths -path_delay max -group_path_count 1 -scenes WC]
+summarize $summary "internal_" [find_timing_paths -path_delay max -group_path_count 1 -scenes WC \
+  -path_group clk]
+close $summary
+
+# Full reports
+set reports $::env(REPORTS_DIR)
+report_checks -path_delay max -scenes WC -group_path_count 5 -format full \
+  -fields {fanout net} > $reports/synth_setup_wc.rpt
+report_checks -path_delay max -scenes WC -group_path_count 5 -format full \
+  -fields {fanout net} -path_group clk > $reports/synth_setup_internal_wc.rpt
+report_checks -path_delay max -scenes BC -format full -fields {fanout net} \
+  > $reports/synth_setup_bc.rpt
+report_checks -path_delay min -scenes BC -format full -fields {fanout net} \
+  > $reports/synth_hold_bc.rpt
+report_tns -max > $reports/synth_tns.rpt
