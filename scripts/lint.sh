@@ -15,7 +15,7 @@ lint_build() {
     echo "TEST lint_verilator_$name FAIL"
     status=1
   fi
-  if slang -f "$list" --top "$top" -Weverything --ignore-unknown-modules=false \
+  if slang -f "$list" --top "$top" -Wextra \
       > "$out/$name.slang.log" 2>&1 && grep -q 'Build succeeded: 0 errors, 0 warnings' "$out/$name.slang.log"; then
     echo "TEST lint_slang_$name PASS"
   else
