@@ -82,8 +82,8 @@ package kul_motion_pkg;
   function automatic row_entry_t rec_entry(input mb_type_e mb_type, input mv_t [3:0] mv);
     row_entry_t entry;
     entry.inter = is_inter(mb_type);
-    entry.q2 = entry.inter ? quad_mv(rec_part(mb_type), mv, 2) : '0;
-    entry.q3 = entry.inter ? quad_mv(rec_part(mb_type), mv, 3) : '0;
+    entry.q2 = entry.inter ? mv[2] : '0;
+    entry.q3 = entry.inter ? mv[3] : '0;
     return entry;
   endfunction
 

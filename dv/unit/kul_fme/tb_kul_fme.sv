@@ -202,8 +202,8 @@ module tb_kul_fme;
       if (p < 0) begin
         nb = '{1, -1, 0, 0};
       end else begin
-        int j = part_at(p, lx, ly);
-        nb = '{1, 0, int'(recs[n].mv[j].x), int'(recs[n].mv[j].y)};
+        int q = 2 * (ly / 8) + lx / 8;
+        nb = '{1, 0, int'(recs[n].mv[q].x), int'(recs[n].mv[q].y)};
       end
     end
   endfunction

@@ -174,8 +174,10 @@ module tb_kul_ime;
       vx = 0;
       vy = 0;
     end else begin
+      // Records carry one vector per quadrant
       is_inter = 1;
-      quadrant(part, mvx, mvy, q, vx, vy);
+      vx = mvx[q];
+      vy = mvy[q];
     end
   endfunction
 
