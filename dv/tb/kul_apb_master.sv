@@ -1,48 +1,52 @@
 // APB requester model
 module kul_apb_master #(
-  parameter type apb_req_t = kul_pkg::apb_req_t,
-  parameter type apb_rsp_t = kul_pkg::apb_rsp_t,
-  parameter int unsigned TimeoutCycles = 1000
+    parameter type apb_req_t = kul_pkg::apb_req_t,
+    parameter type apb_rsp_t = kul_pkg::apb_rsp_t,
+    parameter int unsigned TimeoutCycles = 1000
 ) (
-  input  logic     clk_i,
-  input  logic     rst_ni,
-  output apb_req_t apb_req_o,
-  input  apb_rsp_t apb_rsp_i
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    output apb_req_t apb_req_o,
+    input  apb_rsp_t apb_rsp_i
 );
 
   // Wait states of the last transfer, for checks on the completer
   int unsigned last_waits = 0;
+  int unsigned errors = 0;
   longint unsigned transfers = 0;
 
   initial apb_req_o = '0;
 
-  // The request changes just after a rising edge, so the completer samples it cleanly.
+  // The request changes at the falling edge so that the completer samples it cleanly.
+  // Every transfer starts at the next falling edge and leaves the bus idle after it.
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                           output logic [31:0] rdata, output logic slverr);
-    apb_req_o.paddr <= addr;
-    apb_req_o.pwrite <= write;
-    apb_req_o.pwdata <= write ? wdata : 32'h0;
-    apb_req_o.pstrb <= write ? 4'hF : 4'h0;
-    apb_req_o.pprot <= 3'b000;
-    apb_req_o.psel <= 1'b1;
-    apb_req_o.penable <= 1'b0;
-    @(posedge clk_i);
-    apb_req_o.penable <= 1'b1;
+    @(negedge clk_i);
+    apb_req_o.paddr = addr;
+    apb_req_o.pwrite = write;
+    apb_req_o.pwdata = write ? wdata : 32'h0;
+    apb_req_o.pstrb = write ? 4'hF : 4'h0;
+    apb_req_o.pprot = 3'b000;
+    apb_req_o.psel = 1'b1;
+    apb_req_o.penable = 1'b0;
+    @(negedge clk_i);
+    apb_req_o.penable = 1'b1;
     last_waits = 0;
     forever begin
       @(posedge clk_i);
-      if (!rst_ni) break;
-      if (apb_rsp_i.pready) break;
+      if (!rst_ni || apb_rsp_i.pready) break;
       last_waits++;
       if (last_waits > TimeoutCycles) begin
-        $error("kul_apb_master: no PREADY at %h", addr);
+        errors++;
+        $display("kul_apb_master: ERROR no PREADY at %h", addr);
         break;
       end
     end
-    rdata = apb_rsp_i.prdata;
+    rdata  = apb_rsp_i.prdata;
     slverr = apb_rsp_i.pslverr;
-    apb_req_o.psel <= 1'b0;
-    apb_req_o.penable <= 1'b0;
+    @(negedge clk_i);
+    apb_req_o.psel = 1'b0;
+    apb_req_o.penable = 1'b0;
     transfers++;
   endtask
 
@@ -53,11 +57,6 @@ module kul_apb_master #(
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data, output logic slverr);
     transfer(1'b0, addr, 32'h0, data, slverr);
-  endtask
-
-  // Drop the request at once, for a reset in mid-transfer
-  task automatic idle();
-    apb_req_o <= '0;
   endtask
 
 endmodule

@@ -1,15 +1,15 @@
 // AXI4 protocol checker for one manager port
 module kul_axi_checker #(
-  parameter type axi_req_t = kul_pkg::axi_req_t,
-  parameter type axi_rsp_t = kul_pkg::axi_rsp_t,
-  parameter int unsigned IdWidth = kul_pkg::AxiIdWidth,
-  parameter int unsigned MaxBeats = 16,
-  parameter int unsigned BeatBytes = kul_pkg::AxiStrbWidth
+    parameter type axi_req_t = kul_pkg::axi_req_t,
+    parameter type axi_rsp_t = kul_pkg::axi_rsp_t,
+    parameter int unsigned IdWidth = kul_pkg::AxiIdWidth,
+    parameter int unsigned MaxBeats = 16,
+    parameter int unsigned BeatBytes = kul_pkg::AxiStrbWidth
 ) (
-  input logic     clk_i,
-  input logic     rst_ni,
-  input axi_req_t axi_req_i,
-  input axi_rsp_t axi_rsp_i
+    input logic     clk_i,
+    input logic     rst_ni,
+    input axi_req_t axi_req_i,
+    input axi_rsp_t axi_rsp_i
 );
 
   localparam int unsigned NumIds = 2 ** IdWidth;
@@ -34,7 +34,7 @@ module kul_axi_checker #(
 
   task automatic fail(string message);
     errors++;
-    $error("kul_axi_checker: %s", message);
+    $display("kul_axi_checker: ERROR %s", message);
   endtask
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -91,8 +91,12 @@ module kul_axi_checker #(
         end else begin
           r_count[id]++;
           if (axi_rsp_i.r.last != (r_count[id] == ar_len_q[id][0] + 1)) begin
-            fail($sformatf("RLAST %0d on beat %0d for ARLEN %0d", axi_rsp_i.r.last, r_count[id],
-                           ar_len_q[id][0]));
+            fail($sformatf(
+                 "RLAST %0d on beat %0d for ARLEN %0d",
+                 axi_rsp_i.r.last,
+                 r_count[id],
+                 ar_len_q[id][0]
+                 ));
           end
           if (axi_rsp_i.r.last) begin
             void'(ar_len_q[id].pop_front());
@@ -106,32 +110,38 @@ module kul_axi_checker #(
   // Manager side
   aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_i.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_i.aw_valid && $stable(axi_req_i.aw))
+    axi_req_i.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_i.aw_valid && $stable(
+      axi_req_i.aw
+  ))
   else fail("AW dropped or changed before AWREADY");
 
   w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_i.w_valid && !axi_rsp_i.w_ready |=> axi_req_i.w_valid && $stable(axi_req_i.w))
+    axi_req_i.w_valid && !axi_rsp_i.w_ready |=> axi_req_i.w_valid && $stable(
+      axi_req_i.w
+  ))
   else fail("W dropped or changed before WREADY");
 
   ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_i.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_i.ar_valid && $stable(axi_req_i.ar))
+    axi_req_i.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_i.ar_valid && $stable(
+      axi_req_i.ar
+  ))
   else fail("AR dropped or changed before ARREADY");
 
   aw_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_i.aw_valid |-> !crosses_page(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_i.aw_valid |-> !crosses_page(
       longint'(axi_req_i.aw.addr), int'(axi_req_i.aw.len), int'(axi_req_i.aw.size)
   ))
-  else fail($sformatf("write burst at %h len %0d crosses 4 KB", axi_req_i.aw.addr, axi_req_i.aw.len));
+  else
+    fail($sformatf("write burst at %h len %0d crosses 4 KB", axi_req_i.aw.addr, axi_req_i.aw.len));
 
   ar_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_i.ar_valid |-> !crosses_page(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_i.ar_valid |-> !crosses_page(
       longint'(axi_req_i.ar.addr), int'(axi_req_i.ar.len), int'(axi_req_i.ar.size)
   ))
-  else fail($sformatf("read burst at %h len %0d crosses 4 KB", axi_req_i.ar.addr, axi_req_i.ar.len));
+  else
+    fail($sformatf("read burst at %h len %0d crosses 4 KB", axi_req_i.ar.addr, axi_req_i.ar.len));
 
   // Burst shape and fixed attributes of this design
   aw_shape :
@@ -153,12 +163,16 @@ module kul_axi_checker #(
   // Subordinate side
   r_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_rsp_i.r_valid && !axi_req_i.r_ready |=> axi_rsp_i.r_valid && $stable(axi_rsp_i.r))
+    axi_rsp_i.r_valid && !axi_req_i.r_ready |=> axi_rsp_i.r_valid && $stable(
+      axi_rsp_i.r
+  ))
   else fail("R dropped or changed before RREADY");
 
   b_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_rsp_i.b_valid && !axi_req_i.b_ready |=> axi_rsp_i.b_valid && $stable(axi_rsp_i.b))
+    axi_rsp_i.b_valid && !axi_req_i.b_ready |=> axi_rsp_i.b_valid && $stable(
+      axi_rsp_i.b
+  ))
   else fail("B dropped or changed before BREADY");
 
   // Quiet during reset

@@ -4,24 +4,25 @@
 // Tasks: load_file / dump_file move a pitched region between a file and memory,
 //   write_byte / read_byte (function) give single-byte access, set_read_latency,
 //   set_write_latency, set_ready_percent, set_gap_percent, set_error_range,
-//   set_interleave and set_quiet (all ready, no gap) change the timing.
+//   set_interleave and set_quiet (all ready, no gap) change the timing, and reseed
+//   restarts the random sequence.
 // Plusargs, read once at time 0 with the prefix of parameter PlusPrefix ("axi_"):
 //   +axi_rdlat=N or +axi_rdlat_min/+axi_rdlat_max, +axi_wrlat_min/+axi_wrlat_max,
 //   +axi_ready=PERCENT, +axi_gap=PERCENT, +axi_interleave=0/1, +axi_quiet,
 //   +axi_err_lo=HEX +axi_err_hi=HEX (error range, end exclusive), +axi_seed=N.
 // Asserting rst_ni drops every outstanding transaction and holds all valid and ready low.
 module kul_axi_mem #(
-  parameter type axi_req_t = kul_pkg::axi_req_t,
-  parameter type axi_rsp_t = kul_pkg::axi_rsp_t,
-  parameter int unsigned DataWidth = kul_pkg::AxiDataWidth,
-  parameter int unsigned IdWidth = kul_pkg::AxiIdWidth,
-  parameter int unsigned Seed = 1,
-  parameter string PlusPrefix = "axi_"
+    parameter type axi_req_t = kul_pkg::axi_req_t,
+    parameter type axi_rsp_t = kul_pkg::axi_rsp_t,
+    parameter int unsigned DataWidth = kul_pkg::AxiDataWidth,
+    parameter int unsigned IdWidth = kul_pkg::AxiIdWidth,
+    parameter int unsigned Seed = 1,
+    parameter string PlusPrefix = "axi_"
 ) (
-  input  logic     clk_i,
-  input  logic     rst_ni,
-  input  axi_req_t axi_req_i,
-  output axi_rsp_t axi_rsp_o
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  axi_req_t axi_req_i,
+    output axi_rsp_t axi_rsp_o
 );
 
   localparam int unsigned StrbWidth = DataWidth / 8;
@@ -210,7 +211,12 @@ module kul_axi_mem #(
 
   task automatic set_quiet();
     ready_percent = 100;
-    gap_percent = 0;
+    gap_percent   = 0;
+  endtask
+
+  task automatic reseed(int unsigned seed);
+    rng_state = (Seed * 32'h9E37_79B9) ^ (seed * 32'h85EB_CA6B) ^ 32'h2545_F491;
+    if (rng_state == 0) rng_state = 1;
   endtask
 
   task automatic set_error_range(addr_t low, addr_t high);
@@ -277,19 +283,19 @@ module kul_axi_mem #(
   function automatic int pick_read();
     int candidates[$];
     for (int id = 0; id < NumIds; id++) begin
-      if (rd_q[id].size() != 0 && rd_q[id][0].due <= cycle) candidates.push_back(id);
+      if (rd_q[id].size() != 0 && rd_q[id][0].due <= cycle + 1) candidates.push_back(id);
     end
     if (candidates.size() == 0) return -1;
-    return candidates[next_random() % candidates.size()];
+    return candidates[next_random()%candidates.size()];
   endfunction
 
   function automatic int pick_write_response();
     int candidates[$];
     for (int id = 0; id < NumIds; id++) begin
-      if (b_q[id].size() != 0 && b_q[id][0].due <= cycle) candidates.push_back(id);
+      if (b_q[id].size() != 0 && b_q[id][0].due <= cycle + 1) candidates.push_back(id);
     end
     if (candidates.size() == 0) return -1;
-    return candidates[next_random() % candidates.size()];
+    return candidates[next_random()%candidates.size()];
   endfunction
 
   task automatic drop_all();
@@ -360,12 +366,12 @@ module kul_axi_mem #(
 
       // Write data into memory once its address is known
       while (aw_q.size() != 0 && w_q.size() != 0) begin
-        burst_t burst = aw_q[0];
+        automatic burst_t burst = aw_q[0];
         if (!burst.error) write_beat(burst, w_beat, w_q[0].data, w_q[0].strb);
         if (w_q[0].last != (w_beat == burst.len)) begin
           protocol_errors++;
-          $error("kul_axi_mem: WLAST %0d on beat %0d of a %0d-beat burst", w_q[0].last, w_beat,
-                 burst.len + 1);
+          $display("kul_axi_mem: ERROR WLAST %0d on beat %0d of a %0d-beat burst", w_q[0].last,
+                   w_beat, burst.len + 1);
         end
         void'(w_q.pop_front());
         if (w_beat == burst.len) begin
@@ -393,10 +399,10 @@ module kul_axi_mem #(
         r_valid_q <= 1'b0;
       end
       if (!r_valid_q || axi_req_i.r_ready) begin
-        int id = rd_current;
+        automatic int id = rd_current;
         if (id < 0) id = pick_read();
         if (id >= 0 && !chance(gap_percent)) begin
-          burst_t burst = rd_q[id][0];
+          automatic burst_t burst = rd_q[id][0];
           rd_current = id;
           r_valid_q <= 1'b1;
           r_id_q <= burst.id;
@@ -415,7 +421,7 @@ module kul_axi_mem #(
         b_valid_q <= 1'b0;
       end
       if (!b_valid_q || axi_req_i.b_ready) begin
-        int id = pick_write_response();
+        automatic int id = pick_write_response();
         if (id >= 0 && !chance(gap_percent)) begin
           b_valid_q <= 1'b1;
           b_id_q <= b_q[id][0].id;
@@ -428,7 +434,7 @@ module kul_axi_mem #(
       // Ready for the next cycle
       ar_ready_q <= (rd_count < max_reads) && chance(ready_percent);
       aw_ready_q <= (aw_q.size() + b_count < max_writes) && chance(ready_percent);
-      w_ready_q <= (w_q.size() < max_w_beats) && chance(ready_percent);
+      w_ready_q  <= (w_q.size() < max_w_beats) && chance(ready_percent);
     end
   end
 

@@ -1,0 +1,8 @@
+rtl/common/kul_pkg.sv
+dv/tb/kul_axi_mem.sv
+dv/tb/kul_axi_checker.sv
+dv/tb/kul_apb_master.sv
+dv/tb/kul_apb_checker.sv
+dv/tb/kul_axis_source.sv
+dv/tb/kul_axis_sink.sv
+dv/tb/tb_bfm.sv

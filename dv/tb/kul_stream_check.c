@@ -1,0 +1,368 @@
+// Independent checks of an encoded byte stream against its case file
+// usage: kul_stream_check CASE STREAM.264
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+typedef struct {
+  long long width, height, frames, idr_period, rc, bitrate, cpb_size, fps_num, fps_den;
+  long long rate_target, error_picture;
+} case_t;
+
+typedef struct {
+  const uint8_t *data;
+  long size;
+  long start;
+  int type;
+} nal_t;
+
+typedef struct {
+  uint8_t *data;
+  long size;
+  long pos;
+  int overrun;
+} bits_t;
+
+static int failures;
+
+__attribute__((format(printf, 2, 3))) static void fail(const char *check, const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  printf("FAIL %s: ", check);
+  vprintf(format, args);
+  printf("\n");
+  va_end(args);
+  failures++;
+}
+
+// Case file
+
+static int read_case(const char *path, case_t *c) {
+  FILE *f = fopen(path, "r");
+  char line[1024];
+  if (!f) return -1;
+  memset(c, 0, sizeof(*c));
+  c->bitrate = 1000000;
+  c->cpb_size = 1000000;
+  c->fps_num = 30;
+  c->fps_den = 1;
+  while (fgets(line, sizeof(line), f)) {
+    char key[128];
+    long long value;
+    char *hash = strchr(line, '#');
+    if (hash) *hash = 0;
+    if (sscanf(line, "%127s %lld", key, &value) != 2) continue;
+    if (!strcmp(key, "width")) c->width = value;
+    else if (!strcmp(key, "height")) c->height = value;
+    else if (!strcmp(key, "frames")) c->frames = value;
+    else if (!strcmp(key, "idr_period")) c->idr_period = value;
+    else if (!strcmp(key, "rc")) c->rc = value;
+    else if (!strcmp(key, "bitrate")) c->bitrate = value;
+    else if (!strcmp(key, "cpb_size")) c->cpb_size = value;
+    else if (!strcmp(key, "fps_num")) c->fps_num = value;
+    else if (!strcmp(key, "fps_den")) c->fps_den = value;
+    else if (!strcmp(key, "rate_target")) c->rate_target = value;
+    else if (!strcmp(key, "error_picture")) c->error_picture = value;
+  }
+  fclose(f);
+  return 0;
+}
+
+// RBSP reader with emulation prevention removed
+
+static void rbsp_init(bits_t *b, const nal_t *nal) {
+  b->data = malloc((size_t)nal->size + 1);
+  b->size = 0;
+  b->pos = 8;
+  b->overrun = 0;
+  int zeros = 0;
+  for (long i = 0; i < nal->size; i++) {
+    uint8_t byte = nal->data[i];
+    if (zeros >= 2 && byte == 3) {
+      zeros = 0;
+      continue;
+    }
+    zeros = byte == 0 ? zeros + 1 : 0;
+    b->data[b->size++] = byte;
+  }
+}
+
+static uint32_t read_bits(bits_t *b, int n) {
+  uint32_t value = 0;
+  for (int i = 0; i < n; i++) {
+    if (b->pos >= 8 * b->size) {
+      b->overrun = 1;
+      return value;
+    }
+    value = value << 1 | ((b->data[b->pos >> 3] >> (7 - (b->pos & 7))) & 1);
+    b->pos++;
+  }
+  return value;
+}
+
+static uint32_t read_ue(bits_t *b) {
+  int zeros = 0;
+  while (!read_bits(b, 1)) {
+    if (b->overrun || ++zeros > 31) {
+      b->overrun = 1;
+      return 0;
+    }
+  }
+  return ((1u << zeros) - 1) + read_bits(b, zeros);
+}
+
+// Framing: every NAL unit follows a four-byte start code
+
+static nal_t *split_nals(const uint8_t *s, long size, int *count) {
+  nal_t *nals = NULL;
+  int n = 0, cap = 0;
+  long i = 0;
+  if (size < 5 || s[0] || s[1] || s[2] || s[3] != 1) {
+    fail("framing", "stream does not start with 00 00 00 01 (%ld bytes)", size);
+    *count = 0;
+    return NULL;
+  }
+  while (i < size) {
+    long start = i + 4, end = start;
+    while (end < size && !(end + 3 < size && !s[end] && !s[end + 1] && !s[end + 2] &&
+                           s[end + 3] == 1))
+      end++;
+    if (n == cap) {
+      cap = cap ? 2 * cap : 256;
+      nals = realloc(nals, (size_t)cap * sizeof(nal_t));
+    }
+    nals[n].data = s + start;
+    nals[n].size = end - start;
+    nals[n].start = i;
+    nals[n].type = end > start ? (s[start] & 0x1F) : -1;
+    n++;
+    i = end;
+  }
+  *count = n;
+  return nals;
+}
+
+static void check_nal(const nal_t *nal, int index) {
+  static const int ref_idc[32] = {[1] = 3, [5] = 3, [6] = 0, [7] = 3, [8] = 3, [12] = 0};
+  if (nal->size < 2) {
+    fail("framing", "NAL unit %d is %ld bytes long", index, nal->size);
+    return;
+  }
+  uint8_t header = nal->data[0];
+  int type = header & 0x1F;
+  if (header & 0x80) fail("framing", "NAL unit %d has forbidden_zero_bit set", index);
+  if (type != 1 && type != 5 && type != 6 && type != 7 && type != 8 && type != 12)
+    fail("framing", "NAL unit %d has type %d", index, type);
+  else if (((header >> 5) & 3) != ref_idc[type])
+    fail("framing", "NAL unit %d has nal_ref_idc %d", index, (header >> 5) & 3);
+  if (nal->data[nal->size - 1] == 0)
+    fail("framing", "NAL unit %d ends in a zero byte", index);
+
+  // Start code emulation inside the payload
+  for (long i = 0; i + 2 < nal->size; i++) {
+    if (!nal->data[i] && !nal->data[i + 1] && nal->data[i + 2] <= 2)
+      fail("emulation", "NAL unit %d holds 00 00 0x at payload byte %ld", index, i);
+    if (!nal->data[i] && !nal->data[i + 1] && nal->data[i + 2] == 3 && i + 3 < nal->size &&
+        nal->data[i + 3] > 3)
+      fail("emulation", "NAL unit %d has 00 00 03 before a byte above 3 at %ld", index, i);
+  }
+
+  // Filler data is 0xFF bytes and the trailing byte
+  if (type == 12) {
+    for (long i = 1; i + 1 < nal->size; i++)
+      if (nal->data[i] != 0xFF) {
+        fail("framing", "filler NAL unit %d has a byte other than FF at %ld", index, i);
+        break;
+      }
+    if (nal->data[nal->size - 1] != 0x80)
+      fail("framing", "filler NAL unit %d does not end in 80", index);
+  }
+}
+
+static void check_sps(const nal_t *nal, const case_t *c) {
+  bits_t b;
+  rbsp_init(&b, nal);
+  long long mb_w = (c->width + 15) / 16, mb_h = (c->height + 15) / 16;
+  uint32_t profile = read_bits(&b, 8);
+  read_bits(&b, 8);
+  uint32_t level = read_bits(&b, 8);
+  read_ue(&b);
+  if (profile != 100 || level != 51) fail("sps", "profile %u level %u", profile, level);
+  if (read_ue(&b) != 1) fail("sps", "chroma_format_idc is not 1");
+  read_ue(&b);
+  read_ue(&b);
+  read_bits(&b, 1);
+  if (read_bits(&b, 1)) fail("sps", "scaling matrix present");
+  read_ue(&b);
+  if (read_ue(&b) != 2) fail("sps", "pic_order_cnt_type is not 2");
+  read_ue(&b);
+  read_bits(&b, 1);
+  long long w = read_ue(&b) + 1, h = read_ue(&b) + 1;
+  if (w != mb_w || h != mb_h) fail("sps", "coded size %lld by %lld macroblocks", w, h);
+  if (!read_bits(&b, 1)) fail("sps", "frame_mbs_only_flag is 0");
+  read_bits(&b, 1);
+  long long crop_r = 0, crop_b = 0;
+  if (read_bits(&b, 1)) {
+    read_ue(&b);
+    crop_r = read_ue(&b);
+    read_ue(&b);
+    crop_b = read_ue(&b);
+  }
+  if (crop_r != (16 * mb_w - c->width) / 2 || crop_b != (16 * mb_h - c->height) / 2)
+    fail("sps", "cropping right %lld bottom %lld", crop_r, crop_b);
+  if (!read_bits(&b, 1)) {
+    fail("sps", "no VUI");
+    free(b.data);
+    return;
+  }
+  for (int i = 0; i < 4; i++)
+    if (read_bits(&b, 1)) fail("sps", "VUI flag %d set", i);
+  if (!read_bits(&b, 1)) fail("sps", "no timing info");
+  long long units = read_bits(&b, 32), scale = read_bits(&b, 32);
+  if (units != c->fps_den || scale != 2 * c->fps_num)
+    fail("sps", "num_units_in_tick %lld time_scale %lld", units, scale);
+  read_bits(&b, 1);
+  int nal_hrd = (int)read_bits(&b, 1);
+  if (nal_hrd != (c->rc != 0)) fail("sps", "nal_hrd_parameters_present_flag %d", nal_hrd);
+  if (nal_hrd) {
+    if (read_ue(&b) != 0) fail("sps", "cpb_cnt_minus1 is not 0");
+    long long rate_scale = read_bits(&b, 4), size_scale = read_bits(&b, 4);
+    long long rate = read_ue(&b) + 1, size = read_ue(&b) + 1;
+    int cbr = (int)read_bits(&b, 1);
+    long long rate_bps = rate << (6 + rate_scale), size_bits = size << (4 + size_scale);
+    if (rate_bps != c->bitrate || size_bits != c->cpb_size)
+      fail("sps", "HRD bit rate %lld, CPB size %lld", rate_bps, size_bits);
+    if (!cbr) fail("sps", "cbr_flag is 0");
+    read_bits(&b, 20);
+  }
+  if (read_bits(&b, 1)) fail("sps", "vcl_hrd_parameters_present_flag set");
+  if (nal_hrd) read_bits(&b, 1);
+  read_bits(&b, 2);
+  if (b.overrun) fail("sps", "SPS ends early");
+  free(b.data);
+}
+
+int main(int argc, char **argv) {
+  case_t c;
+  if (argc != 3) {
+    fprintf(stderr, "usage: %s CASE STREAM.264\n", argv[0]);
+    return 2;
+  }
+  if (read_case(argv[1], &c) != 0) {
+    printf("FAIL case: cannot read %s\n", argv[1]);
+    return 1;
+  }
+  FILE *f = fopen(argv[2], "rb");
+  if (!f) {
+    printf("FAIL stream: cannot read %s\n", argv[2]);
+    return 1;
+  }
+  fseek(f, 0, SEEK_END);
+  long size = ftell(f);
+  fseek(f, 0, SEEK_SET);
+  uint8_t *stream = malloc((size_t)size + 1);
+  if (fread(stream, 1, (size_t)size, f) != (size_t)size) size = 0;
+  fclose(f);
+
+  int count;
+  nal_t *nals = split_nals(stream, size, &count);
+  for (int i = 0; i < count; i++) check_nal(&nals[i], i);
+
+  // Access units: parameter sets or SEI after a picture, or a slice with first_mb 0
+  long long *pic_bytes = calloc((size_t)count + 1, sizeof(long long));
+  long long *filler_bytes = calloc((size_t)count + 1, sizeof(long long));
+  int *pic_idr = calloc((size_t)count + 1, sizeof(int));
+  int pics = -1, last_vcl = 1, sps_seen = 0;
+  for (int i = 0; i < count; i++) {
+    const nal_t *nal = &nals[i];
+    int type = nal->type;
+    int first_mb_zero = (type == 1 || type == 5) && nal->size > 1 && (nal->data[1] & 0x80);
+    int starts = ((type == 7 || type == 8 || type == 6) && last_vcl) ||
+                 ((type == 1 || type == 5) && first_mb_zero && last_vcl);
+    if (starts) {
+      ++pics;
+      pic_bytes[pics] = 0;
+      filler_bytes[pics] = 0;
+      pic_idr[pics] = 0;
+    }
+    if (pics < 0) {
+      fail("framing", "NAL unit %d of type %d comes before any picture", i, type);
+      continue;
+    }
+    long long bytes = 4 + nal->size;
+    if (type == 12) filler_bytes[pics] += bytes;
+    else pic_bytes[pics] += bytes;
+    if (type == 5) pic_idr[pics] = 1;
+    if (type == 7) {
+      check_sps(nal, &c);
+      sps_seen = 1;
+    }
+    last_vcl = type == 1 || type == 5 || type == 12;
+    if (type == 7 || type == 8 || type == 6) last_vcl = 0;
+  }
+  pics++;
+  if (!sps_seen) fail("sps", "no SPS in the stream");
+  if (pics != c.frames) fail("framing", "%d pictures in the stream, %lld in the case", pics, c.frames);
+  for (int p = 0; p < pics; p++) {
+    int idr = p == 0 || (c.idr_period > 0 && p % c.idr_period == 0) ||
+              (c.error_picture > 0 && p == c.error_picture);
+    if (pic_idr[p] != idr) fail("framing", "picture %d has IDR %d", p, pic_idr[p]);
+  }
+  printf("stream: %ld bytes, %d NAL units, %d pictures\n", size, count, pics);
+
+  // CPB arithmetic of the rate control section, from the bytes received
+  if (c.rc) {
+    long long fb_q = c.bitrate * c.fps_den / c.fps_num;
+    long long fb_r = c.bitrate * c.fps_den % c.fps_num;
+    long long fullness = 0, acc = 0, min_f = 1LL << 62, max_f = -(1LL << 62);
+    for (int p = 0; p < pics; p++) {
+      if (pic_idr[p]) {
+        fullness = c.cpb_size >> 1;
+        acc = 0;
+      } else {
+        fullness += fb_q;
+        acc += fb_r;
+        if (acc >= c.fps_num) {
+          fullness++;
+          acc -= c.fps_num;
+        }
+      }
+      fullness -= 8 * pic_bytes[p];
+      if (fullness < 0) fail("cpb", "underflow at picture %d, fullness %lld", p, fullness);
+      if (fullness < min_f) min_f = fullness;
+      fullness -= 8 * filler_bytes[p];
+      long long arrival = fb_q + (acc + fb_r >= c.fps_num ? 1 : 0);
+      if (fullness + arrival > c.cpb_size)
+        fail("cpb", "overflow before picture %d, fullness %lld", p + 1, fullness + arrival);
+      if (fullness + arrival > max_f) max_f = fullness + arrival;
+    }
+    printf("cpb: fullness from %lld to %lld bits of %lld\n", min_f, max_f, c.cpb_size);
+
+    // Rate over each whole window of 30 pictures
+    long long window = 30;
+    for (int first = 0; first + window <= pics; first += (int)window) {
+      long long bits = 0;
+      for (int p = first; p < first + window; p++) bits += 8 * (pic_bytes[p] + filler_bytes[p]);
+      double rate = (double)bits * c.fps_num / ((double)window * c.fps_den);
+      double error = 100.0 * (rate - c.bitrate) / c.bitrate;
+      printf("rate: pictures %d to %lld, %.0f bit/s, %+.2f%% of %lld\n", first,
+             first + window - 1, rate, error, c.bitrate);
+      if (c.rate_target > 0 && (error > c.rate_target || error < -c.rate_target))
+        fail("rate", "window at picture %d off by more than %lld percent", first, c.rate_target);
+    }
+  } else {
+    for (int p = 0; p < pics; p++)
+      if (filler_bytes[p]) fail("framing", "filler in picture %d without rate control", p);
+    printf("cpb: rate control off, no HRD to check\n");
+  }
+
+  printf("%s stream check, %d failures\n", failures ? "FAIL" : "PASS", failures);
+  free(nals);
+  free(pic_bytes);
+  free(filler_bytes);
+  free(pic_idr);
+  free(stream);
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,824 @@
+// Top-level testbench of the frame encoder
+module tb_enc_top;
+  import kul_pkg::*;
+
+  // Memory map of the test
+  localparam longint unsigned SrcBase = 64'h12_0000_0000;
+  localparam longint unsigned SrcFrameStride = 64'h0200_0000;
+  localparam longint unsigned SrcChromaOffset = 64'h0100_0000;
+  localparam longint unsigned ReconBase = 64'h34_0000_0000;
+  localparam longint unsigned ReconStride = 64'h0100_0000;
+  localparam longint unsigned RingBase = 64'h56_0000_0000;
+  localparam int unsigned ReconBuffers = 2;
+
+  // Register map
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegStatus = 12'h008;
+  localparam logic [11:0] RegIrqStatus = 12'h00C;
+  localparam logic [11:0] RegIrqEnable = 12'h010;
+  localparam logic [11:0] RegError = 12'h014;
+  localparam logic [11:0] RegPicSize = 12'h020;
+  localparam logic [11:0] RegSrcPitch = 12'h024;
+  localparam logic [11:0] RegRcCtrl = 12'h028;
+  localparam logic [11:0] RegBitrate = 12'h02C;
+  localparam logic [11:0] RegCpbSize = 12'h030;
+  localparam logic [11:0] RegFrameRate = 12'h034;
+  localparam logic [11:0] RegSliceMax = 12'h038;
+  localparam logic [11:0] RegDeblock = 12'h03C;
+  localparam logic [11:0] RegSrcLumaLo = 12'h040;
+  localparam logic [11:0] RegSrcLumaHi = 12'h044;
+  localparam logic [11:0] RegSrcChromaLo = 12'h048;
+  localparam logic [11:0] RegSrcChromaHi = 12'h04C;
+  localparam logic [11:0] RegReconLo = 12'h050;
+  localparam logic [11:0] RegReconHi = 12'h054;
+  localparam logic [11:0] RegRefLo = 12'h058;
+  localparam logic [11:0] RegRefHi = 12'h05C;
+  localparam logic [11:0] RegFrameCtrl = 12'h060;
+  localparam logic [11:0] RegRingBaseLo = 12'h070;
+  localparam logic [11:0] RegRingBaseHi = 12'h074;
+  localparam logic [11:0] RegRingSize = 12'h078;
+  localparam logic [11:0] RegRingWrPtr = 12'h07C;
+  localparam logic [11:0] RegRingRdPtr = 12'h080;
+  localparam logic [11:0] RegDoneBytes = 12'h090;
+  localparam logic [11:0] RegDoneOffset = 12'h094;
+  localparam logic [11:0] RegDoneInfo = 12'h098;
+  localparam logic [11:0] RegPerfCycles = 12'h0A0;
+  localparam logic [11:0] RegPerfMbs = 12'h0A4;
+
+  // Case settings
+  typedef struct {
+    int width;
+    int height;
+    int frames;
+    int qp;
+    int idr_period;
+    int rc;
+    longint bitrate;
+    longint cpb_size;
+    int fps_num;
+    int fps_den;
+    int qp_min;
+    int qp_max;
+    int qp_step;
+    int deblock_disable;
+    int alpha_div2;
+    int beta_div2;
+    int chroma_qp_offset;
+    int slice_max;
+    int ring_size;
+    int ring_drain_delay;
+    int rows_paced;
+    int rdlat;
+    int perf_target;
+    int recon_offset;
+    int reset_at;
+    int error_picture;
+  } case_t;
+
+  case_t cfg;
+  string case_path;
+  string input_path;
+  string out_dir;
+  int log_fd;
+  int stream_fd;
+  int recon_fd;
+
+  // Derived sizes
+  int width_mbs;
+  int height_mbs;
+  int num_mbs;
+  int luma_pitch;
+  int chroma_pitch;
+  longint unsigned watchdog_cycles;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  longint unsigned cycle = 0;
+  longint unsigned progress_cycle = 0;
+  always @(posedge clk) cycle++;
+
+  // Device and models
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  logic [11:0] src_rows = '0;
+  logic [3:0] src_tag = '0;
+  logic irq;
+
+  kul_enc_top #(
+      .Cfg(EncCfg)
+  ) u_dut (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .apb_req_i (apb_req),
+      .apb_rsp_o (apb_rsp),
+      .axi_req_o (axi_req),
+      .axi_rsp_i (axi_rsp),
+      .src_rows_i(src_rows),
+      .src_tag_i (src_tag),
+      .irq_o     (irq)
+  );
+
+  kul_apb_master u_apb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_o(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
+  kul_apb_checker u_apb_checker (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
+  kul_axi_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
+  );
+
+  // Stage scoreboard against the model's stage traces, active with +trace=DIR
+  kul_stage_monitor u_stage_monitor ();
+
+  kul_axi_checker u_axi_checker (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp)
+  );
+
+  // Errors
+  int unsigned errors = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("tb_enc_top: ERROR %s", message);
+    if (log_fd != 0) $fdisplay(log_fd, "ERROR %s", message);
+  endfunction
+
+  // Case file
+  function automatic int parse_int(string text);
+    int value = 0;
+    void'($sscanf(text, "%d", value));
+    return value;
+  endfunction
+
+  task automatic read_case(output bit ok);
+    int fd;
+    string line;
+    string key;
+    string value;
+    cfg = '{
+        width: 0,
+        height: 0,
+        frames: 0,
+        qp: 26,
+        idr_period: 0,
+        rc: 0,
+        bitrate: 1000000,
+        cpb_size: 1000000,
+        fps_num: 30,
+        fps_den: 1,
+        qp_min: 0,
+        qp_max: 51,
+        qp_step: 4,
+        deblock_disable: 0,
+        alpha_div2: 0,
+        beta_div2: 0,
+        chroma_qp_offset: 0,
+        slice_max: 0,
+        ring_size: 65536,
+        ring_drain_delay: 0,
+        rows_paced: 0,
+        rdlat: 0,
+        perf_target: 0,
+        recon_offset: 0,
+        reset_at: 0,
+        error_picture: 0
+    };
+    ok = 1'b0;
+    fd = $fopen(case_path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot read case %s", case_path));
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      int hash;
+      hash = -1;
+      for (int i = 0; i < line.len(); i++) begin
+        if (line[i] == "#") begin
+          hash = i;
+          break;
+        end
+      end
+      if (hash >= 0) line = line.substr(0, hash - 1);
+      key   = "";
+      value = "";
+      if ($sscanf(line, "%s %s", key, value) != 2) continue;
+      case (key)
+        "width": cfg.width = parse_int(value);
+        "height": cfg.height = parse_int(value);
+        "frames": cfg.frames = parse_int(value);
+        "qp": cfg.qp = parse_int(value);
+        "idr_period": cfg.idr_period = parse_int(value);
+        "rc": cfg.rc = parse_int(value);
+        "bitrate": cfg.bitrate = parse_int(value);
+        "cpb_size": cfg.cpb_size = parse_int(value);
+        "fps_num": cfg.fps_num = parse_int(value);
+        "fps_den": cfg.fps_den = parse_int(value);
+        "qp_min": cfg.qp_min = parse_int(value);
+        "qp_max": cfg.qp_max = parse_int(value);
+        "qp_step": cfg.qp_step = parse_int(value);
+        "deblock_disable": cfg.deblock_disable = parse_int(value);
+        "alpha_div2": cfg.alpha_div2 = parse_int(value);
+        "beta_div2": cfg.beta_div2 = parse_int(value);
+        "chroma_qp_offset": cfg.chroma_qp_offset = parse_int(value);
+        "slice_max": cfg.slice_max = parse_int(value);
+        "ring_size": cfg.ring_size = parse_int(value);
+        "ring_drain_delay": cfg.ring_drain_delay = parse_int(value);
+        "rows_paced": cfg.rows_paced = parse_int(value);
+        "rdlat": cfg.rdlat = parse_int(value);
+        "perf_target": cfg.perf_target = parse_int(value);
+        "recon_offset": cfg.recon_offset = parse_int(value);
+        "reset_at": cfg.reset_at = parse_int(value);
+        "error_picture": cfg.error_picture = parse_int(value);
+        default: ;
+      endcase
+    end
+    $fclose(fd);
+    if (cfg.width < 16 || cfg.height < 16 || cfg.frames < 1 || cfg.width % 2 != 0 ||
+        cfg.height % 2 != 0) begin
+      fail("case has no valid picture size or frame count");
+      return;
+    end
+    ok = 1'b1;
+  endtask
+
+  // Addresses
+  function automatic longint unsigned src_luma_base(int pic);
+    return SrcBase + longint'(pic) * SrcFrameStride;
+  endfunction
+
+  function automatic longint unsigned src_chroma_base(int pic);
+    return src_luma_base(pic) + SrcChromaOffset;
+  endfunction
+
+  function automatic longint unsigned recon_base(int pic);
+    return ReconBase + longint'(pic % ReconBuffers) * ReconStride + longint'(cfg.recon_offset);
+  endfunction
+
+  // The picture after an AXI error is coded again as an IDR picture
+  function automatic bit is_idr(int pic);
+    return pic == 0 || (cfg.idr_period > 0 && pic % cfg.idr_period == 0) ||
+        (cfg.error_picture > 0 && pic == cfg.error_picture);
+  endfunction
+
+  // Register access
+  task automatic write_reg(logic [11:0] addr, logic [31:0] data);
+    logic slverr;
+    u_apb.write(addr, data, slverr);
+    if (slverr) fail($sformatf("write of %h to %h refused", data, addr));
+  endtask
+
+  task automatic read_reg(logic [11:0] addr, output logic [31:0] data);
+    logic slverr;
+    u_apb.read(addr, data, slverr);
+    if (slverr) fail($sformatf("read of %h refused", addr));
+  endtask
+
+  // Source pictures
+  task automatic load_rows(int pic, int first_row, int rows);
+    bit ok;
+    longint unsigned frame_offset = longint'(pic) * cfg.width * cfg.height * 3 / 2;
+    u_mem.load_file(input_path, frame_offset + longint'(first_row) * cfg.width, src_luma_base(pic
+                    ) + longint'(first_row) * luma_pitch, cfg.width, rows, luma_pitch, ok);
+    if (!ok) fail($sformatf("cannot load luma rows of picture %0d", pic));
+  endtask
+
+  task automatic load_chroma_rows(int pic, int first_row, int rows);
+    bit ok;
+    longint unsigned frame_offset = longint'(pic) * cfg.width * cfg.height * 3 / 2;
+    u_mem.load_file(
+        input_path,
+        frame_offset + longint'(cfg.width) * cfg.height + longint'(first_row) * cfg.width,
+        src_chroma_base(pic) + longint'(first_row) * chroma_pitch, cfg.width, rows, chroma_pitch,
+        ok);
+    if (!ok) fail($sformatf("cannot load chroma rows of picture %0d", pic));
+  endtask
+
+  // Sequence registers, written before every push
+  task automatic write_sequence();
+    write_reg(RegPicSize, {4'h0, 12'(cfg.height), 3'h0, 13'(cfg.width)});
+    write_reg(RegSrcPitch, {16'(chroma_pitch), 16'(luma_pitch)});
+    write_reg(RegRcCtrl, {
+              4'h0, 4'(cfg.qp_step), 2'h0, 6'(cfg.qp_max), 2'h0, 6'(cfg.qp_min), 7'h0, 1'(cfg.rc)});
+    write_reg(RegBitrate, 32'(cfg.bitrate));
+    write_reg(RegCpbSize, 32'(cfg.cpb_size));
+    write_reg(RegFrameRate, {16'(cfg.fps_den), 16'(cfg.fps_num)});
+    write_reg(RegSliceMax, 32'(cfg.slice_max));
+    write_reg(RegDeblock, {
+              11'h0,
+              5'(cfg.chroma_qp_offset),
+              4'h0,
+              4'(cfg.beta_div2),
+              4'(cfg.alpha_div2),
+              3'h0,
+              1'(cfg.deblock_disable)
+              });
+  endtask
+
+  // Pictures pushed, done records collected
+  int pushed = 0;
+  int collected = 0;
+  longint unsigned push_cycle[int];
+  longint unsigned done_cycle[int];
+
+  task automatic write_address(logic [11:0] low_reg, logic [11:0] high_reg, longint unsigned addr);
+    write_reg(low_reg, addr[31:0]);
+    write_reg(high_reg, {24'h0, addr[39:32]});
+  endtask
+
+  task automatic push_picture(int pic);
+    write_sequence();
+    write_address(RegSrcLumaLo, RegSrcLumaHi, src_luma_base(pic));
+    write_address(RegSrcChromaLo, RegSrcChromaHi, src_chroma_base(pic));
+    write_address(RegReconLo, RegReconHi, recon_base(pic));
+    write_address(RegRefLo, RegRefHi, recon_base(pic + ReconBuffers - 1));
+    write_reg(RegFrameCtrl, {12'h0, 4'(pic % 16), 2'b00, 6'(cfg.qp), 7'h0, 1'(is_idr(pic))});
+    write_reg(RegCtrl, 32'h1);
+    push_cycle[pic] = cycle;
+    if (cfg.rows_paced == 0) begin
+      @(negedge clk);
+      src_tag  = 4'(pic % 16);
+      src_rows = 12'(cfg.height);
+    end
+  endtask
+
+  // Bitstream ring
+  longint unsigned ring_read = 0;
+  longint unsigned stream_bytes = 0;
+  longint unsigned last_drain_cycle = 0;
+  byte unsigned ring_bytes[$];
+
+  task automatic drain_ring();
+    logic [31:0] write_ptr;
+    read_reg(RegRingWrPtr, write_ptr);
+    if (write_ptr >= 32'(cfg.ring_size)) begin
+      fail($sformatf("RING_WR_PTR %0d outside the ring", write_ptr));
+      return;
+    end
+    if (write_ptr == 32'(ring_read)) return;
+    while (32'(ring_read) != write_ptr) begin
+      ring_bytes.push_back(u_mem.read_byte(RingBase + ring_read));
+      ring_read = (ring_read + 1) % cfg.ring_size;
+      stream_bytes++;
+    end
+    write_reg(RegRingRdPtr, write_ptr);
+    last_drain_cycle = cycle;
+    progress_cycle   = cycle;
+  endtask
+
+  // Reconstruction, de-tiled from macroblock columns into planar 4:2:0
+  task automatic dump_recon(int pic);
+    longint unsigned base = recon_base(pic);
+    longint unsigned chroma = base + 256 * longint'(width_mbs) * height_mbs;
+    int coded_width = 16 * width_mbs;
+    int coded_height = 16 * height_mbs;
+    for (int y = 0; y < coded_height; y++) begin
+      for (int x = 0; x < coded_width; x++) begin
+        $fwrite(recon_fd, "%c", u_mem.read_byte(
+                base + longint'(x / 16) * 256 * height_mbs + 16 * y + x % 16));
+      end
+    end
+    for (int component = 0; component < 2; component++) begin
+      for (int y = 0; y < coded_height / 2; y++) begin
+        for (int x = 0; x < coded_width / 2; x++) begin
+          $fwrite(recon_fd, "%c", u_mem.read_byte(
+                  chroma + longint'(x / 8) * 128 * height_mbs + 16 * y + 2 * (x % 8) + component));
+        end
+      end
+    end
+  endtask
+
+  // Done records
+  bit error_pending = 1'b0;
+  longint unsigned expected_offset = 0;
+  longint unsigned record_bytes = 0;
+  longint unsigned p_cycles = 0;
+  int p_pictures = 0;
+
+  task automatic collect_done(output bit any);
+    logic [31:0] status;
+    logic [31:0] bytes;
+    logic [31:0] offset;
+    logic [31:0] info;
+    longint unsigned seen;
+    longint unsigned cycles;
+    any = 1'b0;
+    read_reg(RegStatus, status);
+    seen = cycle;
+    if (status[10:8] == 0) return;
+    any = 1'b1;
+    drain_ring();
+    read_reg(RegDoneBytes, bytes);
+    read_reg(RegDoneOffset, offset);
+    read_reg(RegDoneInfo, info);
+    if (!info[31]) begin
+      fail("DONE_INFO not valid while DONE_COUNT is nonzero");
+      return;
+    end
+    done_cycle[collected] = seen;
+    progress_cycle = cycle;
+    cycles = seen - push_cycle[collected];
+    if (done_cycle.exists(collected - 1) && done_cycle[collected-1] > push_cycle[collected]) begin
+      cycles = seen - done_cycle[collected-1];
+    end
+    if (info[1:0] != 2'd0 && !(info[1:0] == 2'd1 && error_pending && collected == cfg.error_picture))
+    begin
+      fail($sformatf("picture %0d ended with status %0d", collected, info[1:0]));
+    end
+    if (32'(expected_offset) != offset) begin
+      fail($sformatf(
+           "picture %0d at ring offset %0d, expected %0d", collected, offset, expected_offset));
+    end
+    expected_offset = (expected_offset + bytes) % cfg.ring_size;
+    record_bytes += bytes;
+
+    // Bytes of a stopped picture are kept apart from the stream
+    if (longint'(bytes) > ring_bytes.size()) begin
+      fail($sformatf(
+           "picture %0d has %0d bytes, only %0d read from the ring",
+           collected,
+           bytes,
+           ring_bytes.size()
+           ));
+    end
+    for (longint unsigned i = 0; i < longint'(bytes) && ring_bytes.size() != 0; i++) begin
+      byte unsigned value = ring_bytes.pop_front();
+      if (info[1:0] == 2'd0) $fwrite(stream_fd, "%c", value);
+    end
+    if (info[2]) $fdisplay(log_fd, "CPB underflow reported for picture %0d", collected);
+    $fdisplay(
+        log_fd,
+        "pic %0d %s status %0d bytes %0d offset %0d avg_qp %0d cycles %0d cycles_per_mb %0.1f",
+        collected, is_idr(collected) ? "I" : "P", info[1:0], bytes, offset, info[13:8], cycles,
+        real'(cycles) / num_mbs);
+    $display("tb_enc_top: picture %0d (%s) %0d bytes, %0.1f cycles per macroblock", collected,
+             is_idr(collected) ? "I" : "P", bytes, real'(cycles) / num_mbs);
+    if (!is_idr(collected) && collected > 0) begin
+      p_cycles += cycles;
+      p_pictures++;
+    end
+    if (info[1:0] == 2'd0) begin
+      dump_recon(collected);
+      collected++;
+    end else if (info[1:0] == 2'd1 && error_pending) begin
+      recover_from_error();
+    end else begin
+      collected++;
+    end
+  endtask
+
+  // After the AXI error: discarded records, HALTED, a refused P command, RESUME
+
+  task automatic recover_from_error();
+    logic [31:0] data;
+    logic [31:0] info;
+    logic slverr;
+    int unsigned waited = 0;
+    error_pending = 1'b0;
+    u_mem.set_error_range(0, 0);
+    $fdisplay(log_fd, "picture %0d stopped by the injected error as expected", collected);
+    read_reg(RegIrqStatus, data);
+    if (!data[2]) fail("DMA_ERROR not set after the error response");
+
+    // Every command queued behind the stopped picture comes back as discarded
+    do begin
+      read_reg(RegStatus, data);
+      waited++;
+    end while (!data[1] && waited < 10000);
+    if (!data[1] || !data[2])
+      fail($sformatf("STATUS %h after the error, expected HALTED and IDR_REQUIRED", data));
+    for (int pic = collected + 1; pic < pushed; pic++) begin
+      read_reg(RegDoneInfo, info);
+      if (!info[31] || info[1:0] != 2'd3)
+        fail($sformatf("record %h for queued picture %0d", info, pic));
+    end
+    read_reg(RegStatus, data);
+    if (data[6:4] != 0 || data[10:8] != 0)
+      fail($sformatf("STATUS %h after the discarded records", data));
+
+    // Only IDR is accepted now
+    write_reg(RegFrameCtrl, {12'h0, 4'(collected % 16), 2'b00, 6'(cfg.qp), 7'h0, 1'b0});
+    u_apb.write(RegCtrl, 32'h1, slverr);
+    if (!slverr) fail("P command accepted after the error");
+    read_reg(RegError, data);
+    if (data != 32'h10) fail($sformatf("ERROR %h after the refused P command", data));
+    write_reg(RegError, 32'hFFFF_FFFF);
+    write_reg(RegIrqStatus, 32'hFFFF_FFFF);
+    write_reg(RegCtrl, 32'h4);
+    read_reg(RegStatus, data);
+    if (data[1]) fail("HALTED still set after RESUME");
+
+    // Start again at the stopped picture
+    done_cycle.delete(collected);
+    pushed = collected;
+    ring_bytes.delete();
+  endtask
+
+  // Source rows raised a few at a time, with the rows written just before they count
+  task automatic capture_paced();
+    int step = 2;
+    int wait_cycles = cfg.rows_paced * width_mbs;
+    for (int pic = 0; pic < cfg.frames; pic++) begin
+      @(negedge clk);
+      src_tag  = 4'(pic % 16);
+      src_rows = '0;
+      for (int row = 0; row < cfg.height; row += step) begin
+        load_rows(pic, row, step);
+        load_chroma_rows(pic, row / 2, step / 2);
+        repeat (wait_cycles) @(negedge clk);
+        src_rows = 12'(row + step);
+      end
+    end
+  endtask
+
+  task automatic load_all_pictures();
+    for (int pic = 0; pic < cfg.frames; pic++) begin
+      load_rows(pic, 0, cfg.height);
+      load_chroma_rows(pic, 0, cfg.height / 2);
+    end
+  endtask
+
+  // Address map: reads from sources and reconstruction buffers, writes to buffers and ring
+  function automatic bit inside_region(longint unsigned addr, longint unsigned bytes,
+                                       longint unsigned base, longint unsigned size);
+    return addr >= base && addr + bytes <= base + size;
+  endfunction
+
+  function automatic bit read_allowed(longint unsigned addr, longint unsigned bytes);
+    longint unsigned recon_size = 384 * longint'(num_mbs);
+    for (int pic = 0; pic < cfg.frames; pic++) begin
+      if (inside_region(addr, bytes, src_luma_base(pic), longint'(luma_pitch) * cfg.height))
+        return 1'b1;
+      if (inside_region(addr, bytes, src_chroma_base(pic), longint'(chroma_pitch) * cfg.height / 2))
+        return 1'b1;
+    end
+    for (int buffer = 0; buffer < ReconBuffers; buffer++) begin
+      if (inside_region(addr, bytes, recon_base(buffer), recon_size)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit write_allowed(longint unsigned addr, longint unsigned bytes);
+    longint unsigned recon_size = 384 * longint'(num_mbs);
+    if (inside_region(addr, bytes, RingBase, longint'(cfg.ring_size))) return 1'b1;
+    for (int buffer = 0; buffer < ReconBuffers; buffer++) begin
+      if (inside_region(addr, bytes, recon_base(buffer), recon_size)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && cfg.frames > 0) begin
+      if (axi_req.ar_valid && axi_rsp.ar_ready && !read_allowed(
+              longint'(axi_req.ar.addr), 16 * (longint'(axi_req.ar.len) + 1)
+          )) begin
+        fail($sformatf(
+             "read of %0d beats at %h outside the source and reference",
+             axi_req.ar.len + 1,
+             axi_req.ar.addr
+             ));
+      end
+      if (axi_req.aw_valid && axi_rsp.aw_ready && !write_allowed(
+              longint'(axi_req.aw.addr), 16 * (longint'(axi_req.aw.len) + 1)
+          )) begin
+        fail($sformatf(
+             "write of %0d beats at %h outside the ring and reconstruction",
+             axi_req.aw.len + 1,
+             axi_req.aw.addr
+             ));
+      end
+    end
+  end
+
+  // Watchdogs on the whole run and on progress, which is a record or ring data
+
+  initial begin
+    wait (watchdog_cycles != 0);
+    forever begin
+      @(posedge clk);
+      if (cycle >= watchdog_cycles) begin
+        fail($sformatf(
+             "watchdog after %0d cycles, %0d of %0d pictures done", cycle, collected, cfg.frames));
+        finish_run();
+      end
+      if (cycle - progress_cycle > 500_000 + 2000 * longint'(num_mbs)) begin
+        fail($sformatf(
+             "no record or ring data for %0d cycles, %0d of %0d pictures done",
+             cycle - progress_cycle,
+             collected,
+             cfg.frames
+             ));
+        finish_run();
+      end
+    end
+  end
+
+  task automatic finish_run();
+    logic [31:0] data;
+    errors += u_axi_checker.errors + u_apb_checker.errors + u_mem.protocol_errors + u_apb.errors;
+    if (log_fd != 0) begin
+      $fdisplay(log_fd, "stream bytes %0d, done record bytes %0d", stream_bytes, record_bytes);
+      if (p_pictures > 0) begin
+        $fdisplay(log_fd, "PERF p_cycles_per_mb %0.1f over %0d P pictures",
+                  real'(p_cycles) / (p_pictures * num_mbs), p_pictures);
+      end
+      $fdisplay(log_fd, "AXI read bursts %0d, write bursts %0d", u_mem.read_bursts,
+                u_mem.write_bursts);
+      $fdisplay(log_fd, "TB %s %0d errors", errors == 0 ? "PASS" : "FAIL", errors);
+      $fclose(log_fd);
+    end
+    if (p_pictures > 0) begin
+      $display("tb_enc_top: P pictures average %0.1f cycles per macroblock",
+               real'(p_cycles) / (p_pictures * num_mbs));
+    end
+    if (stream_fd != 0) $fclose(stream_fd);
+    if (recon_fd != 0) $fclose(recon_fd);
+    $display("tb_enc_top: %s, %0d errors", errors == 0 ? "PASS" : "FAIL", errors);
+    if (errors != 0) $fatal(1, "tb_enc_top: %0d errors", errors);
+    $finish;
+  endtask
+
+  // Reset, then the first access in the first cycle after the block leaves reset
+  task automatic reset_and_setup();
+    logic [31:0] data;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #1;
+    read_reg(RegId, data);
+    if (data != 32'h4B41_0100) fail($sformatf("ID reads %h", data));
+    read_reg(RegStatus, data);
+    if (data != 32'h4) fail($sformatf("STATUS reads %h after reset", data));
+    read_reg(RegRingWrPtr, data);
+    if (data != 32'h0) fail($sformatf("RING_WR_PTR reads %h after reset", data));
+
+    // Ring and interrupts
+    write_reg(RegRingBaseLo, RingBase[31:0]);
+    write_reg(RegRingBaseHi, {24'h0, RingBase[39:32]});
+    write_reg(RegRingSize, 32'(cfg.ring_size));
+    write_reg(RegIrqEnable, 32'h1F);
+  endtask
+
+  // Everything collected before a reset is dropped, and the sequence starts again
+  task automatic restart_outputs();
+    $fclose(stream_fd);
+    $fclose(recon_fd);
+    stream_fd = $fopen({out_dir, "/stream.264"}, "wb");
+    recon_fd = $fopen({out_dir, "/recon.yuv"}, "wb");
+    pushed = 0;
+    collected = 0;
+    push_cycle.delete();
+    done_cycle.delete();
+    ring_read = 0;
+    ring_bytes.delete();
+    stream_bytes = 0;
+    record_bytes = 0;
+    expected_offset = 0;
+    p_cycles = 0;
+    p_pictures = 0;
+    last_drain_cycle = cycle;
+  endtask
+
+  longint unsigned reset_cycle = 0;
+  longint unsigned error_address = 0;
+
+  // Main sequence
+  initial begin
+    bit ok;
+    bit any;
+    logic [31:0] data;
+    int seed;
+
+    seed = 1;
+    log_fd = 0;
+    stream_fd = 0;
+    recon_fd = 0;
+    watchdog_cycles = 0;
+    if (!$value$plusargs("case=%s", case_path)) case_path = "";
+    if (!$value$plusargs("input=%s", input_path)) input_path = "";
+    if (!$value$plusargs("outdir=%s", out_dir)) out_dir = ".";
+    void'($value$plusargs("seed=%d", seed));
+    u_mem.reseed(seed);
+    log_fd = $fopen({out_dir, "/tb.log"}, "w");
+    stream_fd = $fopen({out_dir, "/stream.264"}, "wb");
+    recon_fd = $fopen({out_dir, "/recon.yuv"}, "wb");
+    if (log_fd == 0 || stream_fd == 0 || recon_fd == 0) begin
+      fail($sformatf("cannot write into %s", out_dir));
+      finish_run();
+    end
+    read_case(ok);
+    if (!ok) finish_run();
+    void'($value$plusargs("rdlat=%d", cfg.rdlat));
+    void'($value$plusargs("ring_size=%d", cfg.ring_size));
+
+    width_mbs = (cfg.width + 15) / 16;
+    height_mbs = (cfg.height + 15) / 16;
+    num_mbs = width_mbs * height_mbs;
+    luma_pitch = ((cfg.width + 63) / 64) * 64 + 64;
+    chroma_pitch = luma_pitch + 64;
+    watchdog_cycles = 2_000_000 + longint'(cfg.frames) * num_mbs * 2000;
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    $fdisplay(log_fd, "case %s, %0dx%0d, %0d pictures, seed %0d", case_path, cfg.width, cfg.height,
+              cfg.frames, seed);
+
+    // Memory timing
+    if (cfg.rdlat > 0) begin
+      u_mem.set_read_latency(cfg.rdlat, cfg.rdlat);
+      u_mem.set_quiet();
+      $fdisplay(log_fd, "memory read latency fixed at %0d cycles", cfg.rdlat);
+    end
+    if (cfg.rows_paced == 0) load_all_pictures();
+    if (cfg.rows_paced != 0 && cfg.reset_at != 0) fail("rows_paced and reset_at do not combine");
+    if (cfg.error_picture > 0) begin
+      if (cfg.rows_paced != 0 || cfg.reset_at != 0 || cfg.error_picture >= cfg.frames) begin
+        fail("error_picture needs a later picture and no rows_paced or reset_at");
+      end
+      u_mem.set_error_range(src_luma_base(cfg.error_picture), src_luma_base(cfg.error_picture
+                            ) + 64);
+      error_pending = 1'b1;
+    end
+    if ($value$plusargs("err_addr=%h", error_address)) begin
+      u_mem.set_error_range(error_address, error_address + 16);
+      $fdisplay(log_fd, "error responses for %h", error_address);
+    end
+
+    #1;
+    reset_and_setup();
+    reset_cycle = cfg.reset_at > 0 ? cycle + longint'(cfg.reset_at) : 0;
+    progress_cycle = cycle;
+
+    if (cfg.rows_paced != 0) begin
+      fork
+        capture_paced();
+      join_none
+    end
+
+    // Push, drain and collect until every picture is back
+    while (collected < cfg.frames) begin
+      any = 1'b0;
+      if (reset_cycle != 0 && cycle >= reset_cycle) begin
+        $fdisplay(log_fd, "reset at cycle %0d with %0d pictures pushed, %0d done; starting over",
+                  cycle, pushed, collected);
+        reset_cycle = 0;
+        restart_outputs();
+        reset_and_setup();
+      end
+      if (pushed < cfg.frames && pushed - collected < ReconBuffers) begin
+        push_picture(pushed);
+        pushed++;
+        any = 1'b1;
+      end
+      if (cycle - last_drain_cycle >= longint'(cfg.ring_drain_delay)) drain_ring();
+      collect_done(ok);
+      if (!ok && !any) repeat (8) @(posedge clk);
+    end
+    drain_ring();
+
+    // Final state
+    read_reg(RegIrqStatus, data);
+    if (!data[0]) fail("PIC_DONE never set");
+    if (data[2] || data[3]) fail($sformatf("IRQ_STATUS %h shows an error", data));
+    read_reg(RegError, data);
+    if (data != 0) fail($sformatf("ERROR %h at the end", data));
+    read_reg(RegStatus, data);
+    if (data[0] || data[1] || data[6:4] != 0 || data[10:8] != 0) begin
+      fail($sformatf("STATUS %h at the end", data));
+    end
+    if (!irq) fail("irq_o low with PIC_DONE enabled and set");
+    read_reg(RegPerfMbs, data);
+    $fdisplay(log_fd, "PERF_MBS %0d", data);
+    read_reg(RegPerfCycles, data);
+    $fdisplay(log_fd, "PERF_CYCLES %0d", data);
+    if (ring_bytes.size() != 0)
+      fail($sformatf("%0d bytes in the ring after the last record", ring_bytes.size()));
+    if (stream_bytes != record_bytes) begin
+      fail($sformatf("%0d bytes read from the ring, %0d in done records", stream_bytes, record_bytes
+           ));
+    end
+    finish_run();
+  end
+
+endmodule

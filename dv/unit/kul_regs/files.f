@@ -1,0 +1,5 @@
+-f rtl/common.f
+rtl/ctrl/kul_regs.sv
+dv/tb/kul_apb_master.sv
+dv/tb/kul_apb_checker.sv
+dv/unit/kul_regs/tb_kul_regs.sv

@@ -1,0 +1,1127 @@
+// Register interface tests for kul_regs
+module tb_kul_regs;
+  import kul_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 200_000;
+
+  // Register map
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegStatus = 12'h008;
+  localparam logic [11:0] RegIrqStatus = 12'h00C;
+  localparam logic [11:0] RegIrqEnable = 12'h010;
+  localparam logic [11:0] RegError = 12'h014;
+  localparam logic [11:0] RegPicSize = 12'h020;
+  localparam logic [11:0] RegSrcPitch = 12'h024;
+  localparam logic [11:0] RegRcCtrl = 12'h028;
+  localparam logic [11:0] RegBitrate = 12'h02C;
+  localparam logic [11:0] RegCpbSize = 12'h030;
+  localparam logic [11:0] RegFrameRate = 12'h034;
+  localparam logic [11:0] RegSliceMax = 12'h038;
+  localparam logic [11:0] RegDeblock = 12'h03C;
+  localparam logic [11:0] RegSrcLumaLo = 12'h040;
+  localparam logic [11:0] RegSrcLumaHi = 12'h044;
+  localparam logic [11:0] RegSrcChromaLo = 12'h048;
+  localparam logic [11:0] RegSrcChromaHi = 12'h04C;
+  localparam logic [11:0] RegReconLo = 12'h050;
+  localparam logic [11:0] RegReconHi = 12'h054;
+  localparam logic [11:0] RegRefLo = 12'h058;
+  localparam logic [11:0] RegRefHi = 12'h05C;
+  localparam logic [11:0] RegFrameCtrl = 12'h060;
+  localparam logic [11:0] RegRingBaseLo = 12'h070;
+  localparam logic [11:0] RegRingBaseHi = 12'h074;
+  localparam logic [11:0] RegRingSize = 12'h078;
+  localparam logic [11:0] RegRingWrPtr = 12'h07C;
+  localparam logic [11:0] RegRingRdPtr = 12'h080;
+  localparam logic [11:0] RegDoneBytes = 12'h090;
+  localparam logic [11:0] RegDoneOffset = 12'h094;
+  localparam logic [11:0] RegDoneInfo = 12'h098;
+  localparam logic [11:0] RegPerfCycles = 12'h0A0;
+  localparam logic [11:0] RegPerfMbs = 12'h0A4;
+
+  // Field bits
+  localparam int unsigned CtrlPush = 0;
+  localparam int unsigned CtrlAbort = 1;
+  localparam int unsigned CtrlResume = 2;
+  localparam int unsigned StatusBusy = 0;
+  localparam int unsigned StatusHalted = 1;
+  localparam int unsigned StatusIdrRequired = 2;
+  localparam int unsigned IrqPicDone = 0;
+  localparam int unsigned IrqCpbUnderflow = 1;
+  localparam int unsigned IrqDmaError = 2;
+  localparam int unsigned IrqCmdError = 3;
+  localparam int unsigned IrqAborted = 4;
+  localparam int unsigned ErrUnmapped = 0;
+  localparam int unsigned ErrQueueFull = 1;
+  localparam int unsigned ErrInvalidCmd = 2;
+  localparam int unsigned ErrSeqChange = 3;
+  localparam int unsigned ErrNotIdr = 4;
+  localparam int unsigned ErrRingBusy = 5;
+
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] reset_value;
+    logic [31:0] mask;
+  } reg_info_t;
+
+  // Read-write registers with their reset values and implemented bits
+  reg_info_t rw_regs[] = '{
+      '{RegIrqEnable, 32'h0000_0000, 32'h0000_001F},
+      '{RegPicSize, 32'h0000_0000, 32'h0FFF_1FFF},
+      '{RegSrcPitch, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegRcCtrl, 32'h0433_0000, 32'h0F3F_3F01},
+      '{RegBitrate, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegCpbSize, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegFrameRate, 32'h0001_001E, 32'hFFFF_FFFF},
+      '{RegSliceMax, 32'h0000_0000, 32'h0000_FFFF},
+      '{RegDeblock, 32'h0000_0000, 32'h001F_0FF1},
+      '{RegSrcLumaLo, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegSrcLumaHi, 32'h0000_0000, 32'h0000_00FF},
+      '{RegSrcChromaLo, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegSrcChromaHi, 32'h0000_0000, 32'h0000_00FF},
+      '{RegReconLo, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegReconHi, 32'h0000_0000, 32'h0000_00FF},
+      '{RegRefLo, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegRefHi, 32'h0000_0000, 32'h0000_00FF},
+      '{RegFrameCtrl, 32'h0000_1A00, 32'h000F_3F01},
+      '{RegRingBaseLo, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegRingBaseHi, 32'h0000_0000, 32'h0000_00FF},
+      '{RegRingSize, 32'h0000_0000, 32'hFFFF_FFFF}
+  };
+
+  // Read-only registers and their reset values (ring write pointer driven to 0)
+  reg_info_t ro_regs[] = '{
+      '{RegId, 32'h4B41_0100, 32'hFFFF_FFFF},
+      '{RegStatus, 32'h0000_0004, 32'hFFFF_FFFF},
+      '{RegRingWrPtr, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegDoneBytes, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegDoneOffset, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegDoneInfo, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegPerfCycles, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegPerfMbs, 32'h0000_0000, 32'hFFFF_FFFF}
+  };
+
+  logic [11:0] unmapped_addrs[] = '{
+      12'h018,
+      12'h01C,
+      12'h064,
+      12'h068,
+      12'h06C,
+      12'h084,
+      12'h088,
+      12'h08C,
+      12'h09C,
+      12'h0A8,
+      12'h100,
+      12'h800,
+      12'hFFC
+  };
+
+  // Clock, reset and the device
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  logic cmd_valid;
+  logic cmd_ready = 1'b0;
+  cmd_t cmd;
+  logic done_valid = 1'b0;
+  logic done_ready;
+  done_rec_t done = '0;
+  ring_t ring;
+  logic [31:0] ring_wr_ptr = '0;
+  logic abort;
+  logic resume;
+  logic halted = 1'b0;
+  logic busy = 1'b0;
+  logic dma_error = 1'b0;
+  logic irq;
+
+  kul_regs #(
+      .Cfg      (EncCfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .apb_req_i    (apb_req),
+      .apb_rsp_o    (apb_rsp),
+      .cmd_valid_o  (cmd_valid),
+      .cmd_ready_i  (cmd_ready),
+      .cmd_o        (cmd),
+      .done_valid_i (done_valid),
+      .done_ready_o (done_ready),
+      .done_i       (done),
+      .ring_o       (ring),
+      .ring_wr_ptr_i(ring_wr_ptr),
+      .abort_o      (abort),
+      .resume_o     (resume),
+      .halted_i     (halted),
+      .busy_i       (busy),
+      .dma_error_i  (dma_error),
+      .irq_o        (irq)
+  );
+
+  kul_apb_master u_apb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_o(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
+  kul_apb_checker u_apb_checker (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
+  // Pulse counters for the control outputs
+  int unsigned abort_pulses = 0;
+  int unsigned resume_pulses = 0;
+  always @(posedge clk) begin
+    if (rst_n && abort) abort_pulses++;
+    if (rst_n && resume) resume_pulses++;
+  end
+
+  // Bookkeeping
+  int unsigned errors = 0;
+  int unsigned failures = 0;
+  int unsigned case_errors = 0;
+
+  // Nothing leaves the block while it is in reset
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !cmd_valid && !apb_rsp.pready && !irq)
+  else begin
+    errors++;
+    $display("tb_kul_regs: FAILED output active during reset");
+  end
+
+  function automatic void expect_true(bit condition, string what);
+    if (!condition) begin
+      errors++;
+      $display("tb_kul_regs: FAILED %s", what);
+    end
+  endfunction
+
+  task automatic begin_case();
+    case_errors = errors;
+  endtask
+
+  task automatic end_case(string name);
+    bit pass = (errors == case_errors);
+    $display("TEST %s %s", name, pass ? "PASS" : "FAIL");
+    if (!pass) failures++;
+  endtask
+
+  // APB helpers that check PSLVERR
+  task automatic write_reg(logic [11:0] addr, logic [31:0] data, bit expect_error = 1'b0);
+    logic slverr;
+    u_apb.write(addr, data, slverr);
+    expect_true(slverr === expect_error, $sformatf(
+                "write %h = %h pslverr %b, expected %b", addr, data, slverr, expect_error));
+  endtask
+
+  task automatic read_reg(logic [11:0] addr, output logic [31:0] data, input bit expect_error = 0);
+    logic slverr;
+    u_apb.read(addr, data, slverr);
+    expect_true(slverr === expect_error, $sformatf(
+                "read %h pslverr %b, expected %b", addr, slverr, expect_error));
+  endtask
+
+  task automatic expect_reg(logic [11:0] addr, logic [31:0] want, logic [31:0] mask = '1,
+                            string what = "");
+    logic [31:0] data;
+    read_reg(addr, data);
+    expect_true((data & mask) === (want & mask), $sformatf(
+                "%s register %h reads %h, expected %h", what, addr, data & mask, want & mask));
+  endtask
+
+  // Clear every W1C bit
+  task automatic clear_flags();
+    write_reg(RegError, 32'hFFFF_FFFF);
+    write_reg(RegIrqStatus, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic expect_error_bits(logic [31:0] want, string what);
+    logic [31:0] data;
+    read_reg(RegError, data);
+    expect_true(data === want, $sformatf("%s: ERROR %h, expected %h", what, data, want));
+  endtask
+
+  task automatic push(bit expect_error = 1'b0);
+    write_reg(RegCtrl, 32'(1) << CtrlPush, expect_error);
+  endtask
+
+  function automatic logic [3:0] status_cmd_count(logic [31:0] status);
+    return {1'b0, status[6:4]};
+  endfunction
+
+  task automatic cmd_count(output int unsigned count);
+    logic [31:0] data;
+    read_reg(RegStatus, data);
+    count = data[6:4];
+  endtask
+
+  // Accept one command from the queue and return it
+  task automatic pop_cmd(output cmd_t popped);
+    int unsigned waited = 0;
+    @(negedge clk);
+    cmd_ready = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (cmd_valid) break;
+      waited++;
+      if (waited > 20) break;
+    end
+    expect_true(cmd_valid, "command available to pop");
+    popped = cmd;
+    @(negedge clk);
+    cmd_ready = 1'b0;
+  endtask
+
+  // Push one done record from the encoder side
+  task automatic push_done(done_rec_t record);
+    int unsigned waited = 0;
+    @(negedge clk);
+    done = record;
+    done_valid = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (done_ready) break;
+      waited++;
+      if (waited > 20) break;
+    end
+    expect_true(done_ready, "done queue accepts a record");
+    @(negedge clk);
+    done_valid = 1'b0;
+  endtask
+
+  function automatic done_rec_t make_done(int unsigned n, done_status_e status,
+                                          bit underflow = 1'b0);
+    done_rec_t record;
+    record.bytes = 32'h1000 + n * 32'h111;
+    record.ring_offset = 32'h80 * n;
+    record.status = status;
+    record.cpb_underflow = underflow;
+    record.avg_qp = qp_t'(20 + n);
+    return record;
+  endfunction
+
+  function automatic logic [31:0] done_info(done_rec_t record);
+    return {1'b1, 17'h0, record.avg_qp, 5'h0, record.cpb_underflow, record.status};
+  endfunction
+
+  // A valid 176x144 setup
+  task automatic program_valid(bit idr, logic [5:0] qp = 6'd26, logic [3:0] tag = 4'd0);
+    write_reg(RegPicSize, {4'h0, 12'd144, 3'h0, 13'd176});
+    write_reg(RegSrcPitch, {16'd256, 16'd192});
+    write_reg(RegRcCtrl, {4'h0, 4'd4, 2'h0, 6'd51, 2'h0, 6'd0, 7'h0, 1'b0});
+    write_reg(RegBitrate, 32'd1_000_000);
+    write_reg(RegCpbSize, 32'd1_000_000);
+    write_reg(RegFrameRate, {16'd1, 16'd30});
+    write_reg(RegSliceMax, 32'd0);
+    write_reg(RegDeblock, 32'd0);
+    write_reg(RegSrcLumaLo, 32'h0010_0000);
+    write_reg(RegSrcLumaHi, 32'h0);
+    write_reg(RegSrcChromaLo, 32'h0020_0000);
+    write_reg(RegSrcChromaHi, 32'h0);
+    write_reg(RegReconLo, 32'h0030_0000);
+    write_reg(RegReconHi, 32'h0);
+    write_reg(RegRefLo, 32'h0040_0000);
+    write_reg(RegRefHi, 32'h0);
+    write_reg(RegFrameCtrl, {12'h0, tag, 2'b00, qp, 7'h0, idr});
+  endtask
+
+  // Reset helpers. The release comes just after a rising edge, so the next setup phase
+  // falls in the first cycle after reset.
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    cmd_ready = 1'b0;
+    done_valid = 1'b0;
+    busy = 1'b0;
+    halted = 1'b0;
+    dma_error = 1'b0;
+    ring_wr_ptr = '0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  // Test cases
+  task automatic test_first_access();
+    logic [31:0] data;
+    begin_case();
+    read_reg(RegId, data);
+    expect_true(data == 32'h4B41_0100, $sformatf("ID %h right after reset", data));
+    expect_true(u_apb.last_waits == 0, "first access completes without wait states");
+    end_case("regs_first_access_after_reset");
+  endtask
+
+  task automatic test_reset_values();
+    begin_case();
+    foreach (rw_regs[i]) expect_reg(rw_regs[i].addr, rw_regs[i].reset_value, '1, "reset");
+    foreach (ro_regs[i]) expect_reg(ro_regs[i].addr, ro_regs[i].reset_value, '1, "reset");
+    expect_reg(RegCtrl, 32'h0, '1, "reset");
+    expect_reg(RegIrqStatus, 32'h0, '1, "reset");
+    expect_reg(RegError, 32'h0, '1, "reset");
+    expect_reg(RegRingRdPtr, 32'h0, '1, "reset");
+    expect_true(!cmd_valid && !irq && !abort && !resume, "outputs idle second_count reset");
+    expect_true(done_ready, "done queue ready second_count reset");
+    expect_true(ring.base == '0 && ring.size == '0 && ring.rd_ptr == '0, "ring output reset");
+    end_case("regs_reset_values");
+  endtask
+
+  task automatic test_access();
+    logic [31:0] patterns[] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5A5_5A5A, 32'h5A5A_A5A5};
+    logic [31:0] data;
+    begin_case();
+
+    // Read-write registers keep exactly their implemented bits
+    foreach (patterns[p]) begin
+      foreach (rw_regs[i]) write_reg(rw_regs[i].addr, patterns[p] ^ 32'(i * 32'h0101_0101));
+      foreach (rw_regs[i]) begin
+        expect_reg(rw_regs[i].addr, (patterns[p] ^ 32'(i * 32'h0101_0101)) & rw_regs[i].mask, '1,
+                   "read back");
+      end
+    end
+
+    // Read-only registers refuse writes and keep their value
+    foreach (ro_regs[i]) begin
+      if (ro_regs[i].addr == RegDoneInfo || ro_regs[i].addr == RegStatus) continue;
+      clear_flags();
+      read_reg(ro_regs[i].addr, data);
+      write_reg(ro_regs[i].addr, ~data, 1'b1);
+      expect_reg(ro_regs[i].addr, data, ro_regs[i].addr == RegPerfCycles ? 32'h0 : '1, "RO kept");
+      read_reg(RegError, data);
+      expect_true(data != 0, $sformatf("write to RO %h sets an ERROR bit", ro_regs[i].addr));
+      expect_reg(RegIrqStatus, 32'(1) << IrqCmdError, 32'(1) << IrqCmdError, "CMD_ERROR");
+    end
+    clear_flags();
+    write_reg(RegStatus, 32'hFFFF_FFFF, 1'b1);
+    expect_reg(RegStatus, 32'h4, 32'h0000_0007, "STATUS kept");
+
+    // CTRL reads as zero
+    write_reg(RegCtrl, 32'h0);
+    expect_reg(RegCtrl, 32'h0, '1, "CTRL");
+    clear_flags();
+
+    // Put every register back to its reset value
+    foreach (rw_regs[i]) write_reg(rw_regs[i].addr, rw_regs[i].reset_value);
+    end_case("regs_access");
+  endtask
+
+  task automatic test_unmapped();
+    logic [31:0] data;
+    begin_case();
+    foreach (unmapped_addrs[i]) begin
+      clear_flags();
+      read_reg(unmapped_addrs[i], data, 1'b1);
+      expect_error_bits(32'(1) << ErrUnmapped, $sformatf("read %h", unmapped_addrs[i]));
+      expect_reg(RegIrqStatus, 32'(1) << IrqCmdError, '1, "CMD_ERROR second_count unmapped read");
+      clear_flags();
+      write_reg(unmapped_addrs[i], 32'hFFFF_FFFF, 1'b1);
+      expect_error_bits(32'(1) << ErrUnmapped, $sformatf("write %h", unmapped_addrs[i]));
+    end
+
+    // A refused write changes no register
+    foreach (rw_regs[i]) expect_reg(rw_regs[i].addr, rw_regs[i].reset_value, '1, "untouched");
+    expect_reg(RegStatus, 32'h4, '1, "STATUS untouched");
+    clear_flags();
+    end_case("regs_unmapped");
+  endtask
+
+  // Push an IDR command and check every field of it at the queue output
+  task automatic test_push_fields();
+    cmd_t popped;
+    int unsigned count;
+    begin_case();
+    write_reg(RegPicSize, {4'h0, 12'd720, 3'h0, 13'd1278});
+    write_reg(RegSrcPitch, {16'd1344, 16'd1280});
+    write_reg(RegRcCtrl, {4'h0, 4'd7, 2'h0, 6'd45, 2'h0, 6'd9, 7'h0, 1'b1});
+    write_reg(RegBitrate, 32'd5_000_000);
+    write_reg(RegCpbSize, 32'd2_000_000);
+    write_reg(RegFrameRate, {16'd1001, 16'd30000});
+    write_reg(RegSliceMax, 32'd0);
+    write_reg(RegDeblock, {11'h0, 5'b10100, 4'h0, 4'b1010, 4'b0011, 3'h0, 1'b1});
+    write_reg(RegSrcLumaLo, 32'h1234_5640);
+    write_reg(RegSrcLumaHi, 32'h0000_00AB);
+    write_reg(RegSrcChromaLo, 32'h2345_6780);
+    write_reg(RegSrcChromaHi, 32'h0000_00CD);
+    write_reg(RegReconLo, 32'h3456_7890);
+    write_reg(RegReconHi, 32'h0000_0012);
+    write_reg(RegRefLo, 32'h4567_89A0);
+    write_reg(RegRefHi, 32'h0000_0034);
+    write_reg(RegFrameCtrl, {12'h0, 4'd9, 2'b00, 6'd33, 7'h0, 1'b1});
+    push();
+    cmd_count(count);
+    expect_true(count == 1, $sformatf("CMD_COUNT %0d second_count one push", count));
+
+    // Later writes change only later commands
+    write_reg(RegFrameCtrl, {12'h0, 4'd3, 2'b00, 6'd20, 7'h0, 1'b1});
+    write_reg(RegPicSize, {4'h0, 12'd144, 3'h0, 13'd176});
+    pop_cmd(popped);
+    expect_true(popped.seq.width == 13'd1278 && popped.seq.height == 12'd720, "picture size");
+    expect_true(popped.seq.src_pitch_luma == 16'd1280 && popped.seq.src_pitch_chroma == 16'd1344,
+                "pitches");
+    expect_true(
+        popped.seq.rc_enable && popped.seq.qp_min == 6'd9 && popped.seq.qp_max == 6'd45 &&
+                popped.seq.qp_step == 4'd7,
+        "rate control fields");
+    expect_true(popped.seq.bitrate == 32'd5_000_000 && popped.seq.cpb_size == 32'd2_000_000,
+                "bitrate and CPB size");
+    expect_true(popped.seq.fps_num == 16'd30000 && popped.seq.fps_den == 16'd1001, "frame rate");
+    expect_true(popped.seq.slice_max_bytes == 16'd0, "slice limit");
+    expect_true(
+        popped.seq.deblock_disable && popped.seq.alpha_offset_div2 == 4'sd3 &&
+                popped.seq.beta_offset_div2 == -4'sd6 && popped.seq.chroma_qp_offset == -5'sd12,
+        "deblocking fields");
+    expect_true(
+        popped.frame.src_luma_base == 40'hAB_1234_5640 &&
+                popped.frame.src_chroma_base == 40'hCD_2345_6780,
+        "source bases");
+    expect_true(
+        popped.frame.recon_base == 40'h12_3456_7890 && popped.frame.ref_base == 40'h34_4567_89A0,
+        "recon and reference bases");
+    expect_true(popped.frame.idr && popped.frame.qp == 6'd33 && popped.frame.src_tag == 4'd9,
+                "frame control");
+    expect_true(!cmd_valid, "queue empty second_count pop");
+    expect_reg(RegStatus, 32'h0, 32'h0000_0074, "IDR accepted");
+    clear_flags();
+    end_case("regs_push_fields");
+  endtask
+
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] value;
+    string what;
+  } bad_field_t;
+
+  task automatic test_invalid_cmd();
+    bad_field_t cases[] = '{
+        '{RegPicSize, {4'h0, 12'd144, 3'h0, 13'd175}, "odd width"},
+        '{RegPicSize, {4'h0, 12'd145, 3'h0, 13'd176}, "odd height"},
+        '{RegPicSize, {4'h0, 12'd144, 3'h0, 13'd14}, "width below 16"},
+        '{RegPicSize, {4'h0, 12'd14, 3'h0, 13'd176}, "height below 16"},
+        '{RegPicSize, {4'h0, 12'd144, 3'h0, 13'd4098}, "width above 4096"},
+        '{RegPicSize, {4'h0, 12'd2306, 3'h0, 13'd176}, "height above 2304"},
+        '{RegSrcPitch, {16'd256, 16'd200}, "luma pitch not a multiple of 64"},
+        '{RegSrcPitch, {16'd200, 16'd256}, "chroma pitch not a multiple of 64"},
+        '{RegSrcPitch, {16'd256, 16'd128}, "luma pitch below the width"},
+        '{RegSrcPitch, {16'd128, 16'd256}, "chroma pitch below the width"},
+        '{RegSrcLumaLo, 32'h0010_0020, "luma base alignment"},
+        '{RegSrcChromaLo, 32'h0020_0010, "chroma base alignment"},
+        '{RegReconLo, 32'h0030_0008, "recon base alignment"},
+        '{RegRefLo, 32'h0040_0004, "reference base alignment"},
+        '{RegFrameCtrl, {12'h0, 4'd0, 2'b00, 6'd52, 7'h0, 1'b1}, "QP 52"},
+        '{RegRcCtrl, {4'h0, 4'd4, 2'h0, 6'd52, 2'h0, 6'd0, 7'h0, 1'b0}, "QP_MAX 52"},
+        '{RegRcCtrl, {4'h0, 4'd4, 2'h0, 6'd20, 2'h0, 6'd21, 7'h0, 1'b0}, "QP_MIN above QP_MAX"},
+        '{RegFrameRate, {16'd1, 16'd0}, "FPS_NUM zero"},
+        '{RegFrameRate, {16'd0, 16'd30}, "FPS_DEN zero"},
+        '{RegDeblock, {11'h0, 5'd0, 4'h0, 4'd0, 4'd7, 3'h0, 1'b0}, "alpha 7"},
+        '{RegDeblock, {11'h0, 5'd0, 4'h0, 4'd0, 4'b1001, 3'h0, 1'b0}, "alpha -7"},
+        '{RegDeblock, {11'h0, 5'd0, 4'h0, 4'b1000, 4'd0, 3'h0, 1'b0}, "beta -8"},
+        '{RegDeblock, {11'h0, 5'd13, 4'h0, 4'd0, 4'd0, 3'h0, 1'b0}, "chroma offset 13"},
+        '{RegDeblock, {11'h0, 5'b10011, 4'h0, 4'd0, 4'd0, 3'h0, 1'b0}, "chroma offset -13"},
+        '{RegSliceMax, 32'd1500, "nonzero slice limit"}
+    };
+    bad_field_t rc_cases[] = '{
+        '{RegBitrate, 32'd0, "bitrate zero"},
+        '{RegBitrate, 32'd1_000_001, "bitrate not a multiple of 64"},
+        '{RegCpbSize, 32'd0, "CPB size zero"},
+        '{RegCpbSize, 32'd1_000_008, "CPB size not a multiple of 16"}
+    };
+    int unsigned count;
+    begin_case();
+    foreach (cases[i]) begin
+      program_valid(1'b1);
+      clear_flags();
+      write_reg(cases[i].addr, cases[i].value);
+      push(1'b1);
+      expect_error_bits(32'(1) << ErrInvalidCmd, cases[i].what);
+      expect_reg(RegIrqStatus, 32'(1) << IrqCmdError, '1, cases[i].what);
+      cmd_count(count);
+      expect_true(count == 0 && !cmd_valid, {cases[i].what, ": nothing queued"});
+    end
+
+    // Rate fields count only with rate control on
+    foreach (rc_cases[i]) begin
+      program_valid(1'b1);
+      write_reg(rc_cases[i].addr, rc_cases[i].value);
+      clear_flags();
+      push();
+      expect_error_bits(32'h0, {rc_cases[i].what, " with rate control off"});
+      write_reg(RegRcCtrl, {4'h0, 4'd4, 2'h0, 6'd51, 2'h0, 6'd0, 7'h0, 1'b1});
+      push(1'b1);
+      expect_error_bits(32'(1) << ErrInvalidCmd, rc_cases[i].what);
+      cmd_count(count);
+      expect_true(count == 1, {rc_cases[i].what, ": only the first push queued"});
+      begin
+        cmd_t popped;
+        pop_cmd(popped);
+      end
+    end
+
+    // Limits that are still valid
+    program_valid(1'b1);
+    write_reg(RegPicSize, {4'h0, 12'd2304, 3'h0, 13'd4096});
+    write_reg(RegSrcPitch, {16'd4096, 16'd4096});
+    write_reg(RegDeblock, {11'h0, 5'b10100, 4'h0, 4'b1010, 4'd6, 3'h0, 1'b0});
+    write_reg(RegFrameCtrl, {12'h0, 4'd15, 2'b00, 6'd51, 7'h0, 1'b1});
+    clear_flags();
+    push();
+    program_valid(1'b1);
+    write_reg(RegPicSize, {4'h0, 12'd16, 3'h0, 13'd16});
+    write_reg(RegSrcPitch, {16'd64, 16'd64});
+    push();
+    expect_error_bits(32'h0, "limits accepted");
+    cmd_count(count);
+    expect_true(count == 2, "both limit commands queued");
+    while (cmd_valid) begin
+      cmd_t popped;
+      pop_cmd(popped);
+    end
+    clear_flags();
+    end_case("regs_invalid_cmd");
+  endtask
+
+  task automatic test_idr_rules();
+    int unsigned count;
+    cmd_t popped;
+    begin_case();
+
+    // After reset only IDR
+    apply_reset();
+    program_valid(1'b0);
+    push(1'b1);
+    expect_error_bits(32'(1) << ErrNotIdr, "P second_count reset");
+    expect_reg(RegStatus, 32'h4, 32'h0000_0074, "IDR still required");
+    program_valid(1'b1);
+    clear_flags();
+    push();
+    expect_reg(RegStatus, 32'h10, 32'h0000_0074, "IDR accepted");
+
+    // P with the same sequence
+    program_valid(1'b0, 6'd30, 4'd1);
+    push();
+    expect_error_bits(32'h0, "P with the same sequence");
+
+    // A changed sequence register needs IDR
+    write_reg(RegBitrate, 32'd2_000_000);
+    push(1'b1);
+    expect_error_bits(32'(1) << ErrSeqChange, "P second_count a sequence change");
+    clear_flags();
+    write_reg(RegBitrate, 32'd1_000_000);
+    write_reg(RegDeblock, 32'h1);
+    push(1'b1);
+    expect_error_bits(32'(1) << ErrSeqChange, "P second_count a deblocking change");
+    clear_flags();
+    write_reg(RegDeblock, 32'h0);
+    write_reg(RegSrcLumaLo, 32'h0050_0000);
+    push();
+    expect_error_bits(32'h0, "P second_count a picture register change");
+
+    // A new IDR takes a new sequence, and the next P compares against it
+    write_reg(RegBitrate, 32'd2_000_000);
+    write_reg(RegFrameCtrl, {12'h0, 4'd2, 2'b00, 6'd26, 7'h0, 1'b1});
+    push();
+    write_reg(RegFrameCtrl, {12'h0, 4'd3, 2'b00, 6'd26, 7'h0, 1'b0});
+    expect_error_bits(32'h0, "IDR with a new sequence");
+    cmd_count(count);
+    expect_true(count == 4, $sformatf("four commands queued, CMD_COUNT %0d", count));
+
+    // Queue full comes first_count every other check
+    write_reg(RegPicSize, {4'h0, 12'd144, 3'h0, 13'd175});
+    push(1'b1);
+    expect_error_bits(32'(1) << ErrQueueFull, "full queue with an invalid command");
+    expect_reg(RegIrqStatus, 32'(1) << IrqCmdError, '1, "CMD_ERROR on a full queue");
+    cmd_count(count);
+    expect_true(count == 4, "queue unchanged by a refused push");
+    pop_cmd(popped);
+    expect_true(popped.frame.idr && popped.frame.src_tag == 4'd0, "first command first");
+    clear_flags();
+
+    // Invalid comes first_count NOT_IDR and SEQ_CHANGE
+    apply_reset();
+    program_valid(1'b0);
+    write_reg(RegFrameRate, {16'd1, 16'd0});
+    push(1'b1);
+    expect_error_bits(32'(1) << ErrInvalidCmd, "invalid P command second_count reset");
+    end_case("regs_idr_rules");
+  endtask
+
+  task automatic test_queue_full();
+    int unsigned count;
+    cmd_t popped;
+    begin_case();
+    apply_reset();
+    program_valid(1'b1, 6'd10, 4'd0);
+    push();
+    for (int n = 1; n < 4; n++) begin
+      write_reg(RegFrameCtrl, {12'h0, 4'(n), 2'b00, 6'(10 + n), 7'h0, 1'b0});
+      push();
+    end
+    cmd_count(count);
+    expect_true(count == 4, "four commands queued");
+    clear_flags();
+    write_reg(RegFrameCtrl, {12'h0, 4'd4, 2'b00, 6'd14, 7'h0, 1'b0});
+    push(1'b1);
+    expect_error_bits(32'(1) << ErrQueueFull, "fifth push");
+    expect_reg(RegIrqStatus, 32'(1) << IrqCmdError, '1, "CMD_ERROR on the fifth push");
+
+    // One pop makes room, and order is kept
+    pop_cmd(popped);
+    expect_true(popped.frame.src_tag == 4'd0 && popped.frame.qp == 6'd10, "oldest first");
+    clear_flags();
+    push();
+    for (int n = 1; n < 5; n++) begin
+      pop_cmd(popped);
+      expect_true(popped.frame.src_tag == 4'(n) && popped.frame.qp == 6'(10 + n), $sformatf(
+                  "command %0d in order", n));
+    end
+    expect_true(!cmd_valid, "queue drained");
+    end_case("regs_queue_full");
+  endtask
+
+  // A push in the cycle the encoder pops: both happen
+  task automatic test_push_pop_same_cycle();
+    int unsigned count;
+    cmd_t popped;
+    logic slverr;
+    begin_case();
+    apply_reset();
+    program_valid(1'b1, 6'd10, 4'd0);
+    push();
+    write_reg(RegFrameCtrl, {12'h0, 4'd1, 2'b00, 6'd11, 7'h0, 1'b0});
+    push();
+    write_reg(RegFrameCtrl, {12'h0, 4'd2, 2'b00, 6'd12, 7'h0, 1'b0});
+
+    // The access phase of the push meets the pop at the same rising edge
+    fork
+      u_apb.write(RegCtrl, 32'(1) << CtrlPush, slverr);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        cmd_ready = 1'b1;
+        @(posedge clk);
+        expect_true(cmd_valid && cmd.frame.src_tag == 4'd0, "head popped with the push");
+        @(negedge clk);
+        cmd_ready = 1'b0;
+      end
+    join
+    expect_true(!slverr, "push accepted");
+    cmd_count(count);
+    expect_true(count == 2, $sformatf("CMD_COUNT %0d second_count push and pop", count));
+    pop_cmd(popped);
+    expect_true(popped.frame.src_tag == 4'd1, "second command next");
+    pop_cmd(popped);
+    expect_true(popped.frame.src_tag == 4'd2 && popped.frame.qp == 6'd12, "pushed command last");
+    end_case("regs_push_pop_same_cycle");
+  endtask
+
+  task automatic test_done_queue();
+    logic [31:0] data;
+    done_rec_t records[5];
+    logic slverr;
+    begin_case();
+    apply_reset();
+    for (int n = 0; n < 5; n++) begin
+      records[n] = make_done(n, done_status_e'(n % 4), n == 1);
+    end
+
+    // Empty pop
+    read_reg(RegDoneInfo, data);
+    expect_true(data == 32'h0, "empty DONE_INFO reads 0");
+    expect_reg(RegError, 32'h0, '1, "empty pop is no error");
+    expect_reg(RegStatus, 32'h4, '1, "DONE_COUNT 0");
+
+    // Four records fill the queue
+    for (int n = 0; n < 4; n++) push_done(records[n]);
+    expect_reg(RegStatus, 32'h404, '1, "DONE_COUNT 4");
+    @(negedge clk);
+    expect_true(!done_ready, "full done queue refuses");
+    expect_reg(RegIrqStatus, (32'(1) << IrqPicDone) | (32'(1) << IrqCpbUnderflow), 32'h03,
+               "done events");
+
+    // Head fields, then pops in order
+    for (int n = 0; n < 2; n++) begin
+      expect_reg(RegDoneBytes, records[n].bytes, '1, "DONE_BYTES");
+      expect_reg(RegDoneOffset, records[n].ring_offset, '1, "DONE_OFFSET");
+      expect_reg(RegDoneBytes, records[n].bytes, '1, "DONE_BYTES read twice");
+      read_reg(RegDoneInfo, data);
+      expect_true(data == done_info(records[n]), $sformatf(
+                  "DONE_INFO %h, expected %h", data, done_info(records[n])));
+    end
+    expect_reg(RegStatus, 32'h204, 32'h0000_0700, "DONE_COUNT 2");
+
+    // A record pushed at the edge of a pop
+    fork
+      u_apb.read(RegDoneInfo, data, slverr);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        done = records[4];
+        done_valid = 1'b1;
+        @(posedge clk);
+        expect_true(done_ready, "push beside the pop");
+        @(negedge clk);
+        done_valid = 1'b0;
+      end
+    join
+    expect_true(data == done_info(records[2]), "pop beside the push returns the head");
+    expect_reg(RegStatus, 32'h204, 32'h0000_0700, "DONE_COUNT second_count push and pop");
+    read_reg(RegDoneInfo, data);
+    expect_true(data == done_info(records[3]), "fourth record");
+    expect_reg(RegDoneBytes, records[4].bytes, '1, "fifth record at the head");
+    read_reg(RegDoneInfo, data);
+    expect_true(data == done_info(records[4]), "fifth record");
+    read_reg(RegDoneInfo, data);
+    expect_true(data == 32'h0, "queue empty again");
+    expect_reg(RegStatus, 32'h4, '1, "DONE_COUNT back to 0");
+    clear_flags();
+    end_case("regs_done_queue");
+  endtask
+
+  task automatic test_irq();
+    logic slverr;
+    begin_case();
+    apply_reset();
+    write_reg(RegIrqEnable, 32'h1F);
+
+    // Event alone sets, irq_o follows one cycle later
+    @(negedge clk);
+    dma_error = 1'b1;
+    @(negedge clk);
+    dma_error = 1'b0;
+    expect_true(!irq, "irq_o not yet high in the cycle second_count the event");
+    @(negedge clk);
+    expect_true(irq, "irq_o high one cycle later");
+    expect_reg(RegIrqStatus, 32'(1) << IrqDmaError, '1, "DMA_ERROR set");
+
+    // Clear alone clears, irq_o drops
+    write_reg(RegIrqStatus, 32'(1) << IrqDmaError);
+    @(negedge clk);
+    expect_true(!irq, "irq_o low second_count clear");
+    expect_reg(RegIrqStatus, 32'h0, '1, "cleared");
+
+    // Set and clear at the same edge: the bit stays set
+    fork
+      u_apb.write(RegIrqStatus, 32'(1) << IrqDmaError, slverr);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        dma_error = 1'b1;
+        @(negedge clk);
+        dma_error = 1'b0;
+      end
+    join
+    expect_reg(RegIrqStatus, 32'(1) << IrqDmaError, '1, "DMA_ERROR survives its clear");
+    write_reg(RegIrqStatus, 32'h1F);
+    expect_reg(RegIrqStatus, 32'h0, '1, "cleared");
+
+    fork
+      u_apb.write(RegIrqStatus, 32'(1) << IrqPicDone, slverr);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        done = make_done(0, DoneOk);
+        done_valid = 1'b1;
+        @(negedge clk);
+        done_valid = 1'b0;
+      end
+    join
+    expect_reg(RegIrqStatus, 32'(1) << IrqPicDone, '1, "PIC_DONE survives its clear");
+    begin
+      logic [31:0] data;
+      read_reg(RegDoneInfo, data);
+    end
+
+    // Masking
+    write_reg(RegIrqStatus, 32'h1F);
+    write_reg(RegIrqEnable, 32'h1E);
+    push_done(make_done(1, DoneOk));
+    repeat (2) @(negedge clk);
+    expect_true(!irq, "masked PIC_DONE keeps irq_o low");
+    expect_reg(RegIrqStatus, 32'(1) << IrqPicDone, '1, "masked bit still recorded");
+    write_reg(RegIrqEnable, 32'h1F);
+    repeat (2) @(negedge clk);
+    expect_true(irq, "enabling a pending bit raises irq_o");
+    begin
+      logic [31:0] data;
+      read_reg(RegDoneInfo, data);
+    end
+    write_reg(RegIrqStatus, 32'h1F);
+    repeat (2) @(negedge clk);
+    expect_true(!irq, "irq_o low with nothing pending");
+
+    // CMD_ERROR from a refused access
+    begin
+      logic [31:0] data;
+      read_reg(12'h018, data, 1'b1);
+    end
+    repeat (2) @(negedge clk);
+    expect_true(irq, "CMD_ERROR raises irq_o");
+    clear_flags();
+    end_case("regs_irq");
+  endtask
+
+  task automatic test_ring();
+    logic [31:0] data;
+    begin_case();
+    apply_reset();
+    write_reg(RegRingBaseLo, 32'h0080_0000);
+    write_reg(RegRingBaseHi, 32'h0000_0001);
+    write_reg(RegRingSize, 32'h0001_0000);
+    expect_true(ring.base == 40'h01_0080_0000 && ring.size == 32'h0001_0000, "ring output");
+
+    // Read pointer bounds
+    write_reg(RegRingRdPtr, 32'h0000_FFF0);
+    expect_true(ring.rd_ptr == 32'h0000_FFF0, "read pointer output");
+    clear_flags();
+    write_reg(RegRingRdPtr, 32'h0001_0000, 1'b1);
+    expect_error_bits(32'(1) << ErrInvalidCmd, "read pointer at the ring size");
+    expect_reg(RegRingRdPtr, 32'h0000_FFF0, '1, "read pointer kept");
+    clear_flags();
+
+    // Write pointer comes from the encoder
+    ring_wr_ptr = 32'h0000_1230;
+    expect_reg(RegRingWrPtr, 32'h0000_1230, '1, "RING_WR_PTR");
+
+    // A ring write resets the read pointer
+    write_reg(RegRingSize, 32'h0002_0000);
+    expect_reg(RegRingRdPtr, 32'h0, '1, "read pointer reset by RING_SIZE");
+    write_reg(RegRingRdPtr, 32'h100);
+    write_reg(RegRingBaseLo, 32'h0090_0000);
+    expect_reg(RegRingRdPtr, 32'h0, '1, "read pointer reset by RING_BASE_LO");
+    write_reg(RegRingRdPtr, 32'h100);
+    write_reg(RegRingBaseHi, 32'h0000_0002);
+    expect_reg(RegRingRdPtr, 32'h0, '1, "read pointer reset by RING_BASE_HI");
+    write_reg(RegRingRdPtr, 32'h100);
+
+    // Refused while busy
+    @(negedge clk);
+    busy = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      automatic logic [11:0] addrs[3] = '{RegRingBaseLo, RegRingBaseHi, RegRingSize};
+      clear_flags();
+      write_reg(addrs[i], 32'h0000_0040, 1'b1);
+      expect_error_bits(32'(1) << ErrRingBusy, $sformatf("ring write %h while busy", addrs[i]));
+    end
+    expect_reg(RegRingBaseLo, 32'h0090_0000, '1, "base kept");
+    expect_reg(RegRingBaseHi, 32'h0000_0002, '1, "base kept");
+    expect_reg(RegRingSize, 32'h0002_0000, '1, "size kept");
+    expect_reg(RegRingRdPtr, 32'h100, '1, "read pointer kept");
+
+    // The read pointer moves while busy
+    write_reg(RegRingRdPtr, 32'h200);
+    expect_true(ring.rd_ptr == 32'h200, "read pointer while busy");
+    @(negedge clk);
+    busy = 1'b0;
+
+    // Refused while a command is queued
+    program_valid(1'b1);
+    push();
+    clear_flags();
+    write_reg(RegRingSize, 32'h0004_0000, 1'b1);
+    expect_error_bits(32'(1) << ErrRingBusy, "ring write with a command queued");
+    begin
+      cmd_t popped;
+      pop_cmd(popped);
+    end
+    write_reg(RegRingSize, 32'h0004_0000);
+    expect_reg(RegRingSize, 32'h0004_0000, '1, "ring write when idle");
+    clear_flags();
+    end_case("regs_ring");
+  endtask
+
+  task automatic test_control();
+    int unsigned aborts;
+    int unsigned resumes;
+    logic [31:0] data;
+    begin_case();
+    apply_reset();
+    program_valid(1'b1);
+    push();
+    begin
+      cmd_t popped;
+      pop_cmd(popped);
+    end
+    expect_reg(RegStatus, 32'h0, 32'h7, "IDR accepted");
+
+    // Status inputs
+    @(negedge clk);
+    busy   = 1'b1;
+    halted = 1'b1;
+    expect_reg(RegStatus, 32'h3, 32'h3, "BUSY and HALTED");
+    @(negedge clk);
+    busy   = 1'b0;
+    halted = 1'b0;
+    expect_reg(RegStatus, 32'h0, 32'h3, "BUSY and HALTED clear");
+
+    // Abort and resume pulse once each
+    aborts  = abort_pulses;
+    resumes = resume_pulses;
+    write_reg(RegCtrl, 32'(1) << CtrlAbort);
+    repeat (3) @(negedge clk);
+    expect_true(abort_pulses == aborts + 1 && resume_pulses == resumes, "one abort pulse");
+    expect_reg(RegStatus, 32'h4, 32'h4, "abort while idle requires IDR");
+    write_reg(RegCtrl, 32'(1) << CtrlResume);
+    repeat (3) @(negedge clk);
+    expect_true(resume_pulses == resumes + 1 && abort_pulses == aborts + 1, "one resume pulse");
+
+
+    // Abort of a running picture with one command queued behind it
+    program_valid(1'b1);
+    push();
+    begin
+      cmd_t popped;
+      pop_cmd(popped);
+    end
+    program_valid(1'b0, 6'd27, 4'd1);
+    push();
+    clear_flags();
+    @(negedge clk);
+    busy = 1'b1;
+    write_reg(RegCtrl, 32'(1) << CtrlAbort);
+    repeat (5) @(negedge clk);
+    expect_true(abort_pulses == aborts + 2, "abort pulse while busy");
+    push_done(make_done(3, DoneAborted));
+    begin
+      cmd_t popped;
+      pop_cmd(popped);
+      expect_true(popped.frame.src_tag == 4'd1, "queued command handed over for discard");
+    end
+    push_done(make_done(4, DoneDiscarded));
+    @(negedge clk);
+    busy   = 1'b0;
+    halted = 1'b1;
+    repeat (3) @(negedge clk);
+    expect_reg(RegStatus, 32'h6, 32'h77, "HALTED and IDR_REQUIRED after the abort");
+    expect_reg(RegIrqStatus, (32'(1) << IrqAborted) | (32'(1) << IrqPicDone), 32'h1F,
+               "ABORTED and PIC_DONE");
+    program_valid(1'b0, 6'd27, 4'd2);
+    push(1'b1);
+    expect_error_bits(32'(1) << ErrNotIdr, "P after an abort");
+    read_reg(RegDoneInfo, data);
+    expect_true(data[31] && data[1:0] == 2'd2, "aborted record");
+    read_reg(RegDoneInfo, data);
+    expect_true(data[31] && data[1:0] == 2'd3, "discarded record");
+    write_reg(RegCtrl, 32'(1) << CtrlResume);
+    @(negedge clk);
+    halted = 1'b0;
+    clear_flags();
+
+    // An error record requires IDR and discards nothing here
+    program_valid(1'b1);
+    push();
+    begin
+      cmd_t popped;
+      pop_cmd(popped);
+    end
+    expect_reg(RegStatus, 32'h0, 32'h4, "IDR accepted again");
+    @(negedge clk);
+    dma_error = 1'b1;
+    @(negedge clk);
+    dma_error = 1'b0;
+    push_done(make_done(0, DoneError));
+    expect_reg(RegStatus, 32'h4, 32'h4, "error requires IDR");
+    expect_reg(RegIrqStatus, 32'h5, 32'h1F, "DMA_ERROR and PIC_DONE");
+    program_valid(1'b0);
+    clear_flags();
+    push(1'b1);
+    expect_error_bits(32'(1) << ErrNotIdr, "P second_count an error");
+    read_reg(RegDoneInfo, data);
+    expect_true(data[1:0] == 2'd1 && data[31], "error record");
+    clear_flags();
+    end_case("regs_control");
+  endtask
+
+  task automatic test_perf();
+    logic [31:0] first_count;
+    logic [31:0] second_count;
+    begin_case();
+    read_reg(RegPerfCycles, first_count);
+    @(negedge clk);
+    busy = 1'b1;
+    repeat (100) @(negedge clk);
+    busy = 1'b0;
+    repeat (3) @(negedge clk);
+    read_reg(RegPerfCycles, second_count);
+    expect_true(second_count - first_count == 100, $sformatf(
+                "PERF_CYCLES counted %0d busy cycles", second_count - first_count));
+    read_reg(RegPerfCycles, first_count);
+    expect_true(first_count == second_count, "PERF_CYCLES holds while idle");
+    end_case("regs_perf_cycles");
+  endtask
+
+  // Reset asserted in the middle of an access, with both queues holding entries
+  task automatic test_reset_mid_traffic();
+    logic [31:0] data;
+    logic slverr;
+    begin_case();
+    program_valid(1'b1);
+    push();
+    write_reg(RegIrqEnable, 32'h1F);
+    push_done(make_done(2, DoneOk));
+    write_reg(RegRingSize, 32'h100, 1'b1);
+    write_reg(RegDeblock, 32'h0000_0AA0);
+    expect_true(irq && cmd_valid, "traffic first_count reset");
+    fork
+      u_apb.write(RegPicSize, 32'h0090_00B0, slverr);
+      begin
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join
+    repeat (2) @(negedge clk);
+    expect_true(!cmd_valid && !irq && !apb_rsp.pready, "quiet in reset");
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    read_reg(RegStatus, data);
+    expect_true(data == 32'h4, $sformatf("STATUS %h in the first access second_count reset", data));
+    expect_true(u_apb.last_waits == 0, "first access second_count reset has no wait states");
+    expect_reg(RegPicSize, 32'h0, '1, "write cut by reset left no trace");
+    expect_reg(RegDeblock, 32'h0, '1, "registers reset");
+    expect_reg(RegDoneInfo, 32'h0, '1, "done queue emptied");
+    expect_reg(RegIrqStatus, 32'h0, '1, "interrupts cleared");
+    expect_true(!cmd_valid, "command queue emptied");
+    end_case("regs_reset_mid_traffic");
+  endtask
+
+  // Sequence
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    test_first_access();
+    test_reset_values();
+    test_access();
+    test_unmapped();
+    test_push_fields();
+    test_invalid_cmd();
+    test_idr_rules();
+    test_queue_full();
+    test_push_pop_same_cycle();
+    test_done_queue();
+    test_irq();
+    test_ring();
+    test_control();
+    test_perf();
+    test_reset_mid_traffic();
+    begin_case();
+    expect_true(u_apb_checker.errors == 0 && u_apb.errors == 0, "APB protocol");
+    end_case("regs_apb_protocol");
+    if (failures != 0) $fatal(1, "tb_kul_regs: %0d tests failed", failures);
+    $finish;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("TEST regs_watchdog FAIL");
+    $fatal(1, "tb_kul_regs: watchdog");
+  end
+
+endmodule

@@ -1,0 +1,189 @@
+#!/usr/bin/env bash
+# One top-level case against the reference model: run_case.sh CASE [BUILD]
+set -u
+if [ $# -lt 1 ]; then
+  echo "usage: $0 CASE [BUILD]" >&2
+  exit 2
+fi
+root=$(cd "$(dirname "$0")/.." && pwd)
+case_file=$(realpath "$1")
+build=$(realpath -m "${2:-$root/build}")
+make_build=$(realpath -m --relative-to="$root" "$build")
+seed=${SEED:-1}
+name=$(basename "$case_file" .case)
+dir=$build/cases/$name
+rm -rf "$dir"
+mkdir -p "$dir/model" "$dir/rtl"
+log=$dir/run.log
+: > "$log"
+failed=0
+
+problem() {
+  echo "  $name: $1"
+  echo "FAIL $1" >> "$log"
+  failed=1
+}
+
+value() {
+  sed -e 's/#.*//' "$case_file" | awk -v key="$1" '$1 == key { print $2; exit }'
+}
+
+# Tools, built once and shared by parallel cases
+model=$build/model/kul_model
+sim=$build/top/Vtb_enc_top
+checker=$build/tb/kul_stream_check
+mkdir -p "$build/tb"
+(
+  flock 9
+  if [ ! -x "$checker" ] || [ "$root/dv/tb/kul_stream_check.c" -nt "$checker" ]; then
+    gcc -O2 -Wall -Wextra -std=gnu11 -o "$checker" "$root/dv/tb/kul_stream_check.c"
+  fi
+  if [ -z "${KUL_NO_BUILD:-}" ]; then
+    [ -x "$model" ] || make -C "$root" model BUILD="$make_build"
+    [ -x "$sim" ] || make -C "$root" top BUILD="$make_build"
+  fi
+) 9> "$build/.build.lock" >> "$log" 2>&1
+
+# Without the testbench no check can run, so the case fails at once
+if [ ! -x "$sim" ]; then
+  problem "top-level testbench not built"
+  echo "TEST $name FAIL"
+  exit 1
+fi
+
+# Input and reference
+width=$(value width)
+height=$(value height)
+frames=$(value frames)
+input=$dir/input.nv12
+if ! "$root/scripts/gen_content.sh" "$case_file" "$input" >> "$log" 2>&1; then
+  problem "content generation failed"
+fi
+
+# The model runs beside the testbench, or before it when KUL_STAGES=1 asks for the
+# stage scoreboard, which reads the model's stage traces at the start
+trace=()
+if [ -x "$model" ]; then
+  if [ -n "${KUL_STAGES:-}" ]; then
+    timeout 3600 "$model" "$case_file" "$input" "$dir/model" --stages > "$dir/model/model.log" 2>&1 &
+    model_pid=$!
+    wait "$model_pid"
+    trace=(+trace="$dir/model")
+  else
+    timeout 3600 "$model" "$case_file" "$input" "$dir/model" > "$dir/model/model.log" 2>&1 &
+    model_pid=$!
+  fi
+fi
+
+# RTL testbench
+timeout "${KUL_CASE_TIMEOUT:-3600}" "$sim" +case="$case_file" +input="$input" \
+  +outdir="$dir/rtl" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 "${trace[@]}" \
+  > "$dir/rtl/sim.log" 2>&1
+status=$?
+grep -E 'P pictures average|first divergence' "$dir/rtl/sim.log" | sed "s/^/  $name: /"
+if [ $status -ne 0 ] || ! grep -q '^TB PASS' "$dir/rtl/tb.log" 2>/dev/null; then
+  problem "testbench failed (status $status, see $dir/rtl/tb.log)"
+  grep -h -m 5 'ERROR' "$dir/rtl/tb.log" "$dir/rtl/sim.log" 2>/dev/null | sed "s/^/  $name: /"
+fi
+
+if [ ! -x "$model" ]; then
+  problem "reference model not built"
+elif ! wait "$model_pid"; then
+  problem "reference model failed"
+fi
+
+# Bitstream and reconstruction against the model
+coded_width=$(( (width + 15) / 16 * 16 ))
+coded_height=$(( (height + 15) / 16 * 16 ))
+frame_bytes=$(( coded_width * coded_height * 3 / 2 ))
+error_picture=$(value error_picture)
+for file in stream.264 recon.yuv; do
+  if [ ! -s "$dir/rtl/$file" ] || [ ! -s "$dir/model/$file" ]; then
+    problem "$file missing"
+  fi
+done
+if [ -z "$error_picture" ]; then
+  for file in stream.264 recon.yuv; do
+    if [ -s "$dir/rtl/$file" ] && ! cmp "$dir/rtl/$file" "$dir/model/$file" >> "$log" 2>&1; then
+      problem "$file differs from the model ($(cmp "$dir/rtl/$file" "$dir/model/$file" 2>&1 | head -1))"
+    fi
+  done
+else
+  # Pictures before the error match the model; the IDR sequence after it matches a
+  # second model run on the remaining pictures, in reconstruction only because
+  # idr_pic_id carries on across the error.
+  prefix=$(awk -v n="$error_picture" '!/^#/ && $1 < n { s += $7 } END { print s + 0 }' \
+    "$dir/model/cpb.txt" 2>/dev/null)
+  if ! cmp -n "$prefix" "$dir/rtl/stream.264" "$dir/model/stream.264" >> "$log" 2>&1; then
+    problem "stream before the error differs from the model"
+  fi
+  if ! cmp -n $((error_picture * frame_bytes)) "$dir/rtl/recon.yuv" "$dir/model/recon.yuv" \
+    >> "$log" 2>&1; then
+    problem "reconstruction before the error differs from the model"
+  fi
+  mkdir -p "$dir/model_tail"
+  sed -e "s/^frames .*/frames $((frames - error_picture))/" "$case_file" > "$dir/tail.case"
+  dd if="$input" of="$dir/tail.nv12" bs=$((width * height * 3 / 2)) skip="$error_picture" \
+    status=none
+  if ! "$model" "$dir/tail.case" "$dir/tail.nv12" "$dir/model_tail" >> "$log" 2>&1; then
+    problem "reference model failed on the pictures after the error"
+  elif ! cmp -i $((error_picture * frame_bytes)):0 "$dir/rtl/recon.yuv" \
+    "$dir/model_tail/recon.yuv" >> "$log" 2>&1; then
+    problem "reconstruction after the error differs from the model"
+  fi
+fi
+
+# Decoder output against the reconstruction, cropped to the picture size
+if [ -s "$dir/rtl/stream.264" ] && [ -s "$dir/rtl/recon.yuv" ]; then
+  if ! ffmpeg -nostdin -v error -xerror -i "$dir/rtl/stream.264" -f rawvideo -pix_fmt yuv420p \
+    -y "$dir/decoded.yuv" >> "$log" 2>&1; then
+    problem "ffmpeg could not decode the stream"
+  elif ! ffmpeg -nostdin -v error -f rawvideo -pix_fmt yuv420p -s "${coded_width}x${coded_height}" \
+    -i "$dir/rtl/recon.yuv" -vf "crop=$width:$height:0:0" -f rawvideo -pix_fmt yuv420p \
+    -y "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
+    problem "could not crop the reconstruction"
+  else
+    expected=$(( width * height * 3 / 2 * frames ))
+    actual=$(stat -c %s "$dir/decoded.yuv")
+    if [ "$actual" -ne "$expected" ]; then
+      problem "decoder gave $actual bytes, expected $expected"
+    elif ! cmp "$dir/decoded.yuv" "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
+      problem "decoder output differs from the reconstruction"
+    fi
+  fi
+else
+  problem "no stream to decode"
+fi
+
+# Framing, start code emulation, SPS and CPB from the bytes received
+if [ ! -x "$checker" ]; then
+  problem "stream checker not built"
+elif [ -s "$dir/rtl/stream.264" ]; then
+  "$checker" "$case_file" "$dir/rtl/stream.264" > "$dir/stream_check.log" 2>&1
+  grep -E '^(rate|cpb):' "$dir/stream_check.log" | sed "s/^/  $name: /"
+  if ! grep -q '^PASS stream check' "$dir/stream_check.log"; then
+    problem "stream check failed"
+    grep -m 5 '^FAIL' "$dir/stream_check.log" | sed "s/^/  $name: /"
+  fi
+fi
+
+# Cycle target
+target=$(value perf_target)
+if [ -n "$target" ]; then
+  measured=$(awk '/^PERF p_cycles_per_mb/ { print $3 }' "$dir/rtl/tb.log" 2>/dev/null)
+  if [ -z "$measured" ]; then
+    problem "no cycle measurement"
+  else
+    echo "  $name: P pictures average $measured cycles per macroblock, target $target"
+    if awk -v m="$measured" -v t="$target" 'BEGIN { exit !(m > t) }'; then
+      problem "$measured cycles per macroblock is above the target of $target"
+    fi
+  fi
+fi
+
+if [ $failed -eq 0 ]; then
+  echo "TEST $name PASS"
+else
+  echo "TEST $name FAIL"
+fi
+exit $failed
