@@ -1,0 +1,7 @@
+-f rtl/common.f
+-f rtl/rec.f
++incdir+dv/model
+dv/unit/kul_rec/kul_rec_ref_pkg.sv
+dv/unit/kul_rec/tb_xform.sv
+dv/unit/kul_rec/tb_rec_mb.sv
+dv/unit/kul_rec/tb_kul_rec.sv

@@ -1,0 +1,135 @@
+// kul_rec unit testbench
+module tb_kul_rec;
+
+  localparam int unsigned WatchdogCycles = 4_000_000;
+  localparam int unsigned BudgetCycles = 330;
+  localparam int unsigned Runs = 3;
+
+  logic clk;
+  logic rst_n;
+  logic xform_start;
+  logic xform_done;
+  int xform_errors;
+  logic [Runs-1:0] mb_start;
+  logic [Runs-1:0] mb_done;
+  int mb_errors[Runs];
+  int mb_count[Runs];
+  int mb_busy[Runs];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  tb_xform u_tb_xform (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .start_i (xform_start),
+      .done_o  (xform_done),
+      .errors_o(xform_errors)
+  );
+
+  // Mixed I and P pictures with two slices at every QP
+  tb_rec_mb #(
+      .Width (5),
+      .Height(4),
+      .Seed  (7)
+  ) u_tb_mb_wide (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .start_i   (mb_start[0]),
+      .pictures_i(12),
+      .p_only_i  (1'b0),
+      .qp_low_i  (0),
+      .qp_high_i (51),
+      .done_o    (mb_done[0]),
+      .errors_o  (mb_errors[0]),
+      .mbs_o     (mb_count[0]),
+      .busy_max_o(mb_busy[0])
+  );
+
+  // One macroblock wide, so the upper-right neighbour never exists
+  tb_rec_mb #(
+      .Width (1),
+      .Height(6),
+      .Seed  (11)
+  ) u_tb_mb_narrow (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .start_i   (mb_start[1]),
+      .pictures_i(9),
+      .p_only_i  (1'b0),
+      .qp_low_i  (0),
+      .qp_high_i (51),
+      .done_o    (mb_done[1]),
+      .errors_o  (mb_errors[1]),
+      .mbs_o     (mb_count[1]),
+      .busy_max_o(mb_busy[1])
+  );
+
+  // Low QP only, where the largest levels and reconstruction errors occur
+  tb_rec_mb #(
+      .Width (3),
+      .Height(3),
+      .Seed  (23)
+  ) u_tb_mb_low_qp (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .start_i   (mb_start[2]),
+      .pictures_i(9),
+      .p_only_i  (1'b0),
+      .qp_low_i  (0),
+      .qp_high_i (6),
+      .done_o    (mb_done[2]),
+      .errors_o  (mb_errors[2]),
+      .mbs_o     (mb_count[2]),
+      .busy_max_o(mb_busy[2])
+  );
+
+  initial begin
+    int cycles = 0;
+    while (cycles < WatchdogCycles) begin
+      @(posedge clk);
+      cycles++;
+    end
+    $display("TEST watchdog FAIL");
+    $fatal(1, "tb_kul_rec: watchdog after %0d cycles", cycles);
+  end
+
+  initial begin
+    int total;
+    int expected[Runs];
+    string names[Runs];
+    expected = '{12 * 20, 9 * 6, 9 * 9};
+    names = '{"rec_mb_5x4_all_qp", "rec_mb_1x6_all_qp", "rec_mb_3x3_low_qp"};
+    void'($urandom(32'h5EC0_0001));
+    rst_n = 1'b0;
+    xform_start = 1'b0;
+    mb_start = '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    xform_start = 1'b1;
+    wait (xform_done);
+    total = xform_errors;
+
+    // Each run gets its own reset, since every DUT starts from random state
+    for (int r = 0; r < Runs; r++) begin
+      mb_start[r] = 1'b1;
+      wait (mb_done[r]);
+      $display("TEST %s %s (%0d macroblocks)", names[r],
+               (mb_errors[r] == 0 && mb_count[r] == expected[r]) ? "PASS" : "FAIL", mb_count[r]);
+      total += mb_errors[r] + ((mb_count[r] == expected[r]) ? 0 : 1);
+      $display("TEST %s_budget %s (%0d cycles at most, budget %0d)", names[r],
+               (mb_busy[r] <= BudgetCycles) ? "PASS" : "FAIL", mb_busy[r], BudgetCycles);
+      total += (mb_busy[r] <= BudgetCycles) ? 0 : 1;
+    end
+
+    if (total != 0) begin
+      $fatal(1, "tb_kul_rec: %0d errors", total);
+    end
+    $finish;
+  end
+
+endmodule
