@@ -8,18 +8,18 @@ units=dv/mutants/units.txt
 
 # Fixed operator list, first match on the drawn line wins
 operators=(
-  ' == | != '
-  ' != | == '
-  ' && | || '
-  ' || | && '
-  ' < | <= '
-  ' > | >= '
-  ' + | - '
-  ' - | + '
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-  "'0;|'1;"
-  '(!|('
+  ' == => != '
+  ' != => == '
+  ' && => || '
+  ' || => && '
+  ' < => <= '
+  ' > => >= '
+  ' + => - '
+  ' - => + '
+  "1'b1=>1'b0"
+  "1'b0=>1'b1"
+  "'0;=>'1;"
+  '(!=>('
 )
 
 candidates() {
@@ -39,7 +39,7 @@ candidates() {
 apply_operator() {
   local text=$1 op
   for op in "${operators[@]}"; do
-    local old=${op%%|*} new=${op#*|}
+    local old=${op%%=>*} new=${op#*=>}
     if [[ "$text" == *"$old"* ]]; then
       printf '%s' "${text/"$old"/"$new"}"
       return 0
@@ -74,40 +74,58 @@ draw() {
   done < <(candidates | shuf --random-source=<(yes "$seed"))
 }
 
-run() {
-  local out=$1 status=0
-  mkdir -p "$out"
-  while IFS=$'\t' read -r id unit file line class old new test; do
-    [ "$id" = id ] && continue
-    grep -qx "$unit" "$units" 2>/dev/null || continue
-    local copy=$out/$id
-    rm -rf "$copy" && mkdir -p "$copy"
-    git ls-files -z | xargs -0 cp --parents -t "$copy"
-    local current
-    current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
-    if [ "$current" != "$old" ]; then
-      echo "TEST mutant_$id FAIL (line $file:$line no longer matches)"
-      status=1
-      continue
-    fi
-    python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+# One row: apply the fault to a copy and run the row's test there
+run_one() {
+  local out=$1 id=$2 unit=$3 file=$4 line=$5 old=$6 new=$7 test=$8
+  local copy=$out/$id result=$out/$id.result
+  rm -rf "$copy" && mkdir -p "$copy"
+  git ls-files -z | xargs -0 cp --parents -t "$copy"
+  # The drawn line is found by its text when earlier edits moved it
+  local at
+  at=$(python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split('\n')
-lines[line - 1] = lines[line - 1].replace(old, new, 1)
+hits = [i for i, text in enumerate(lines) if text.strip() == old]
+if line - 1 in hits:
+    at = line - 1
+elif len(hits) == 1:
+    at = hits[0]
+else:
+    print(0)
+    sys.exit(0)
+lines[at] = lines[at].replace(old, new, 1)
 open(path, 'w').write('\n'.join(lines))
+print(at + 1)
 PY
-    if (cd "$copy" && timeout 1200 make unit U="${test#unit }" BUILD=build > ../$id.log 2>&1); then
-      echo "TEST mutant_$id FAIL (survived: $file:$line)"
-      status=1
-    elif grep -q 'TEST .* FAIL\|Assertion failed\|watchdog\|%Error: .*Assertion' "$out/$id.log"; then
-      echo "TEST mutant_$id PASS (killed)"
-    else
-      echo "TEST mutant_$id FAIL (no kill: the mutant did not build or the test did not run)"
-      status=1
-    fi
-    rm -rf "$copy"
-  done < "$table"
+)
+  if [ "$at" = 0 ]; then
+    echo "TEST mutant_$id FAIL (line $file:$line not found)" > "$result"
+  elif (cd "$copy" && timeout 1800 make unit U="${test#unit }" BUILD=build NPROC=2 > "$out/$id.log" 2>&1); then
+    echo "TEST mutant_$id FAIL (survived: $file:$at)" > "$result"
+  elif grep -q '^TEST .* FAIL\|Assertion failed\|watchdog' "$out/$id.log"; then
+    echo "TEST mutant_$id PASS (killed by ${test#unit })" > "$result"
+  else
+    echo "TEST mutant_$id FAIL (no kill: it did not build or the test did not finish)" > "$result"
+  fi
+  rm -rf "$copy"
+}
+export -f run_one
+
+run() {
+  local out=$1
+  out=$(realpath -m "$out")
+  rm -rf "$out" && mkdir -p "$out"
+  tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line class old new test; do
+    grep -qx "$unit" "$units" 2>/dev/null || continue
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$out" "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+  done | xargs -0 -n 8 -P "$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))" bash -c 'run_one "$@"' run_one
+  local status=0 id
+  for id in $(tail -n +2 "$table" | cut -f1); do
+    [ -f "$out/$id.result" ] || continue
+    cat "$out/$id.result"
+    grep -q FAIL "$out/$id.result" && status=1
+  done
   return $status
 }
 
