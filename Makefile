@@ -8,7 +8,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS "-O2" -j $(NPROC)
 MODEL_SRC := $(wildcard dv/model/*.c)
 
-.PHONY: all lint elab test unit top model mutants synth pnr clean ci
+.PHONY: all lint elab test unit top model mutants synth pnr formal clean ci
 
 all: lint elab test
 
@@ -39,7 +39,7 @@ top:
 # Reference model command-line encoder
 model:
 	@mkdir -p $(BUILD)/model
-	$(MAKE) -C dv/model BUILD=$(CURDIR)/$(BUILD)/model
+	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model
 
 mutants:
 	scripts/mutants.sh $(BUILD)/mutants
@@ -52,3 +52,9 @@ clean:
 
 ci:
 	scripts/ci.sh $(BUILD)
+
+pnr:
+	scripts/synth.sh $(BUILD)/pnr $(U) pnr
+
+formal:
+	scripts/formal.sh $(BUILD)/formal

@@ -56,6 +56,12 @@ run_entry() {
         echo "TEST $(basename "$argument" .case) FAIL" >> "$result"
       fi
       ;;
+    model)
+      make --no-print-directory model BUILD="$make_build" > "$result.raw" 2>&1 &&
+        dv/model/selfcheck.sh "$make_build" >> "$result.raw" 2>&1
+      grep -E '^TEST ' "$result.raw" > "$result"
+      grep -q '^TEST ' "$result" || echo "TEST model_$argument FAIL" >> "$result"
+      ;;
     *)
       echo "TEST list_entry_$index FAIL" > "$result"
       ;;
