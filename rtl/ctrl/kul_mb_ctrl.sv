@@ -3,6 +3,9 @@
 // raster order. The QP of the next macroblock is fetched from kul_rc while the current
 // token waits in the issue slot for the row interlock on the final bus. The picture
 // ends when kul_nal and kul_dbf report it done, and its record goes to the done queue.
+// On an abort or AXI error we keep issuing the rest of the picture under stopped_o,
+// which kul_fetch answers without reading the source, because kul_rec and kul_nal only
+// return to idle at the end of a whole picture. The queued commands are then discarded.
 module kul_mb_ctrl
   import kul_pkg::*;
 #(
@@ -22,6 +25,7 @@ module kul_mb_ctrl
   input  logic              abort_i,
   input  logic              resume_i,
   output logic              halted_o,
+  output logic              stopped_o,
   output logic              issue_valid_o,
   input  logic              issue_ready_i,
   output mb_token_t         issue_o,
@@ -105,7 +109,7 @@ module kul_mb_ctrl
   assign pop = cmd_valid_i && cmd_ready_o;
 
   // Front and slot handoff
-  assign qp_ready = running && !stop
+  assign qp_ready = running
       && (((front_q == FrontWait) && qp_valid_i) || (front_q == FrontHold));
   assign slot_qp = (front_q == FrontHold) ? hold_qp_q : qp_i;
   assign issue_fire = issue_valid_o && issue_ready_i;
@@ -158,16 +162,14 @@ module kul_mb_ctrl
           end
         end
         StSetup: state_q <= StStart;
-        StStart: state_q <= (stopped_q || stop) ? StDrain : StWaitRc;
+        StStart: state_q <= StWaitRc;
         StWaitRc: begin
-          if (stop) begin
-            state_q <= StDrain;
-          end else if (rc_pic_ready_i) begin
+          if (rc_pic_ready_i) begin
             state_q <= StIssue;
           end
         end
         StIssue: begin
-          if (stop || issue_done) begin
+          if (issue_done) begin
             state_q <= StDrain;
           end
         end
@@ -207,6 +209,7 @@ module kul_mb_ctrl
       || ((state_q == StDiscard) && done_ready_i);
   assign busy_o = (state_q != StIdle);
   assign halted_o = halted_q;
+  assign stopped_o = stopped_q;
   assign pic_start_o = (state_q == StStart);
 
   // Picture context
@@ -278,7 +281,7 @@ module kul_mb_ctrl
       next_addr_q <= '0;
       next_x_q <= '0;
       next_y_q <= '0;
-    end else if (!stop) begin
+    end else begin
       case (front_q)
         FrontReq: begin
           if (qp_req_ready_i) begin
@@ -313,7 +316,7 @@ module kul_mb_ctrl
       slot_full_q <= 1'b0;
       slot_wait_q <= 1'b0;
       slot_need_q <= '0;
-    end else if (!running || stop) begin
+    end else if (!running) begin
       slot_full_q <= 1'b0;
     end else if (slot_load) begin
       slot_q <= load_token;

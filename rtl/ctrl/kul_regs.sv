@@ -558,10 +558,13 @@ module kul_regs
     end
   end
 
+  // A stop sets IDR_REQUIRED with its record, so a P command pushed while the encoder
+  // stops is still queued and comes back discarded
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       idr_required_q <= 1'b1;
-    end else if (abort_req || dma_error_i || (done_push && (done_i.status != DoneOk))) begin
+    end else if (((abort_req || dma_error_i) && !busy_i) ||
+                 (done_push && ((done_i.status != DoneOk) || stopping_q))) begin
       idr_required_q <= 1'b1;
     end else if (cmd_push && frame_q.idr) begin
       idr_required_q <= 1'b0;

@@ -3,6 +3,8 @@
 // issued macroblocks while the source rows are in memory. A token whose group is not
 // the next buffered one (a slice restart) drops the buffers and restarts the fetch at
 // its group. Beats of commands already in flight at that point are dropped on return.
+// After a stop every token is passed on at once with whatever the buffer holds, so the
+// rest of a stopped picture waits on neither the row count nor the memory.
 // Unused FIFO status outputs are left open on purpose
 // verilator lint_off PINCONNECTEMPTY
 module kul_fetch
@@ -22,6 +24,7 @@ module kul_fetch
   input  pic_t               pic_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic               pic_start_i,
+  input  logic               stopped_i,
   input  logic               issue_valid_i,
   output logic               issue_ready_o,
   input  mb_token_t          issue_i,
@@ -87,6 +90,7 @@ module kul_fetch
   mb_y_t flush_y;
   piece_t flush_piece;
   logic token_hit;
+  logic token_stale;
   logic token_ends_group;
   logic free_after_q;
 
@@ -152,8 +156,9 @@ module kul_fetch
       (group_piece_q[head_q] == token_piece);
   assign token_ends_group = (token.x[1:0] == 2'd3) ||
       ({1'b0, token.x} + 9'd1 == pic_i.width_mbs);
-  assign out_start = token_valid && !out_busy && token_hit && buffer_ready[head_q] &&
-      !pic_start_i;
+  assign token_stale = token_valid && stopped_i;
+  assign out_start = token_valid && !out_busy && !pic_start_i &&
+      (token_stale || (token_hit && buffer_ready[head_q]));
   assign token_take = out_start;
 
   // Anything but the next group in fetch order restarts the fetch at the token
@@ -165,7 +170,7 @@ module kul_fetch
       flush = 1'b1;
       flush_y = '0;
       flush_piece = '0;
-    end else if (token_valid && !out_busy && !token_hit) begin
+    end else if (token_valid && !out_busy && !token_hit && !token_stale) begin
       if (used_q[head_q] || next_done_q || (next_y_q != token.y) ||
           (next_piece_q != token_piece)) begin
         flush = 1'b1;
@@ -231,7 +236,7 @@ module kul_fetch
 
       // Release a buffer after the last macroblock of its group
       if (out_start) begin
-        free_after_q <= token_ends_group;
+        free_after_q <= token_ends_group && !token_stale;
       end
       if (out_done && free_after_q) begin
         used_q[head_q] <= 1'b0;

@@ -42,6 +42,7 @@ module kul_enc_top
   logic abort;
   logic resume;
   logic halted;
+  logic stopped;
   logic busy;
   logic dma_error;
   pic_t pic;
@@ -170,6 +171,7 @@ module kul_enc_top
     .abort_i          (abort),
     .resume_i         (resume),
     .halted_o         (halted),
+    .stopped_o        (stopped),
     .issue_valid_o    (issue_valid),
     .issue_ready_i    (issue_ready),
     .issue_o          (issue),
@@ -223,6 +225,7 @@ module kul_enc_top
     .rst_ni       (rst_n),
     .pic_i        (pic),
     .pic_start_i  (pic_start),
+    .stopped_i    (stopped),
     .issue_valid_i(issue_valid),
     .issue_ready_o(issue_ready),
     .issue_i      (issue),

@@ -1,4 +1,4 @@
-// kul_fetch against a source memory model: picture sizes, row counts, restarts and aborts
+// kul_fetch against a source memory model: picture sizes, row counts, restarts, aborts, stops
 module tb_kul_fetch;
   import kul_pkg::*;
 
@@ -14,13 +14,15 @@ module tb_kul_fetch;
   typedef enum int {
     CameraNewer,
     CameraGrowing,
-    CameraOlderFirst
+    CameraOlderFirst,
+    CameraStuck
   } camera_e;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   pic_t pic;
   logic pic_start;
+  logic stopped;
   logic issue_valid;
   logic issue_ready;
   mb_token_t issue;
@@ -42,6 +44,7 @@ module tb_kul_fetch;
     .rst_ni       (rst_n),
     .pic_i        (pic),
     .pic_start_i  (pic_start),
+    .stopped_i    (stopped),
     .issue_valid_i(issue_valid),
     .issue_ready_o(issue_ready),
     .issue_i      (issue),
@@ -205,6 +208,10 @@ module tb_kul_fetch;
         src_tag <= camera_tag + 4'd3;
         src_rows <= 12'($urandom);
       end
+      CameraStuck: begin
+        src_tag  <= camera_tag;
+        src_rows <= '0;
+      end
       CameraOlderFirst: begin
         src_tag <= camera_tag - 4'd3;
         src_rows <= 12'hFFF;
@@ -291,7 +298,8 @@ module tb_kul_fetch;
           if (out_token != token) begin
             fail($sformatf("token %p, expected %p", out_token, token));
           end
-          if (out_beat.data != beat) begin
+          // After a stop the beats are don't-care
+          if (!stopped && out_beat.data != beat) begin
             fail($sformatf("mb (%0d,%0d) beat %0d is %h, expected %h (picture %0dx%0d)",
                            token.x, token.y, out_index, out_beat.data, beat, width, height));
           end
@@ -475,10 +483,12 @@ module tb_kul_fetch;
   endtask
 
   int unsigned base_failures;
+  longint unsigned stop_out_before;
 
   initial begin
     pic = '0;
     pic_start = 1'b0;
+    stopped = 1'b0;
     src_rows = '0;
     src_tag = '0;
     width = 16;
@@ -537,6 +547,35 @@ module tb_kul_fetch;
       run_picture(32 + 2 * ($urandom % 60), 16 + 2 * ($urandom % 20));
     end
     report("fetch_abort", base_failures);
+
+    // A stop with the row count stuck, and a stop with reads in flight
+    base_failures = failures;
+    for (int i = 0; i < 4; i++) begin
+      camera = CameraStuck;
+      new_picture(32 + 16 * ($urandom % 6), 32 + 16 * ($urandom % 3));
+      start_picture();
+      queue_picture(1 << 30);
+      stop_out_before = mbs_out;
+      repeat (200 + $urandom % 500) @(posedge clk);
+      if (mbs_out != stop_out_before) fail("macroblock out before its rows");
+      stopped <= 1'b1;
+      while (to_issue.size() != 0) @(posedge clk);
+      wait_output(20_000);
+      stopped <= 1'b0;
+      camera = CameraGrowing;
+      row_period = 4;
+      new_picture(64 + 16 * ($urandom % 4), 32 + 16 * ($urandom % 3));
+      start_picture();
+      queue_picture(1 << 30);
+      repeat (300 + $urandom % 2000) @(posedge clk);
+      stopped <= 1'b1;
+      while (to_issue.size() != 0) @(posedge clk);
+      wait_output(40_000);
+      stopped <= 1'b0;
+      run_picture(32 + 2 * ($urandom % 60), 16 + 2 * ($urandom % 20));
+    end
+    row_period = 10;
+    report("fetch_stop", base_failures);
 
     // Reset in mid-picture, then a picture from the first cycle after reset
     base_failures = failures;

@@ -22,6 +22,7 @@ module tb_kul_mb_ctrl;
   logic pic_start;
   logic busy;
   logic abort;
+  logic stopped;
   logic resume;
   logic halted;
   logic issue_valid;
@@ -59,6 +60,7 @@ module tb_kul_mb_ctrl;
     .abort_i         (abort),
     .resume_i        (resume),
     .halted_o        (halted),
+    .stopped_o       (stopped),
     .issue_valid_o   (issue_valid),
     .issue_ready_i   (issue_ready),
     .issue_o         (issue),
@@ -107,6 +109,7 @@ module tb_kul_mb_ctrl;
   int exp_since_idr;
   bit exp_idr_seen;
   int exp_epoch;
+  bit epoch_grace;
   int pic_count;
 
   // Current picture as the models see it
@@ -181,6 +184,7 @@ module tb_kul_mb_ctrl;
       cur_n = cur_w * cur_h;
       cur_pic_index = pic_count++;
       cur_stopped = 0;
+      if (stopped) fail("stop flag still set at the next picture");
       if (pic.cmd != started_cmd) fail("pic_o.cmd differs from the popped command");
       if (int'(pic.width_mbs) != cur_w)
         fail($sformatf("width_mbs %0d, expected %0d", pic.width_mbs, cur_w));
@@ -323,8 +327,11 @@ module tb_kul_mb_ctrl;
                    cur_pic_index, exp_addr
                )
                ));
-        if (int'(issue.epoch) != exp_epoch % 8)
+        // The token waiting in the slot at the stop keeps the old epoch
+        if (int'(issue.epoch) != exp_epoch % 8
+            && !(epoch_grace && int'(issue.epoch) == (exp_epoch + 7) % 8))
           fail($sformatf("epoch %0d, expected %0d", issue.epoch, exp_epoch % 8));
+        epoch_grace = 0;
         if (issue.last != (exp_addr == cur_n - 1))
           fail($sformatf("last flag wrong at %0d", exp_addr));
         if (y > 0) begin
@@ -372,14 +379,10 @@ module tb_kul_mb_ctrl;
         end
       end
 
-      // An abort drops everything in flight and the units report the end
+      // After a stop the rest of the picture is still issued and ends as usual
       if (abort && busy && !cur_stopped) begin
         cur_stopped = 1;
-        flight.delete();
-        nal_armed = 1;
-        dbf_armed = 1;
-        nal_delay = $urandom_range(40);
-        dbf_delay = $urandom_range(40);
+        epoch_grace = 1;
       end
 
       if (nal_armed) begin
@@ -488,7 +491,10 @@ module tb_kul_mb_ctrl;
         if (cur_stopped) fail("stopped picture reported as encoded");
       end else if (done.status == DoneAborted) begin
         if (!cur_stopped) fail("aborted record without an abort");
+        if (!stopped) fail("stop flag low at the stopped record");
         if (done.bytes != cur_bytes) fail("aborted record bytes wrong");
+        if (finished != cur_n)
+          fail($sformatf("stopped record pushed after %0d of %0d macroblocks", finished, cur_n));
       end
     end
   end

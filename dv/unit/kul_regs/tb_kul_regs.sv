@@ -987,13 +987,22 @@ module tb_kul_regs;
     write_reg(RegCtrl, 32'(1) << CtrlAbort);
     repeat (5) @(negedge clk);
     expect_true(abort_pulses == aborts + 2, "abort pulse while busy");
+
+    // A P command pushed while the picture stops is queued and discarded with the rest
+    expect_reg(RegStatus, 32'h0, 32'h4, "IDR_REQUIRED waits for the stopped record");
+    program_valid(1'b0, 6'd27, 4'd3);
+    push();
     push_done(make_done(3, DoneAborted));
+    expect_reg(RegStatus, 32'h4, 32'h4, "IDR_REQUIRED with the stopped record");
     begin
       cmd_t popped;
       pop_cmd(popped);
       expect_true(popped.frame.src_tag == 4'd1, "queued command handed over for discard");
+      pop_cmd(popped);
+      expect_true(popped.frame.src_tag == 4'd3, "command pushed while stopping discarded");
     end
     push_done(make_done(4, DoneDiscarded));
+    push_done(make_done(5, DoneDiscarded));
     @(negedge clk);
     busy   = 1'b0;
     halted = 1'b1;
@@ -1008,6 +1017,8 @@ module tb_kul_regs;
     expect_true(data[31] && data[1:0] == 2'd2, "aborted record");
     read_reg(RegDoneInfo, data);
     expect_true(data[31] && data[1:0] == 2'd3, "discarded record");
+    read_reg(RegDoneInfo, data);
+    expect_true(data[31] && data[1:0] == 2'd3, "second discarded record");
     write_reg(RegCtrl, 32'(1) << CtrlResume);
     @(negedge clk);
     halted = 1'b0;
