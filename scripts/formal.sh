@@ -1,0 +1,82 @@
+#!/usr/bin/env bash
+# SymbiYosys proofs at small sizes: formal.sh OUTDIR
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=$(realpath -m "${1:-build/formal}")
+mkdir -p "$out"
+cd "$root/formal"
+status=0
+
+# Test name, sby file, task. A name ends in the depth of a bounded run, or in "prove"
+# for an unbounded proof.
+proofs=(
+  "fifo_flop_prove kul_fifo.sby flop_prove"
+  "fifo_ram_prove kul_fifo.sby ram_prove"
+  "fifo_ram1_prove kul_fifo.sby ram1_prove"
+  "fifo_ram4_prove kul_fifo.sby ram4_prove"
+  "fifo_equiv5_prove kul_fifo.sby equiv5"
+  "fifo_equiv3_prove kul_fifo.sby equiv3"
+  "fifo_equiv6_prove kul_fifo.sby equiv6"
+  "fifo_flop_cover16 kul_fifo.sby flop_cover"
+  "fifo_ram_cover16 kul_fifo.sby ram_cover"
+  "fifo_ram1_cover16 kul_fifo.sby ram1_cover"
+  "fifo_ram4_cover16 kul_fifo.sby ram4_cover"
+  "dma_split_prove kul_dma_split.sby prove"
+  "dma_split_cover8 kul_dma_split.sby cover"
+  "dma_read_bmc12 kul_dma.sby read"
+  "dma_write_bmc12 kul_dma.sby write"
+  "dma_cover16 kul_dma.sby cover"
+)
+
+run_proof() {
+  local name=$1 file=$2 task=$3 dir=$out/$1
+  rm -rf "$dir"
+  timeout 1200 sby -f "$file" "$task" -d "$dir" > "$out/$name.log" 2>&1
+  # Anything but PASS (a failure, an unknown result, a timeout or a tool error) fails
+  if [ "$(cut -d' ' -f1 "$dir/status" 2>/dev/null)" = PASS ]; then
+    echo "TEST formal_$name PASS"
+  else
+    grep -E 'failed assertion|ERROR|error' "$out/$name.log" | head -5
+    echo "TEST formal_$name FAIL"
+    return 1
+  fi
+}
+
+# The DMA properties also run as concurrent assertions under random legal inputs
+run_sim() {
+  local dir=$out/sim_dma
+  mkdir -p "$dir"
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique -O2 -CFLAGS -O2 \
+      ../rtl/common/kul_pkg.sv ../rtl/common/kul_ram_1r1w.sv ../rtl/common/kul_fifo.sv \
+      ../rtl/mem/kul_dma_split.sv ../rtl/mem/kul_dma_rd.sv ../rtl/mem/kul_dma_wr.sv \
+      ../rtl/mem/kul_dma.sv kul_dma_split_checker.sv kul_dma_props.sv tb_kul_dma_props.sv \
+      --top-module tb_kul_dma_props -Mdir "$dir" -o Vtb_kul_dma_props > "$dir/build.log" 2>&1; then
+    tail -20 "$dir/build.log"
+    echo "TEST formal_sim_dma FAIL"
+    return 1
+  fi
+  "$dir/Vtb_kul_dma_props" +verilator+seed+1 +verilator+rand+reset+2 > "$dir/run.log" 2>&1
+  if grep -q '^TEST formal_sim_dma PASS' "$dir/run.log"; then
+    echo "TEST formal_sim_dma PASS"
+  else
+    grep -E 'Error|Assertion|tracked' "$dir/run.log" | head -5
+    echo "TEST formal_sim_dma FAIL"
+    return 1
+  fi
+}
+
+run_sim > "$out/sim_dma.result" &
+pids=($!)
+for proof in "${proofs[@]}"; do
+  run_proof $proof > "$out/$(echo $proof | cut -d' ' -f1).result" &
+  pids+=($!)
+done
+for pid in "${pids[@]}"; do
+  wait "$pid" || status=1
+done
+for proof in "${proofs[@]}"; do
+  cat "$out/$(echo $proof | cut -d' ' -f1).result"
+done
+cat "$out/sim_dma.result"
+exit $status
