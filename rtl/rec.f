@@ -7,5 +7,6 @@ rtl/rec/kul_rec_ipred_nxn.sv
 rtl/rec/kul_rec_ipred16.sv
 rtl/rec/kul_rec_in.sv
 rtl/rec/kul_rec_record.sv
+rtl/rec/kul_rec_bits.sv
 rtl/rec/kul_rec_out.sv
 rtl/rec/kul_rec.sv

@@ -305,7 +305,8 @@ module kul_nal
             item_q <= field_item;
             if (field_item.used) bit_pos_q <= bit_pos_q + 3'(field_item.len);
             case (in_i.kind)
-              FieldData: mb_bits_q <= mb_bits_q + 16'(in_i.len);
+              // The I_PCM alignment request counts the zeros it produces
+              FieldData: mb_bits_q <= mb_bits_q + 16'(field_item.len);
               FieldSliceStart: begin
                 first_mb_q <= in_i.bits[15:0];
                 slice_qp_q <= in_i.bits[21:16];

@@ -2,7 +2,8 @@
 // macroblock, makes the mode decision, and runs the residual through the transform
 // engine block by block, predicting intra blocks from its own reconstruction. When the
 // macroblock is finished its record is published on the final bus and handed with the
-// levels and the reconstruction to the output buffer for kul_ec and kul_dbf.
+// levels and the reconstruction to the output buffer for kul_ec and kul_dbf. A macroblock
+// whose coded size exceeds MaxMbBits goes out as I_PCM instead.
 module kul_rec
   import kul_pkg::*;
   import kul_rec_pkg::*;
@@ -49,6 +50,8 @@ module kul_rec
     mv_t q3;
     logic intra;
     logic [3:0][3:0] modes;
+    logic [3:0][4:0] tc;
+    logic [1:0][1:0][4:0] chroma_tc;
   } row_entry_t;
 
   typedef struct packed {
@@ -58,6 +61,8 @@ module kul_rec
     mv_t q3;
     logic intra;
     logic [3:0][3:0] modes;
+    logic [3:0][4:0] tc;
+    logic [1:0][1:0][4:0] chroma_tc;
   } left_entry_t;
 
   typedef enum logic [4:0] {
@@ -82,6 +87,7 @@ module kul_rec
     StChromaDcRun,
     StChromaAcPass,
     StFinish,
+    StCount,
     StWrite,
     StCommit
   } state_e;
@@ -152,6 +158,7 @@ module kul_rec
   mv_t [3:0] mv_q;
   logic use_8x8_q;
   logic [4:0] count_q;
+  logic pcm_q;
   logic slot_free;
 
   logic [2:0] rem6;
@@ -258,6 +265,21 @@ module kul_rec
     for (int r = 0; r < 8; r++) begin
       for (int c = 0; c < 8; c++) begin
         out[8*r+c] = pix[{b8[1], 3'(r)}][{b8[0], 3'(c)}];
+      end
+    end
+    return out;
+  endfunction
+
+  // I_PCM block of 16 samples: luma rows 0 to 15, then Cb and Cr two rows a block
+  function automatic level_t [15:0] pcm_block(input mb_pix_t pix, input logic [4:0] index);
+    level_t [15:0] out;
+    for (int i = 0; i < 16; i++) begin
+      logic [3:0] lane;
+      lane = 4'(i);
+      if (!index[4]) begin
+        out[i] = level_t'({8'd0, pix[index][lane]});
+      end else begin
+        out[i] = level_t'({8'd0, pix[5'd16+5'({index[1:0], lane[3]})][{lane[2:0], index[2]}]});
       end
     end
     return out;
@@ -607,6 +629,10 @@ module kul_rec
     write_index = count_q;
     if (eng_lvl_valid) begin
       lvl_we = 1'b1;
+    end else if (state_q == StWrite && pcm_q) begin
+      lvl_we = (count_q < 5'd24);
+      lvl_entry = count_q + 5'd1;
+      lvl_data = pcm_block(src_q, count_q);
     end else if (state_q == StWrite && count_q >= 5'd24) begin
       lvl_we = 1'b1;
       case (count_q)
@@ -678,6 +704,41 @@ module kul_rec
       .coded_o      (coded)
   );
 
+  // Size of the coded macroblock for the I_PCM decision
+  logic bits_idle;
+  logic [15:0] mb_bits;
+  logic count_done;
+  logic pcm_go;
+
+  kul_rec_bits u_bits (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (core_take),
+      .left_avail_i     (left_avail),
+      .up_avail_i       (up_avail),
+      .left_tc_i        (left_q.tc),
+      .up_tc_i          (up_q.tc),
+      .left_chroma_tc_i (left_q.chroma_tc),
+      .up_chroma_tc_i   (up_q.chroma_tc),
+      .luma_tc_i        (luma_tc_q),
+      .chroma_tc_i      (chroma_tc_q),
+      .blk_valid_i      (eng_lvl_valid),
+      .blk_slot_i       (lvl_slot),
+      .blk_ac_i         (eng_lvl_op.kind == OpAc4),
+      .blk_level_i      (eng_lvl),
+      .luma_dc_valid_i  (dc_done && state_q == StLumaDcRun),
+      .luma_dc_i        (dc_luma_level),
+      .chroma_dc_valid_i(dc_done && state_q == StChromaDcRun),
+      .chroma_dc_i      (dc_chroma_level),
+      .rec_i            (rec_out_q),
+      .idle_o           (bits_idle),
+      .bits_o           (mb_bits)
+  );
+
+  // The header lengths need three cycles after the record is frozen
+  assign count_done = (state_q == StCount) && bits_idle && (count_q >= 5'd3);
+  assign pcm_go = count_done && (rec_out_q.mb_type != MbPSkip) && (32'(mb_bits) > MaxMbBits);
+
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
@@ -700,6 +761,7 @@ module kul_rec
       type_q <= MbPSkip;
       mv_q <= '0;
       use_8x8_q <= 1'b0;
+      pcm_q <= 1'b0;
       up_q <= '0;
       up_right_q <= '0;
       up_left_q <= '0;
@@ -737,6 +799,7 @@ module kul_rec
             ipe_cur_q.i16_mode <= ipe_q.i16_mode;
             ipe_cur_q.chroma_mode <= ipe_q.chroma_mode;
             nonzero_q <= '0;
+            pcm_q <= 1'b0;
             luma_tc_q <= '0;
             chroma_tc_q <= '0;
             count_q <= '0;
@@ -921,7 +984,7 @@ module kul_rec
         // Wait for the last blocks, then freeze the record
         StFinish: begin
           if (!eng_busy) begin
-            state_q <= StWrite;
+            state_q <= StCount;
             count_q <= '0;
             coded_q <= coded;
             rec_out_q.token <= token_q;
@@ -954,6 +1017,34 @@ module kul_rec
           end
         end
 
+        // I_PCM when the coded size is over the limit
+        StCount: begin
+          if (count_q != '1) count_q <= count_q + 5'd1;
+          if (count_done) begin
+            state_q <= StWrite;
+            count_q <= '0;
+          end
+          if (pcm_go) begin
+            pcm_q <= 1'b1;
+            coded_q <= 27'h1FF_FFFE;
+            rec_out_q.token.qp <= qp_pred;
+            rec_out_q.mb_type <= MbIPcm;
+            rec_out_q.transform_8x8 <= 1'b0;
+            rec_out_q.i16_mode <= '0;
+            rec_out_q.chroma_mode <= '0;
+            rec_out_q.intra_modes <= {16{4'd2}};
+            rec_out_q.prev_intra_flag <= '0;
+            rec_out_q.rem_intra_mode <= '0;
+            rec_out_q.mv <= '0;
+            rec_out_q.mvd <= '0;
+            rec_out_q.cbp <= '0;
+            rec_out_q.qp_delta <= '0;
+            rec_out_q.qp_dbf <= '0;
+            rec_out_q.luma_tc <= {16{5'd16}};
+            rec_out_q.chroma_tc <= {8{5'd16}};
+          end
+        end
+
         StWrite: begin
           count_q <= count_q + 5'd1;
           if (count_q == 5'd26) begin
@@ -974,7 +1065,13 @@ module kul_rec
           end
           left_q.q1 <= rec_out_q.mv[1];
           left_q.q3 <= rec_out_q.mv[3];
-          left_q.intra <= intra_mb;
+          left_q.intra <= intra_mb || pcm_q;
+          left_q.tc <= {
+            rec_out_q.luma_tc[15], rec_out_q.luma_tc[13], rec_out_q.luma_tc[7], rec_out_q.luma_tc[5]
+          };
+          for (int p = 0; p < 2; p++) begin
+            left_q.chroma_tc[p] <= {rec_out_q.chroma_tc[p][3], rec_out_q.chroma_tc[p][1]};
+          end
           left_q.modes <= {
             rec_out_q.intra_modes[15],
             rec_out_q.intra_modes[13],
@@ -993,6 +1090,9 @@ module kul_rec
     if (core_take) begin
       src_q  <= in_src;
       pred_q <= in_pred;
+    end
+    if (pcm_go) begin
+      rec_q <= src_q;
     end
     if (state_q == StPred16 && count_q >= 5'd2) begin
       pred_q[count_q-5'd2] <= pred_row;
@@ -1064,7 +1164,13 @@ module kul_rec
     row_wdata.chroma = rec_q[23];
     row_wdata.q2 = rec_out_q.mv[2];
     row_wdata.q3 = rec_out_q.mv[3];
-    row_wdata.intra = intra_mb;
+    row_wdata.intra = intra_mb || pcm_q;
+    row_wdata.tc = {
+      rec_out_q.luma_tc[15], rec_out_q.luma_tc[14], rec_out_q.luma_tc[11], rec_out_q.luma_tc[10]
+    };
+    for (int p = 0; p < 2; p++) begin
+      row_wdata.chroma_tc[p] = {rec_out_q.chroma_tc[p][3], rec_out_q.chroma_tc[p][2]};
+    end
     row_wdata.modes = {
       rec_out_q.intra_modes[15],
       rec_out_q.intra_modes[14],

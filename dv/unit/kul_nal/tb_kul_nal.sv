@@ -155,7 +155,7 @@ module tb_kul_nal;
   } field_s;
 
   field_s fields[$];
-  int commit_expected[$];
+  int commit_got[$];
   int commit_errors;
   int commits_seen;
   int bits_reported;
@@ -166,7 +166,7 @@ module tb_kul_nal;
   always @(posedge clk) begin
     if (rst_n && commit_valid) begin
       commits_seen++;
-      if (commit_expected.size() == 0 || commit_expected.pop_front() != int'(commit.bits)) commit_errors++;
+      commit_got.push_back(int'(commit.bits));
     end
     if (rst_n && pic_bits_valid) bits_reported = pic_bits;
     if (rst_n && pic_done) begin
@@ -218,13 +218,11 @@ module tb_kul_nal;
   function automatic void make_picture(int mbs, int slices, bit adversarial);
     int per_slice;
     fields = {};
-    commit_expected = {};
     slice_bits = {};
     slice_first_mb = {};
     slice_qp = {};
     per_slice = (mbs + slices - 1) / slices;
     for (int mb = 0; mb < mbs; mb++) begin
-      int mb_bits;
       if (mb % per_slice == 0) begin
         int qp;
         qp = $urandom_range(0, 51);
@@ -233,7 +231,6 @@ module tb_kul_nal;
         slice_first_mb.push_back(mb);
         slice_qp.push_back(qp);
       end
-      mb_bits = 0;
       for (int f = 0; f < $urandom_range(1, 12); f++) begin
         int len;
         bit [31:0] value;
@@ -247,11 +244,9 @@ module tb_kul_nal;
         end
         fields.push_back('{kind: FieldData, bits: value, len: len});
         slice_bits[$] = {slice_bits[$], bits_of(value, len)};
-        mb_bits += len;
       end
       fields.push_back('{kind: FieldMbEnd, bits: 32'(mb), len: 0});
       slice_bits[$] = {slice_bits[$], "M"};
-      commit_expected.push_back(mb_bits);
       if (mb % per_slice == per_slice - 1 || mb == mbs - 1) begin
         fields.push_back('{kind: FieldSliceEnd, bits: 0, len: 0});
       end
@@ -441,6 +436,7 @@ module tb_kul_nal;
   task automatic check_slice(int index, bit idr);
     string data;
     int header_bits;
+    int mb_bits;
     bit_at = 8;
     expect_value("first_mb_in_slice", read_ue(), slice_first_mb[index]);
     expect_value("slice_type", read_ue(), pic.p_pic ? 0 : 2);
@@ -463,12 +459,21 @@ module tb_kul_nal;
       expect_value("alpha offset", read_se(), pic.cmd.seq.alpha_offset_div2);
       expect_value("beta offset", read_se(), pic.cmd.seq.beta_offset_div2);
     end
+    // A commit counts the macroblock's data bits and its alignment zeros
     data = slice_bits[index];
+    mb_bits = 0;
     for (int i = 0; i < data.len(); i++) begin
       if (data[i] == "A") begin
-        while (bit_at % 8 != 0) expect_value("pcm alignment", read_bits(1), 0);
-      end else if (data[i] != "M") begin
+        while (bit_at % 8 != 0) begin
+          expect_value("pcm alignment", read_bits(1), 0);
+          mb_bits++;
+        end
+      end else if (data[i] == "M") begin
+        if (commit_got.size() == 0 || commit_got.pop_front() != mb_bits) commit_errors++;
+        mb_bits = 0;
+      end else begin
         int bit_value;
+        mb_bits++;
         bit_value = read_bits(1);
         if (bit_value != (data[i] == "1")) begin
           errors++;
@@ -488,6 +493,7 @@ module tb_kul_nal;
     emulation_errors = 0;
     commit_errors = 0;
     commits_seen = 0;
+    commit_got = {};
     done_seen = 1'b0;
     filler_request = filler;
     make_picture(mbs, slices, adversarial);

@@ -1,4 +1,7 @@
 -f rtl/common.f
+rtl/bitstream/kul_cavlc_pkg.sv
+rtl/bitstream/kul_cavlc_scan.sv
+rtl/bitstream/kul_cavlc_len.sv
 -f rtl/rec.f
 +incdir+dv/model
 dv/unit/kul_rec/kul_rec_ref_pkg.sv

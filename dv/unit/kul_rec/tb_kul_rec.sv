@@ -15,6 +15,8 @@ module tb_kul_rec;
   int mb_errors[Runs];
   int mb_count[Runs];
   int mb_busy[Runs];
+  int mb_pcm[Runs];
+  int mb_near[Runs];
 
   initial begin
     clk = 1'b0;
@@ -45,7 +47,9 @@ module tb_kul_rec;
       .done_o    (mb_done[0]),
       .errors_o  (mb_errors[0]),
       .mbs_o     (mb_count[0]),
-      .busy_max_o(mb_busy[0])
+      .busy_max_o(mb_busy[0]),
+      .pcm_o     (mb_pcm[0]),
+      .near_o    (mb_near[0])
   );
 
   // One macroblock wide, so the upper-right neighbour never exists
@@ -64,7 +68,9 @@ module tb_kul_rec;
       .done_o    (mb_done[1]),
       .errors_o  (mb_errors[1]),
       .mbs_o     (mb_count[1]),
-      .busy_max_o(mb_busy[1])
+      .busy_max_o(mb_busy[1]),
+      .pcm_o     (mb_pcm[1]),
+      .near_o    (mb_near[1])
   );
 
   // Low QP only, where the largest levels and reconstruction errors occur
@@ -83,7 +89,9 @@ module tb_kul_rec;
       .done_o    (mb_done[2]),
       .errors_o  (mb_errors[2]),
       .mbs_o     (mb_count[2]),
-      .busy_max_o(mb_busy[2])
+      .busy_max_o(mb_busy[2]),
+      .pcm_o     (mb_pcm[2]),
+      .near_o    (mb_near[2])
   );
 
   initial begin
@@ -124,6 +132,23 @@ module tb_kul_rec;
       $display("TEST %s_budget %s (%0d cycles at most, budget %0d)", names[r],
                (mb_busy[r] <= BudgetCycles) ? "PASS" : "FAIL", mb_busy[r], BudgetCycles);
       total += (mb_busy[r] <= BudgetCycles) ? 0 : 1;
+    end
+
+    // The decision itself is checked on every macroblock above, and this asks that both
+    // outcomes and sizes close to the limit actually occurred
+    begin
+      int pcm_total = 0;
+      int near_total = 0;
+      int coded_total = 0;
+      for (int r = 0; r < Runs; r++) begin
+        pcm_total += mb_pcm[r];
+        near_total += mb_near[r];
+        coded_total += mb_count[r] - mb_pcm[r];
+      end
+      $display("TEST rec_pcm_decision %s (%0d I_PCM, %0d within 200 bits of the limit)",
+               (pcm_total > 0 && coded_total > 0 && near_total > 0 && total == 0) ? "PASS" : "FAIL",
+               pcm_total, near_total);
+      if (pcm_total == 0 || coded_total == 0 || near_total == 0) total++;
     end
 
     if (total != 0) begin

@@ -19,7 +19,9 @@ module tb_rec_mb
     output logic done_o,
     output int   errors_o,
     output int   mbs_o,
-    output int   busy_max_o
+    output int   busy_max_o,
+    output int   pcm_o,
+    output int   near_o
 );
 
   localparam int unsigned MaxW = Width;
@@ -89,6 +91,8 @@ module tb_rec_mb
   int mb_mvx[MaxW*MaxH][4];
   int mb_mvy[MaxW*MaxH][4];
   int mb_modes[MaxW*MaxH][16];
+  int mb_tc[MaxW*MaxH][16];
+  int mb_ctc[MaxW*MaxH][8];
   int qp_prev;
   int width_mbs;
   int height_mbs;
@@ -108,6 +112,11 @@ module tb_rec_mb
   int skips_seen;
   int types_seen[9];
   int eight_seen;
+  int pcm_seen;
+  int coded_seen;
+  int near_seen;
+  int sizes_checked;
+  int exp_size[$];
 
   const int blk_x[16] = '{0, 1, 0, 1, 2, 3, 2, 3, 0, 1, 0, 1, 2, 3, 2, 3};
   const int blk_y[16] = '{0, 0, 1, 1, 0, 0, 1, 1, 2, 2, 3, 3, 2, 2, 3, 3};
@@ -219,6 +228,54 @@ module tb_rec_mb
     return c;
   endfunction
 
+  // Bits of macroblock_layer() as the model's coder writes it, neighbour totals from final
+  // records. The model puts mb_skip_run in front on P pictures, which here is ue(0).
+  function automatic int layer_bits(input int cur, input int sf, input mb_rec_t r,
+                                    input coef_blk_t blks[$]);
+    int mb[64];
+    int blocks[512];
+    int nb[50];
+    byte bits[8192];
+    bit left, up;
+    foreach (mb[i]) mb[i] = 0;
+    foreach (blocks[i]) blocks[i] = 0;
+    foreach (nb[i]) nb[i] = 0;
+    mb[0] = p_picture ? 1 : 0;
+    mb[3] = int'(r.mb_type);
+    mb[4] = int'(r.transform_8x8);
+    mb[5] = int'(r.i16_mode);
+    mb[6] = int'(r.chroma_mode);
+    mb[7] = int'(r.cbp);
+    mb[8] = int'(r.qp_delta);
+    for (int k = 0; k < 16; k++) begin
+      mb[9+k] = int'(r.prev_intra_flag[k]);
+      mb[25+k] = int'(r.rem_intra_mode[k]);
+    end
+    for (int i = 0; i < 4; i++) begin
+      mb[41+2*i] = int'(r.mvd[i].x);
+      mb[42+2*i] = int'(r.mvd[i].y);
+    end
+    blocks[0] = blks.size();
+    foreach (blks[k]) begin
+      blocks[1+18*k] = int'(blks[k].kind);
+      blocks[2+18*k] = int'(blks[k].index);
+      for (int i = 0; i < 16; i++) blocks[3+18*k+i] = int'(blks[k].level[i]);
+    end
+    left = mb_avail(0, cur, sf, -1, 0);
+    up = mb_avail(0, cur, sf, 0, -1);
+    nb[0] = left ? 1 : 0;
+    nb[25] = up ? 1 : 0;
+    for (int k = 0; k < 16; k++) begin
+      nb[1+k] = left ? mb_tc[cur-1][k] : 0;
+      nb[26+k] = up ? mb_tc[cur-width_mbs][k] : 0;
+    end
+    for (int k = 0; k < 8; k++) begin
+      nb[17+k] = left ? mb_ctc[cur-1][k] : 0;
+      nb[42+k] = up ? mb_ctc[cur-width_mbs][k] : 0;
+    end
+    return kul_ec_mb(mb, blocks, nb, bits) - (p_picture ? 1 : 0);
+  endfunction
+
   task automatic model_mb(input mb_token_t token, input fme_result_t fr, input ipe_result_t ir,
                           input mb_pixels_t px);
     int cur = int'(token.addr);
@@ -245,6 +302,8 @@ module tb_rec_mb
     mb_rec_t r;
     cur_motion_t cm;
     int x0 = (cur % width_mbs) * 16, y0 = (cur / width_mbs) * 16;
+    int qp_prev_in = qp_prev;
+    coef_blk_t blks[$];
 
     qpc = kul_chroma_qp(qp, chroma_offset);
     intra = !p_picture;
@@ -604,6 +663,113 @@ module tb_rec_mb
     for (int b = 0; b < 16; b++) r.luma_tc[b] = 5'(tc_luma[b]);
     for (int p = 0; p < 2; p++) for (int b = 0; b < 4; b++) r.chroma_tc[p][b] = 5'(tc_chroma[p][b]);
 
+    // Blocks in syntax order
+    begin
+      coef_blk_t blk;
+      blks.delete();
+      if (mtype != MbPSkip) begin
+        if (is_i16) begin
+          blk = '0;
+          blk.kind = BlkLumaDc;
+          pack_levels(luma_dc_scan, blk.level);
+          blks.push_back(blk);
+        end
+        for (int b = 0; b < 16; b++) begin
+          if (cbp_l & (1 << (b / 4))) begin
+            blk = '0;
+            blk.kind = is_i16 ? BlkLumaAc : BlkLuma4x4;
+            blk.index = 5'(b);
+            pack_levels(luma_scan[b], blk.level);
+            blks.push_back(blk);
+          end
+        end
+        if (cbp_c != 0) begin
+          for (int p = 0; p < 2; p++) begin
+            blk = '0;
+            blk.kind = BlkChromaDc;
+            blk.index = 5'(p);
+            for (int k = 0; k < 4; k++) blk.level[k] = level_t'(chroma_dc[p][k]);
+            blks.push_back(blk);
+          end
+        end
+        if (cbp_c == 2) begin
+          for (int p = 0; p < 2; p++) begin
+            for (int b = 0; b < 4; b++) begin
+              blk = '0;
+              blk.kind = BlkChromaAc;
+              blk.index = 5'(4 * p + b);
+              pack_levels(chroma_ac[p][b], blk.level);
+              blks.push_back(blk);
+            end
+          end
+        end
+      end
+    end
+
+    // I_PCM when the model's coder needs more than MaxMbBits for the macroblock
+    if (mtype == MbPSkip) exp_size.push_back(-1);
+    if (mtype != MbPSkip) begin
+      int size = layer_bits(cur, sf, r, blks);
+      exp_size.push_back(size);
+      if (size > int'(MaxMbBits)) begin
+        coef_blk_t blk;
+        int pred_qp = (cur == sf) ? qp : qp_prev_in;
+        mtype = MbIPcm;
+        r.mb_type = MbIPcm;
+        r.token.qp = qp_t'(pred_qp);
+        r.transform_8x8 = 1'b0;
+        r.i16_mode = '0;
+        r.chroma_mode = '0;
+        r.intra_modes = {16{4'd2}};
+        r.prev_intra_flag = '0;
+        r.rem_intra_mode = '0;
+        r.mv = '0;
+        r.mvd = '0;
+        r.cbp = '0;
+        r.qp_delta = '0;
+        r.qp_dbf = '0;
+        r.luma_tc = {16{5'd16}};
+        r.chroma_tc = {8{5'd16}};
+        qp_prev = pred_qp;
+        intra = 1;
+        for (int k = 0; k < 16; k++) modes[k] = 2;
+        for (int q = 0; q < 4; q++) begin
+          qx[q] = 0;
+          qy[q] = 0;
+        end
+        for (int y = 0; y < 16; y++) begin
+          for (int x = 0; x < 16; x++) begin
+            out_y[y][x] = px.src_y[y][x];
+            rec_y[(cur/width_mbs)*16+y][(cur%width_mbs)*16+x] = px.src_y[y][x];
+          end
+        end
+        for (int p = 0; p < 2; p++) begin
+          for (int y = 0; y < 8; y++) begin
+            for (int x = 0; x < 8; x++) begin
+              out_c[p][y][x] = px.src_c[p][y][x];
+              rec_c[p][(cur/width_mbs)*8+y][(cur%width_mbs)*8+x] = px.src_c[p][y][x];
+            end
+          end
+        end
+        blks.delete();
+        for (int k = 0; k < 24; k++) begin
+          blk = '0;
+          blk.kind = BlkPcm;
+          blk.index = 5'(k);
+          for (int i = 0; i < 16; i++) begin
+            int v;
+            if (k < 16) v = px.src_y[k][i];
+            else v = px.src_c[(k - 16) / 4][2 * ((k - 16) % 4) + i / 8][i % 8];
+            blk.level[i] = level_t'(v);
+          end
+          blks.push_back(blk);
+        end
+      end
+      if (size > int'(MaxMbBits)) pcm_seen++;
+      else coded_seen++;
+      if (size > int'(MaxMbBits) - 200 && size <= int'(MaxMbBits) + 200) near_seen++;
+    end
+
     // Final state for later macroblocks
     mb_intra[cur] = intra ? 1 : 0;
     for (int q = 0; q < 4; q++) begin
@@ -611,6 +777,8 @@ module tb_rec_mb
       mb_mvy[cur][q] = qy[q];
     end
     for (int k = 0; k < 16; k++) mb_modes[cur][k] = modes[k];
+    for (int k = 0; k < 16; k++) mb_tc[cur][k] = int'(r.luma_tc[k]);
+    for (int k = 0; k < 8; k++) mb_ctc[cur][k] = int'(r.chroma_tc[k/4][k%4]);
 
     exp_final.push_back(r);
     exp_ec_rec.push_back(r);
@@ -618,48 +786,8 @@ module tb_rec_mb
     types_seen[int'(mtype)]++;
     if (r.transform_8x8) eight_seen++;
 
-    // Blocks in syntax order
-    if (mtype != MbPSkip) begin
-      coef_blk_t blks[$];
-      coef_blk_t blk;
-      if (is_i16) begin
-        blk = '0;
-        blk.kind = BlkLumaDc;
-        pack_levels(luma_dc_scan, blk.level);
-        blks.push_back(blk);
-      end
-      for (int b = 0; b < 16; b++) begin
-        if (cbp_l & (1 << (b / 4))) begin
-          blk = '0;
-          blk.kind = is_i16 ? BlkLumaAc : BlkLuma4x4;
-          blk.index = 5'(b);
-          pack_levels(luma_scan[b], blk.level);
-          blks.push_back(blk);
-        end
-      end
-      if (cbp_c != 0) begin
-        for (int p = 0; p < 2; p++) begin
-          blk = '0;
-          blk.kind = BlkChromaDc;
-          blk.index = 5'(p);
-          for (int k = 0; k < 4; k++) blk.level[k] = level_t'(chroma_dc[p][k]);
-          blks.push_back(blk);
-        end
-      end
-      if (cbp_c == 2) begin
-        for (int p = 0; p < 2; p++) begin
-          for (int b = 0; b < 4; b++) begin
-            blk = '0;
-            blk.kind = BlkChromaAc;
-            blk.index = 5'(4 * p + b);
-            pack_levels(chroma_ac[p][b], blk.level);
-            blks.push_back(blk);
-          end
-        end
-      end
-      if (blks.size() > 0) blks[blks.size()-1].last = 1'b1;
-      foreach (blks[i]) exp_blk.push_back(blks[i]);
-    end
+    if (blks.size() > 0) blks[blks.size()-1].last = 1'b1;
+    foreach (blks[i]) exp_blk.push_back(blks[i]);
 
     // Reconstruction beats
     for (int row = 0; row < 24; row++) begin
@@ -996,6 +1124,21 @@ module tb_rec_mb
     end
   end
 
+  // The unit's own size count against the model's coder, exact on every coded macroblock
+  always @(posedge clk_i) begin
+    if (rst_ni && dut.count_done) begin
+      int want;
+      want = (exp_size.size() == 0) ? -2 : exp_size.pop_front();
+      if (want == -2 || (want >= 0 && want != int'(dut.mb_bits))) begin
+        errors++;
+        if (errors < 10) begin
+          $display("tb_rec_mb: macroblock size %0d, model %0d", dut.mb_bits, want);
+        end
+      end
+      if (want >= 0) sizes_checked++;
+    end
+  end
+
   // Cycles from taking a macroblock to publishing its record
   int busy_cycles;
   int busy_max;
@@ -1043,11 +1186,17 @@ module tb_rec_mb
     mbs_done = 0;
     blocks_checked = 0;
     eight_seen = 0;
+    pcm_seen = 0;
+    coded_seen = 0;
+    near_seen = 0;
+    sizes_checked = 0;
     foreach (types_seen[i]) types_seen[i] = 0;
     done_o = 1'b0;
     errors_o = 0;
     mbs_o = 0;
     busy_max_o = 0;
+    pcm_o = 0;
+    near_o = 0;
     width_mbs = Width;
     height_mbs = Height;
     wait (start_i);
@@ -1096,9 +1245,15 @@ module tb_rec_mb
     mbs_o = mbs_done;
     $display("tb_rec_mb: %0d macroblocks, %0d blocks, types %p, 8x8 %0d", mbs_done, blocks_checked,
              types_seen, eight_seen);
+    $display("tb_rec_mb: I_PCM decision on %0d macroblocks, %0d I_PCM, %0d within 200 bits of the limit",
+             pcm_seen + coded_seen, pcm_seen, near_seen);
+    $display("tb_rec_mb: %0d macroblock sizes compared with the model", sizes_checked);
+    if (sizes_checked != pcm_seen + coded_seen || exp_size.size() != 0) errors++;
     $display("tb_rec_mb: %0d cycles a macroblock at most, %0d on average", busy_max,
              (mbs_done == 0) ? 0 : int'(busy_total / mbs_done));
     busy_max_o = busy_max;
+    pcm_o = pcm_seen;
+    near_o = near_seen;
     done_o = 1'b1;
   end
 
