@@ -7,3 +7,7 @@ lint_off -rule UNUSEDSIGNAL -file "*kul_pkg.sv"
 lint_off -rule SYNCASYNCNET
 // Occupancy outputs of FIFOs that a unit does not need are left open on purpose
 lint_off -rule PINCONNECTEMPTY
+// The bitstream units read struct ports, wide function arguments and merge windows in part
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bitstream/*"
+// The packer's control codes are shared with the ring writer, which decodes them
+lint_off -rule UNUSEDPARAM -file "*kul_nal_pack.sv"

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# lint, elab, the test list and the mutants of units whose own tests pass; one summary line
+# lint, elab, the test list, the proofs and the mutants of units whose own tests pass
 set -u
 build=${1:-build}
 mkdir -p "$build"
@@ -8,6 +8,7 @@ log=$build/ci.log
 scripts/lint.sh "$build/lint" 2>&1 | tee -a "$log"
 scripts/elab.sh "$build/elab" 2>&1 | tee -a "$log"
 scripts/run_tests.sh "$build" dv/tests/tests.list 2>&1 | tee -a "$log"
+scripts/formal.sh "$build/formal" 2>&1 | tee -a "$log"
 scripts/mutants.sh run "$build/mutants" 2>&1 | tee -a "$log"
 passed=$(grep -c '^TEST .* PASS' "$log")
 failed=$(grep -c '^TEST .* FAIL' "$log")

@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
 # Yosys elaboration: no latch, combinational loop, undriven or multiply driven net
+# The search array unrolls 8,192 absolute differences, past the default unroll limit
 set -u
 out=${1:-build/elab}
 mkdir -p "$out"
 log=$out/enc.log
 files=$(grep -v '^-f' rtl/kul_enc.f; for f in $(sed -n 's/^-f //p' rtl/kul_enc.f); do grep -v '^-f' "$f"; for g in $(sed -n 's/^-f //p' "$f"); do cat "$g"; done; done)
 TMPDIR=/tmp timeout 3000 yosys -q -l "$log" -p "
-  read_slang -D SYNTHESIS --top kul_enc_top $(echo $files | tr '\n' ' ')
+  read_slang -D SYNTHESIS --unroll-limit=65536 --top kul_enc_top $(echo $files | tr '\n' ' ')
   hierarchy -check -top kul_enc_top
   proc
   flatten

@@ -119,8 +119,8 @@ module kul_nal
 
   assign width_mbs = pic_i.width_mbs;
   assign height_mbs = pic_i.height_mbs;
-  assign crop_right = 32'(({width_mbs, 4'd0} - 13'(pic_i.cmd.seq.width)) >> 1);
-  assign crop_bottom = 32'(({height_mbs, 4'd0} - 13'(pic_i.cmd.seq.height)) >> 1);
+  assign crop_right = (32'({width_mbs, 4'd0}) - 32'(pic_i.cmd.seq.width)) >> 1;
+  assign crop_bottom = (32'({height_mbs, 4'd0}) - 32'(pic_i.cmd.seq.height)) >> 1;
   assign cropping = (crop_right != '0) || (crop_bottom != '0);
   assign idr = pic_i.cmd.frame.idr;
   assign rc = pic_i.cmd.seq.rc_enable;
@@ -141,7 +141,7 @@ module kul_nal
       NalSps: begin
         case (step_q)
           5'd0: item = nal_item(8'h67);
-          5'd1: item = fixed_item({8'd100, 8'd0, 8'd51}, 24);
+          5'd1: item = fixed_item(32'({8'd100, 8'd0, 8'd51}), 24);
           5'd2: item = fixed_item(32'hacb4, 16);
           5'd3: item = ue_item(32'(width_mbs) - 32'd1);
           5'd4: item = ue_item(32'(height_mbs) - 32'd1);
@@ -157,7 +157,7 @@ module kul_nal
           5'd14: if (rc) item = fixed_item(32'h100, 9);
           5'd15: if (rc) item = ue_item((pic_i.cmd.seq.bitrate >> 6) - 32'd1);
           5'd16: if (rc) item = ue_item((pic_i.cmd.seq.cpb_size >> 4) - 32'd1);
-          5'd17: if (rc) item = fixed_item({1'b1, 5'd23, 5'd23, 5'd23, 5'd24}, 21);
+          5'd17: if (rc) item = fixed_item(32'({1'b1, 5'd23, 5'd23, 5'd23, 5'd24}), 21);
           5'd18: item = fixed_item('0, rc ? 4 : 3);
           default: begin
             item = trailing;
@@ -187,7 +187,7 @@ module kul_nal
           5'd2: if (idr) item = fixed_item({7'd0, 1'b1, init_cpb_delay_i}, 25);
           5'd3: if (idr) item = fixed_item(32'h40, 31);
           5'd4: item = fixed_item(32'h0106, 16);
-          5'd5: item = fixed_item({7'd0, pic_i.pics_since_idr, 1'b0}, 24);
+          5'd5: item = fixed_item(32'({7'd0, pic_i.pics_since_idr, 1'b0}), 24);
           5'd6: item = fixed_item('0, 24);
           default: begin
             item = trailing;
@@ -201,7 +201,7 @@ module kul_nal
           5'd0: item = nal_item(idr ? 8'h65 : 8'h61);
           5'd1: item = ue_item(32'(first_mb_q));
           5'd2: item = ue_item(pic_i.p_pic ? 32'd0 : 32'd2);
-          5'd3: item = fixed_item({27'd1, pic_i.frame_num}, 5);
+          5'd3: item = fixed_item(32'({27'd1, pic_i.frame_num}), 5);
           5'd4: if (idr) item = ue_item(32'(pic_i.idr_pic_id));
           5'd5: if (pic_i.p_pic) item = fixed_item('0, 2);
           5'd6: item = fixed_item('0, idr ? 2 : 1);
@@ -357,7 +357,7 @@ module kul_nal
               filler_left_q <= filler_left_q - 32'd4;
             end else if (filler_left_q != '0) begin
               item_q <= fixed_item(32'hffff_ffff >> (6'd32 - 6'(8 * filler_left_q[1:0])),
-                                   32'(8 * filler_left_q[1:0]));
+                                   8 * filler_left_q[1:0]);
               filler_left_q <= '0;
             end else begin
               item_q <= fixed_item(32'h80, 8);

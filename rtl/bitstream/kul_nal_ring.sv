@@ -71,6 +71,8 @@ module kul_nal_ring
   logic take;
   logic push;
   logic close;
+  logic flush_close;
+  logic cmd_push;
   logic [31:0] next_beat_offset;
 
   function automatic logic [31:0] ring_add(input logic [31:0] offset, input logic [31:0] count,
@@ -90,13 +92,17 @@ module kul_nal_ring
   // Free bytes counted from the last byte handed to the DMA
   assign free_bytes = ring_add(ring_i.rd_ptr, ring_i.size - push_ptr_q - 32'd1, ring_i.size);
   assign can_push = beat_in_ready && cmd_in_ready && (free_bytes >= 32'(push_bytes));
-  assign take = in_valid_i && (!need_push || can_push) && !(is_flush && flush_pending_q);
+  // A flush that finds the last beat already pushed still has to close the open command
+  assign flush_close = is_flush && !need_push && open_q;
+  assign take = in_valid_i && (!need_push || can_push) && !(is_flush && flush_pending_q) &&
+      !(flush_close && !cmd_in_ready);
   assign push = take && need_push;
   assign in_ready_o = take;
   assign next_beat_offset = ring_add(beat_offset_q, 32'd16, ring_i.size);
 
   // A command closes at eight beats, at the ring end and at a flush
   assign close = push && (is_flush || open_beats_q == 8'(MaxBurst - 1) || next_beat_offset == '0);
+  assign cmd_push = close || (take && flush_close);
 
   always_comb begin
     logic [31:0][7:0] merged;
@@ -112,7 +118,7 @@ module kul_nal_ring
     beat_in.data = merged[15:0];
     beat_in.strb = merged_strobe[15:0];
     cmd_in.addr = ring_i.base + (open_q ? addr_t'(open_offset_q) : addr_t'(beat_offset_q));
-    cmd_in.len = open_q ? open_beats_q : 8'd0;
+    cmd_in.len = flush_close ? open_beats_q - 8'd1 : open_q ? open_beats_q : 8'd0;
     cmd_in.end_ptr = is_flush ? pos_q : next_beat_offset;
   end
 
@@ -168,6 +174,10 @@ module kul_nal_ring
           open_beats_q <= open_q ? open_beats_q + 8'd1 : 8'd1;
         end
       end
+      if (take && flush_close) begin
+        open_q <= 1'b0;
+        open_beats_q <= '0;
+      end
     end
   end
 
@@ -211,7 +221,7 @@ module kul_nal_ring
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .clear_i    (1'b0),
-    .in_valid_i (close),
+    .in_valid_i (cmd_push),
     .in_ready_o (cmd_in_ready),
     .in_data_i  (cmd_in),
     .out_valid_o(cmd_valid),

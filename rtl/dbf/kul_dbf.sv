@@ -81,7 +81,7 @@ module kul_dbf
     keep = '0;
     for (int i = 0; i < DbfSlots; i++) begin
       if ((CountWidth'(i) < count_q) &&
-          (slot_info_q[SlotWidth'(rd_ptr_q + SlotWidth'(i))].addr < in_info.addr)) begin
+          (slot_info_q[rd_ptr_q + SlotWidth'(i)].addr < in_info.addr)) begin
         keep = keep + CountWidth'(1);
       end
     end
@@ -91,7 +91,7 @@ module kul_dbf
   assign in_ready_o = pic_active_q && (!in_first || (keep < CountWidth'(DbfSlots)));
   assign in_handshake = in_valid_i && in_ready_o;
   assign in_last = in_beat_i.last;
-  assign fill_slot = in_first ? SlotWidth'(rd_ptr_q + SlotWidth'(keep)) : fill_slot_q;
+  assign fill_slot = in_first ? rd_ptr_q + SlotWidth'(keep) : fill_slot_q;
 
   kul_ram_1r1w #(
     .Depth(DbfSlots * SlotBeats),

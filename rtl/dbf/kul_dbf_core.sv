@@ -179,8 +179,8 @@ module kul_dbf_core
 
   assign left_avail = (cur_q.x != '0);
   assign up_avail = (cur_q.y != '0);
-  assign last_col = ({1'b0, cur_q.x} + 9'd1 == 9'(pic_i.width_mbs));
-  assign last_row = ({1'b0, cur_q.y} + 9'd1 == 9'(pic_i.height_mbs));
+  assign last_col = ({1'b0, cur_q.x} + 9'd1 == pic_i.width_mbs);
+  assign last_row = ({1'b0, cur_q.y} + 9'd1 == pic_i.height_mbs);
   assign luma_len = last_row ? 8'd15 : 8'd12;
   assign chroma_len = last_row ? 8'd7 : 8'd6;
   assign start_ready_o = (state_q == StIdle) && wb_space_i;
@@ -719,8 +719,8 @@ module kul_dbf_core
     else $error("kul_dbf_core: left buffer write clash");
   start_in_picture : assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i && start_ready_o |->
-      ({1'b0, start_info_i.x} < 9'(pic_i.width_mbs)) &&
-      ({1'b0, start_info_i.y} < 9'(pic_i.height_mbs)))
+      ({1'b0, start_info_i.x} < pic_i.width_mbs) &&
+      ({1'b0, start_info_i.y} < pic_i.height_mbs))
     else $error("kul_dbf_core: macroblock outside the picture");
 `endif
 // verilog_format: on

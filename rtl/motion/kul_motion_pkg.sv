@@ -79,11 +79,12 @@ package kul_motion_pkg;
     endcase
   endfunction
 
-  function automatic row_entry_t rec_entry(input mb_type_e mb_type, input mv_t [3:0] mv);
+  // Records carry one vector per quadrant, and the row below needs the bottom two
+  function automatic row_entry_t rec_entry(input mb_type_e mb_type, input mv_t [1:0] bottom_mv);
     row_entry_t entry;
     entry.inter = is_inter(mb_type);
-    entry.q2 = entry.inter ? mv[2] : '0;
-    entry.q3 = entry.inter ? mv[3] : '0;
+    entry.q2 = entry.inter ? bottom_mv[0] : '0;
+    entry.q3 = entry.inter ? bottom_mv[1] : '0;
     return entry;
   endfunction
 

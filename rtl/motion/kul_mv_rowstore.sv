@@ -24,7 +24,7 @@ module kul_mv_rowstore
   row_entry_t wr_entry;
   logic [EntryWidth-1:0] rd_data;
 
-  assign wr_entry   = rec_entry(final_i.mb_type, final_i.mv);
+  assign wr_entry   = rec_entry(final_i.mb_type, final_i.mv[3:2]);
   assign rd_entry_o = row_entry_t'(rd_data);
 
   kul_ram_1r1w #(
