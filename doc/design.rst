@@ -9,7 +9,7 @@ encoder specification (``encoder.rst``).
 Pipeline
 --------
 
-.. code-block:: none
+.. code-block:: text
 
    kul_regs -> kul_mb_ctrl -> kul_fetch -+-> kul_ime -> kul_fme -+-> kul_rec -+-> kul_ec -> kul_nal -> DMA (bitstream)
                    ^   ^                 +-> kul_ipe ------------+             +-> kul_dbf -> DMA (reconstruction)

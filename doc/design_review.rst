@@ -13,10 +13,10 @@ First review
 ===  ========  ==============================================================  ==============================================================  ================================
 #    Severity  Failing case                                                    Fix                                                             Covered by
 ===  ========  ==============================================================  ==============================================================  ================================
-1    High      An I_PCM macroblock at QP 24 followed by a coded one: QP        I_PCM keeps the predicted QP and deblocks at QP 0 (the record   ``pcm_noise`` (open)
+1    High      An I_PCM macroblock at QP 24 followed by a coded one: QP        I_PCM keeps the predicted QP and deblocks at QP 0 (the record   ``pcm_noise``, ``qp_sweep_qp0``
                prediction from 0 sent mb_qp_delta +24, and nC next to it       carries both). I_PCM blocks count 16 for nC.
                counted 0 instead of 16.
-2    High      A macroblock chosen Intra4x4 then turned I_PCM: the next row    Final state is published when ``kul_rec`` finishes a            ``pcm_noise`` (open)
+2    High      A macroblock chosen Intra4x4 then turned I_PCM: the next row    Final state is published when ``kul_rec`` finishes a            ``pcm_noise``, ``qp_sweep_qp0``
                predicted its modes from the discarded choice, and a skip       macroblock, after the I_PCM and P_Skip decisions. Earlier
                vector used the discarded vector.                               stages use estimates only.
 3    High      In the right column the predictor's D neighbour was             Every row and line store keeps the upper-left entry until the   ``qp_sweep_*``, ``pan_p``,
@@ -33,8 +33,8 @@ First review
                strip of lookahead could not keep up.                           of window lookahead.
 8    Medium    About 298 slices a 720p picture, each ended by a restart,       New slices start at issue from the committed size at lag D,     open (slice limit not built)
                cost about 107 cycles a macroblock.                             with the restart as the fallback.
-9    Medium    An abort with the next P picture queued predicted from a        Abort and AXI errors drop macroblocks by epoch, complete the    open (abort not built)
-               half-written reference, and an abort hung on a full ring or     issued transactions, write a record and require IDR next.
+9    Medium    An abort with the next P picture queued predicted from a        Abort and AXI errors drop macroblocks by epoch, complete the    ``axi_error`` (the drop by epoch
+               half-written reference, and an abort hung on a full ring or     issued transactions, write a record and require IDR next.       and the full-ring case are open)
                a stuck row count.
 10   Medium    Truncating the frame period's bits lost 10 bits a second at     The remainder accumulates from picture to picture.              ``static_1mbps``, unit
                1 Mbit/s and overflowed the real buffer after 24 pictures.                                                                      ``kul_rc``
@@ -54,7 +54,7 @@ Second review
 ===  ========  ==============================================================  ==============================================================  ================================
 #    Severity  Failing case                                                    Fix                                                             Covered by
 ===  ========  ==============================================================  ==============================================================  ================================
-13   High      After an error in P1, the P commands already queued ran and     An error or abort discards every queued command with a record   open (abort not built)
+13   High      After an error in P1, the P commands already queued ran and     An error or abort discards every queued command with a record   ``axi_error``
                predicted from a broken reference, and the required IDR         of status 3, and only an IDR command is accepted next.
                could not be pushed into the full queue.
 14   High      The source row count did not say which picture it counted, so   A tag port beside the row count. An older tag means no rows,    unit ``kul_fetch``, ``rows_paced``

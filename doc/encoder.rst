@@ -133,24 +133,24 @@ picture), and ``dpb_output_delay`` 0.
 Slice header
 ~~~~~~~~~~~~
 
-====================================  =============================================
-Field                                 Value
-====================================  =============================================
-first_mb_in_slice                     address of the slice's first macroblock
-slice_type                            2 (I) or 0 (P)
-pic_parameter_set_id                  0
-frame_num                             0 at an IDR picture, then +1 modulo 16
-idr_pic_id (IDR)                      0 after reset, +1 modulo 65536 at each IDR
-num_ref_idx_active_override_flag (P)  0
-ref_pic_list_modification_flag_l0 (P) 0
-no_output_of_prior_pics_flag (IDR)    0
-long_term_reference_flag (IDR)        0
-adaptive_ref_pic_marking_mode (P)     0
-slice_qp_delta                        SliceQP - 26
-disable_deblocking_filter_idc         DEBLOCK.disable (0 or 1)
-slice_alpha_c0_offset_div2            DEBLOCK register, when the filter is on
-slice_beta_offset_div2                DEBLOCK register, when the filter is on
-====================================  =============================================
+========================================  =============================================
+Field                                     Value
+========================================  =============================================
+first_mb_in_slice                         address of the slice's first macroblock
+slice_type                                2 (I) or 0 (P)
+pic_parameter_set_id                      0
+frame_num                                 0 at an IDR picture, then +1 modulo 16
+idr_pic_id (IDR)                          0 after reset, +1 modulo 65536 at each IDR
+num_ref_idx_active_override_flag (P)      0
+ref_pic_list_modification_flag_l0 (P)     0
+no_output_of_prior_pics_flag (IDR)        0
+long_term_reference_flag (IDR)            0
+adaptive_ref_pic_marking_mode (P)         0
+slice_qp_delta                            SliceQP - 26
+disable_deblocking_filter_idc             DEBLOCK.disable (0 or 1)
+slice_alpha_c0_offset_div2                DEBLOCK register, when the filter is on
+slice_beta_offset_div2                    DEBLOCK register, when the filter is on
+========================================  =============================================
 
 SliceQP is the QP in the token of the slice's first macroblock.
 

@@ -55,3 +55,85 @@ Single targets:
 | `make model` | The reference model's command-line encoder |
 | `make mutants` | The planted-fault table (deliberate test bugs on copies of the RTL) |
 | `make synth` | Synthesis and timing on ASAP7 |
+
+## Features
+
+These work and are tested at the top level against the reference model and ffmpeg's
+decoder (see "Measured results" for the runs):
+
+- I (IDR) and P pictures, one slice a picture, 16 to 4096 by 16 to 2304 pixels, with
+  cropping of sizes that are not multiples of 16
+- Full integer search over -64..+63 by -32..+31 with 32 candidates a cycle, partitions
+  16x16, 16x8, 8x16 and 8x8, half- and quarter-sample refinement with SATD costs, the
+  P_Skip candidate and the P_Skip conversion against final neighbours
+- Intra4x4, Intra8x8 and Intra16x16 with the four chroma modes, estimated on source pixels
+- The 4x4 and 8x8 transforms, the DC transforms, dead-zone quantization and reconstruction
+  exact to the standard at every QP from 0 to 51
+- The deblocking filter with its offsets, or disabled
+- CAVLC with the High-profile level escapes, Exp-Golomb macroblock syntax, SPS, PPS,
+  slice headers, emulation prevention and the Annex B byte stream into a ring buffer
+- Rate control with the CPB model, buffering-period and picture-timing SEI, and filler
+- APB registers with the command and done queues, interrupts and the ring pointers
+- An AXI4 master with 32 read and 8 write bursts in flight, and the source row count with
+  its picture tag
+
+## Measured results
+
+Each figure names the make target that measured it, on the fixed seeds of the test list.
+
+| Figure | Target | Measured | Measured by |
+| --- | --- | --- | --- |
+| Average cycles per macroblock, 1280x720 P pictures, full search, 200-cycle read latency | at most 370 | see CI log of `p720_fixed_qp` | `make test` |
+| Average cycles per macroblock, 176x144 P pictures | | 367 to 371 | `make test` (each 176x144 case) |
+| Integer search, cycles per macroblock | 330 | 321 | `make unit U=kul_ime` |
+| Refinement, cycles per macroblock (16x16 to 8x8) | 330 | 243 to 318 | `make unit U=kul_fme` |
+| Reconstruction, cycles per macroblock (worst, average) | 330 | 254, 138 | `make unit U=kul_rec` |
+| Intra estimation, cycles per macroblock | 330 | 236 to 246 | `make unit U=kul_ipe` |
+| Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` |
+| Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` |
+| Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` |
+| CBR rate over each 30-picture window, 60 pictures | within 3% | see known issues | `make test` (`rc_*`, `static_1mbps`) |
+
+Post-synthesis worst setup slack at the slow corner, 2604 ps clock, ideal clock and no
+wire load, measured by `make synth U=<unit>` (the flow's synthesis and OpenSTA):
+
+| Unit | Cells | Worst slack (ps) |
+| --- | --- | --- |
+| kul_regs | 13,702 | +194 |
+| kul_mb_ctrl | 3,714 | +1012 |
+| kul_rc | 13,565 | +605 |
+| kul_dma | 38,417 | +1406 |
+| kul_fetch | 16,605 | +381 |
+| kul_refwin | 55,069 | +525 |
+| kul_ec | 25,082 | +780 |
+| kul_dbf | 64,518 | +166 |
+
+These were measured on the RTL before the last changes to `kul_regs`, `kul_fetch`,
+`kul_dbf`, `kul_nal` and `kul_rec`, and they have not been repeated.
+
+## Known issues
+
+- The slice size limit and the slice restart are not built. A nonzero SLICE_MAX is
+  refused as an invalid command.
+- The intra-only build (`kul_enc_intra_top`, `kul_stream_in`) is not built. Its ports
+  are specified, and lint covers only the frame encoder.
+- An abort or AXI error does not drop the macroblocks in flight. The stopped picture is
+  coded to its end through the pipeline (the fetch no longer waits for source rows), its
+  record carries status 1 or 2, the queued commands are discarded and IDR is required
+  next. The stop still waits for ring space, so an abort with a full ring waits for
+  software. Only the AXI-error path has a top-level case (`axi_error`).
+- Rate control cannot prevent a CPB underflow on a picture that needs more bits than the
+  buffer holds even at QP 51, because QP is its only control.
+- Filler and parameter sets are written four bytes a cycle, not at the full beat rate.
+- `kul_fme`, `kul_ime`, `kul_ipe`, `kul_rec` and `kul_nal` have not been synthesized, so
+  their timing at 384 MHz is a design intent, not a measurement. No layout (`make pnr`)
+  has completed, and the gate-level reset check has not run.
+- The line and branch coverage target is not built.
+- The unit testbenches were written by the units' designers with expected values from
+  the reference model over DPI-C or from the standard, except those of `kul_regs` and
+  `kul_fifo`. The top-level cases and the model were written without the RTL.
+- `kul_rec.sv` (about 1,100 lines), `kul_dbf_core.sv` and `kul_fme.sv` are past the
+  600-line split guide.
+- PERF_MBS counts the macroblocks of pictures with status 0 only.
+- A write to RING_BASE or RING_SIZE resets the read pointer but not the encoder's write
+  pointer.
