@@ -135,5 +135,8 @@ These were measured on the RTL before the last changes to `kul_regs`, `kul_fetch
 - `kul_rec.sv` (about 1,100 lines), `kul_dbf_core.sv` and `kul_fme.sv` are past the
   600-line split guide.
 - PERF_MBS counts the macroblocks of pictures with status 0 only.
+- With `KUL_STAGES=1` the stage monitor flags the `ec_bits` channel on I_PCM macroblocks,
+  because `kul_nal`, not `kul_ec`, inserts the PCM alignment bits that the model's trace
+  includes.
 - A write to RING_BASE or RING_SIZE resets the read pointer but not the encoder's write
   pointer.
