@@ -92,7 +92,7 @@ Each figure names the make target that measured it, on the fixed seeds of the te
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` |
-| CBR rate over each 30-picture window, 60 pictures | within 3% | see known issues | `make test` (`rc_*`, `static_1mbps`) |
+| CBR rate over each 30-picture window, 60 pictures at 176x144, 1 Mbit/s | within 3% | +0.88% and -0.17% (`rc_1mbps`), 0.00% and 0.00% (`static_1mbps`) | `make test` |
 
 Post-synthesis worst setup slack at the slow corner, 2604 ps clock, ideal clock and no
 wire load, measured by `make synth U=<unit>` (the flow's synthesis and OpenSTA):
@@ -122,6 +122,10 @@ These were measured on the RTL before the last changes to `kul_regs`, `kul_fetch
   record carries status 1 or 2, the queued commands are discarded and IDR is required
   next. The stop still waits for ring space, so an abort with a full ring waits for
   software. Only the AXI-error path has a top-level case (`axi_error`).
+- The rate-control cases at 20 and 100 Mbit/s (`rc_20mbps`, `rc_100mbps`) have not
+  completed a run yet, and `p720_perf` (720p at 100 Mbit/s with rate control) stops
+  after its first picture: the testbench sees no further ring data. They stay in the
+  list as known issues.
 - Rate control cannot prevent a CPB underflow on a picture that needs more bits than the
   buffer holds even at QP 51, because QP is its only control.
 - Filler and parameter sets are written four bytes a cycle, not at the full beat rate.
