@@ -4,6 +4,8 @@ set -u
 build=${1:-build}
 mkdir -p "$build"
 log=$build/ci.log
+# A case that hangs past 40 minutes fails rather than holding up the whole run
+export KUL_CASE_TIMEOUT=${KUL_CASE_TIMEOUT:-2400}
 : > "$log"
 scripts/lint.sh "$build/lint" 2>&1 | tee -a "$log"
 scripts/elab.sh "$build/elab" 2>&1 | tee -a "$log"
