@@ -83,7 +83,7 @@ Each figure names the make target that measured it, on the fixed seeds of the te
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Average cycles per macroblock, 1280x720 P pictures, full search, 200-cycle read latency | at most 370 | see CI log of `p720_fixed_qp` | `make test` |
+| Average cycles per macroblock, 1280x720 P pictures, full search, 200-cycle read latency | at most 370 | 331.2 (`p720_fixed_qp`, two P pictures, fixed QP 26) | `make test` |
 | Average cycles per macroblock, 176x144 P pictures | | 367 to 371 | `make test` (each 176x144 case) |
 | Integer search, cycles per macroblock | 330 | 321 | `make unit U=kul_ime` |
 | Refinement, cycles per macroblock (16x16 to 8x8) | 330 | 243 to 318 | `make unit U=kul_fme` |
@@ -92,7 +92,7 @@ Each figure names the make target that measured it, on the fixed seeds of the te
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` |
-| CBR rate over each 30-picture window, 60 pictures at 176x144, 1 Mbit/s | within 3% | +0.88% and -0.17% (`rc_1mbps`), 0.00% and 0.00% (`static_1mbps`) | `make test` |
+| CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.88% and -0.17% (`rc_1mbps`), 0.00% and 0.00% (`static_1mbps`); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`) | `make test` |
 
 Post-synthesis worst setup slack at the slow corner, 2604 ps clock, ideal clock and no
 wire load, measured by `make synth U=<unit>` (the flow's synthesis and OpenSTA):
@@ -122,10 +122,9 @@ These were measured on the RTL before the last changes to `kul_regs`, `kul_fetch
   record carries status 1 or 2, the queued commands are discarded and IDR is required
   next. The stop still waits for ring space, so an abort with a full ring waits for
   software. Only the AXI-error path has a top-level case (`axi_error`).
-- The rate-control cases at 20 and 100 Mbit/s (`rc_20mbps`, `rc_100mbps`) have not
-  completed a run yet, and `p720_perf` (720p at 100 Mbit/s with rate control) stops
-  after its first picture: the testbench sees no further ring data. They stay in the
-  list as known issues.
+- The rate-control case at 100 Mbit/s (`rc_100mbps`) has not completed a run yet, and
+  `p720_perf` (720p at 100 Mbit/s with rate control) stops after its first picture: the
+  testbench sees no further ring data. Both stay in the list as known issues.
 - Rate control cannot prevent a CPB underflow on a picture that needs more bits than the
   buffer holds even at QP 51, because QP is its only control.
 - Filler and parameter sets are written four bytes a cycle, not at the full beat rate.
