@@ -47,6 +47,7 @@ package kul_pkg;
     int unsigned rc_lag;
     int unsigned stage_depth;
     int unsigned id_value;
+    int unsigned intra_only;
   } cfg_t;
 
   localparam cfg_t EncCfg = '{
@@ -61,7 +62,8 @@ package kul_pkg;
     wr_outstanding: 8,
     rc_lag: 8,
     stage_depth: 2,
-    id_value: 32'h4B41_0100
+    id_value: 32'h4B41_0100,
+    intra_only: 0
   };
 
   localparam cfg_t IntraCfg = '{
@@ -76,7 +78,8 @@ package kul_pkg;
     wr_outstanding: 0,
     rc_lag: 8,
     stage_depth: 2,
-    id_value: 32'h4B41_0180
+    id_value: 32'h4B41_0180,
+    intra_only: 1
   };
 
   // Scalar types
@@ -302,6 +305,7 @@ package kul_pkg;
     mb_addr_t slice_first;
     qp_t qp;
     epoch_t epoch;
+    logic forced;
     logic last;
   } mb_token_t;
 
