@@ -70,6 +70,12 @@ int kul_emulation_prevent(const char rbsp[4096], int length, char out[6144]);
 // One macroblock of slice data as the entropy coder writes it
 int kul_ec_mb(const int mb[64], const int blocks[512], const int nb[50], char bits[8192]);
 
+// Whole sequence: a case file and its NV12 input into out_dir, as the command-line model.
+// options is a mask of the flags below. The result is 0 when every picture was encoded.
+enum { KUL_MODEL_STAGES = 1, KUL_MODEL_INTRA = 2 };
+int kul_model_encode(const char *case_path, const char *input_path, const char *out_dir,
+                     int options);
+
 // Stage traces written by the model with --stages
 int kul_trace_load(const char *dir);
 int kul_trace_lines(const char *stage);

@@ -112,4 +112,10 @@ import "DPI-C" function int kul_emulation_prevent(input byte rbsp[4096], input i
 import "DPI-C" function int kul_ec_mb(input int mb[64], input int blocks[512], input int nb[50],
                                       output byte bits[8192]);
 
+// Whole sequence as the command-line model: options bit 0 writes the stage traces, bit 1
+// codes as the intra-only build (every picture IDR, one slice a macroblock row). The result
+// is 0 when every picture was encoded.
+import "DPI-C" function int kul_model_encode(input string case_path, input string input_path,
+                                             input string out_dir, input int options);
+
 `endif

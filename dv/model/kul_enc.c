@@ -177,7 +177,17 @@ typedef struct {
   int skip_run;
   int *commit_bits;
   FILE *trace;
+  FILE *refused;
   kul_stage_out_t stages;
+  // Events of the current picture
+  int forcing;
+  int first_forced;
+  int forced_mbs;
+  int slices;
+  int early_closes;
+  int restarts;
+  int early_after_skip;
+  int restarts_after_skip;
 } kul_run_t;
 
 static const char *const type_names[9] = {"MbPSkip",  "MbP16x16", "MbP16x8",
@@ -188,6 +198,7 @@ static void slice_open(kul_run_t *run, int first, int qp) {
   kul_enc_t *enc = &run->enc;
   kul_bits_t *bw = &run->slice;
   kul_bits_reset(bw);
+  run->slices++;
   run->slice_first = first;
   run->slice_qp = qp;
   run->skip_run = 0;
@@ -271,6 +282,15 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     run->pics_since_idr = 0;
   }
 
+  run->forcing = 0;
+  run->first_forced = -1;
+  run->forced_mbs = 0;
+  run->slices = 0;
+  run->early_closes = 0;
+  run->restarts = 0;
+  run->early_after_skip = 0;
+  run->restarts_after_skip = 0;
+
   // Rate control picture setup
   long long target = 0, t_mb = 0;
   int qp_pic = cfg->qp;
@@ -317,9 +337,14 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     nal_emit(au, &bw);
   }
 
-  // Macroblocks
+  // Macroblocks. The bits trace line of a macroblock is held back until the next one,
+  // because a slice that closes after it can still add its final mb_skip_run.
   long long qp_sum = 0;
   int qp_prev = 0;
+  kul_bits_t held;
+  long held_from = 0;
+  int held_addr = -1, held_start = 0, held_qp = 0;
+  kul_bits_init(&held, 1024);
   for (int m = 0; m < n_mbs; m++) {
     int qp = cfg->qp;
     if (cfg->rc) {
@@ -328,8 +353,16 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
         for (int k = 0; k <= m - KUL_RC_LAG; k++) sum += run->commit_bits[k];
       qp = kul_rc_mb_qp(qp_pic, (int)sum, m, (int)t_mb, (int)target, cfg->qp_min, cfg->qp_max,
                         cfg->qp_step);
+
+      // CPB underflow guard, sticky to the end of the picture
+      long long need = sum + 3300LL * kul_min(m, KUL_RC_LAG - 1) + 16LL * (n_mbs - m) + 1024;
+      if (!run->forcing && 3 * need > 2 * run->fullness) {
+        run->forcing = 1;
+        run->first_forced = m;
+      }
     }
     qp_sum += qp;
+    run->forced_mbs += run->forcing;
 
     // Slice start at issue
     if (m == 0) {
@@ -341,12 +374,15 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
       long long k = m - KUL_RC_LAG - run->slice_first + 1, s = 0;
       for (int j = run->slice_first; j <= m - KUL_RC_LAG; j++) s += run->commit_bits[j];
       if (s * (k + KUL_RC_LAG) > 8LL * cfg->slice_max * k) {
+        if (run->skip_run > 0) kul_put_ue(&held, (uint32_t)run->skip_run);
+        run->early_after_skip += run->skip_run > 0;
         slice_close(run, au, m - 1);
         slice_open(run, m, qp);
+        run->early_closes++;
       }
     }
 
-    kul_token_t token = {m, m % enc->mb_w, m / enc->mb_w, run->slice_first, qp};
+    kul_token_t token = {m, m % enc->mb_w, m / enc->mb_w, run->slice_first, qp, run->forcing};
     kul_mb_t mb;
     long from;
     mb.qp_pred = m == run->slice_first ? run->slice_qp : qp_prev;
@@ -356,13 +392,19 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     // Exact slice size check, restart as the first macroblock of a new slice
     if (cfg->slice_max > 0 && m > run->slice_first &&
         slice_size_with(run, &mb, &mbw, from) > cfg->slice_max) {
+      run->restarts_after_skip += run->skip_run > 0;
       slice_close(run, au, m - 1);
       slice_open(run, m, qp);
+      run->restarts++;
       token.slice_first = m;
       mb.qp_pred = qp;
       kul_mb_encode(enc, &token, &mb);
       mb_bits(run, &mb, &mbw, &from);
     }
+
+    if (held_addr >= 0)
+      kul_stage_bits(&run->stages, pic, held_addr, &held, held_from, held_start, held_qp,
+                     run->commit_bits[held_addr]);
 
     // Commit. A skipped macroblock that ends its slice at the picture or row end carries
     // the final mb_skip_run; a slice closed by the size rules adds it in slice_close.
@@ -372,9 +414,14 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
       kul_put_ue(&mbw, (uint32_t)run->skip_run);
       run->skip_run = 0;
     }
-    kul_stage_mb(&run->stages, enc, pic, &mb, &mbw, from, m == run->slice_first, run->slice_qp);
+    kul_stage_mb(&run->stages, enc, pic, &mb);
     append_from(&run->slice, &mbw, from);
     run->commit_bits[m] = (int)(mbw.nbits - from);
+    if (run->stages.enabled) copy_bits(&held, &mbw);
+    held_from = from;
+    held_addr = m;
+    held_start = m == run->slice_first;
+    held_qp = run->slice_qp;
     kul_mb_final(&mb, &enc->fin[m]);
     qp_prev = mb.qp_final;
     enc->ime_est[m] = mb.ime;
@@ -385,14 +432,17 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
       const kul_final_t *f = &enc->fin[m];
       fprintf(run->trace,
               "pic=%d mb=%d slice=%d type=%s qp=%d qp_dbf=%d t8=%d cbp=%d "
-              "mv=%d,%d;%d,%d;%d,%d;%d,%d bits=%d\n",
+              "mv=%d,%d;%d,%d;%d,%d;%d,%d bits=%d%s\n",
               pic, m, run->slice_first, type_names[mb.type], f->qp, f->qp_dbf, f->t8,
               mb.type == KUL_MB_IPCM || mb.type == KUL_MB_PSKIP ? 0 : mb.cbp, f->mv[0][0],
               f->mv[0][1], f->mv[1][0], f->mv[1][1], f->mv[2][0], f->mv[2][1], f->mv[3][0],
-              f->mv[3][1], run->commit_bits[m]);
+              f->mv[3][1], run->commit_bits[m], token.forced ? " forced=1" : "");
     }
   }
   slice_close(run, au, n_mbs - 1);
+  kul_stage_bits(&run->stages, pic, held_addr, &held, held_from, held_start, held_qp,
+                 run->commit_bits[held_addr]);
+  kul_bits_free(&held);
 
   // Buffer model after the picture
   long long bits = 8LL * au->size;
@@ -422,6 +472,18 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     run->prev_target = target;
     run->prev_avg_qp = avg_qp;
   }
+  fprintf(stderr,
+          "kul_model: picture %d (%s) %d slices, %d early closes (%d after a skip run), "
+          "%d restarts (%d after a skip run)",
+          pic, idr ? "I" : "P", run->slices, run->early_closes, run->early_after_skip,
+          run->restarts, run->restarts_after_skip);
+  if (run->first_forced >= 0)
+    fprintf(stderr, ", %d macroblocks forced from %d", run->forced_mbs, run->first_forced);
+  fputc('\n', stderr);
+  if (underflow)
+    fprintf(stderr, "kul_model: picture %d underflows the CPB (fullness %lld)\n", pic,
+            run->fullness);
+
   *bits_out = bits;
   *filler_out = filler;
   *avg_qp_out = avg_qp;
@@ -542,6 +604,8 @@ static int case_read(const char *path, kul_case_t *cfg) {
     else if (!strcmp(key, "chroma_qp_offset")) cfg->chroma_qp_offset = (int)value;
     else if (!strcmp(key, "slice_max")) cfg->slice_max = (int)value;
     else if (!strcmp(key, "row_slices")) cfg->row_slices = (int)value;
+    else if (!strcmp(key, "intra_only")) cfg->intra_only = (int)value;
+    else if (!strcmp(key, "refuse_cpb_size")) cfg->refuse_cpb_size = value;
   }
   fclose(f);
   return 0;
@@ -555,14 +619,69 @@ static FILE *open_out(const char *dir, const char *name, const char *mode) {
   return f;
 }
 
-int kul_model_run(const char *case_path, const char *input_path, const char *out_dir,
-                  int stages) {
+// Command checks of the register interface that the case settings can fail. A refused
+// command is reported and the pictures are still encoded, because only the testbench can
+// act on a refusal.
+static void refusal(kul_run_t *run, const char *what) {
+  fprintf(stderr, "kul_model: command refused, %s\n", what);
+  if (run->refused) fprintf(run->refused, "%s\n", what);
+}
+
+static int idr_cpb_refused(long long cpb_size, int mbs) {
+  return 3LL * (16LL * mbs + 1024) > 2 * (cpb_size >> 1);
+}
+
+static int check_commands(kul_run_t *run) {
+  const kul_case_t *cfg = &run->enc.cfg;
+  char text[256];
+  if (cfg->slice_max > 0 && cfg->slice_max < 640) {
+    snprintf(text, sizeof(text), "INVALID_CMD: SLICE_MAX %d below 640", cfg->slice_max);
+    refusal(run, text);
+  }
+  if (cfg->intra_only && cfg->slice_max != 0)
+    refusal(run, "INVALID_CMD: SLICE_MAX nonzero in the intra build");
+  if (cfg->intra_only && (cfg->width < 32 || cfg->width % 4 != 0)) {
+    snprintf(text, sizeof(text), "INVALID_CMD: width %d in the intra build", cfg->width);
+    refusal(run, text);
+  }
+  if (cfg->rc && idr_cpb_refused(cfg->cpb_size, run->enc.mbs)) {
+    snprintf(text, sizeof(text),
+             "INVALID_CMD: IDR with CPB_SIZE %lld, 3 * (16 * %d + 1024) > 2 * %lld",
+             cfg->cpb_size, run->enc.mbs, cfg->cpb_size >> 1);
+    refusal(run, text);
+  }
+
+  // The extra IDR command that the testbench pushes to see it refused
+  if (cfg->refuse_cpb_size > 0) {
+    if (!cfg->rc || !idr_cpb_refused(cfg->refuse_cpb_size, run->enc.mbs)) {
+      fprintf(stderr, "kul_model: refuse_cpb_size %lld would be accepted\n",
+              cfg->refuse_cpb_size);
+      return -1;
+    }
+    fprintf(stderr,
+            "kul_model: extra IDR with CPB_SIZE %lld is refused, "
+            "3 * (16 * %d + 1024) > 2 * %lld\n",
+            cfg->refuse_cpb_size, run->enc.mbs, cfg->refuse_cpb_size >> 1);
+  }
+  return 0;
+}
+
+int kul_model_encode(const char *case_path, const char *input_path, const char *out_dir,
+                     int options) {
   kul_run_t *run = (kul_run_t *)calloc(1, sizeof(kul_run_t));
   kul_enc_t *enc = &run->enc;
   kul_case_t *cfg = &enc->cfg;
+  int stages = options & KUL_MODEL_STAGES;
   if (case_read(case_path, cfg) != 0) {
     fprintf(stderr, "kul_model: cannot read case %s\n", case_path);
     return 1;
+  }
+
+  // The intra build codes every picture as IDR with one slice a macroblock row
+  if (options & KUL_MODEL_INTRA) cfg->intra_only = 1;
+  if (cfg->intra_only) {
+    cfg->idr_period = 1;
+    cfg->row_slices = 1;
   }
   if (cfg->width < 2 || cfg->height < 2 || (cfg->width & 1) || (cfg->height & 1) ||
       cfg->frames < 1) {
@@ -601,8 +720,10 @@ int kul_model_run(const char *case_path, const char *input_path, const char *out
   FILE *recon = open_out(out_dir, "recon.yuv", "wb");
   FILE *cpb = open_out(out_dir, "cpb.txt", "w");
   run->trace = open_out(out_dir, "trace.txt", "w");
+  run->refused = open_out(out_dir, "refused.txt", "w");
   if (!in) fprintf(stderr, "kul_model: cannot read %s\n", input_path);
-  if (!in || !stream || !recon || !cpb || !run->trace) return 1;
+  if (!in || !stream || !recon || !cpb || !run->trace || !run->refused) return 1;
+  if (check_commands(run) != 0) return 1;
   if (stages && kul_stage_open(&run->stages, out_dir) != 0) return 1;
   fprintf(cpb, "# pic bits fullness filler avg_qp underflow bytes\n");
 
@@ -653,6 +774,10 @@ int kul_model_run(const char *case_path, const char *input_path, const char *out
   fclose(recon);
   fclose(cpb);
   fclose(run->trace);
+  fclose(run->refused);
+  if (enc->forced_skip_moved)
+    fprintf(stderr, "kul_model: %d forced P_Skip macroblocks moved off their skip candidate\n",
+            enc->forced_skip_moved);
   kul_stage_close(&run->stages);
   free(frame);
   free(au.data);

@@ -42,6 +42,8 @@ typedef struct {
   int chroma_qp_offset;
   int slice_max;
   int row_slices;
+  int intra_only;
+  long long refuse_cpb_size;
 } kul_case_t;
 
 typedef struct {
@@ -50,6 +52,7 @@ typedef struct {
   int y;
   int slice_first;
   int qp;
+  int forced;
 } kul_token_t;
 
 // What was coded, as later macroblocks read it
@@ -194,6 +197,7 @@ typedef struct {
   kul_mvest_t *md_est;
   kul_ipe_est_t *ipe_est;
   int (*ime_order)[2];
+  int forced_skip_moved;
 } kul_enc_t;
 
 // Macroblock stages

@@ -838,6 +838,73 @@ static void to_pcm(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
   mb->qp_final = mb->qp_pred;
 }
 
+// Forced codings under CPB pressure. The reconstruction is the prediction itself, because
+// every level is zero.
+
+static void store_prediction(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb, const int *luma,
+                             const int *cb, const int *cr) {
+  int cw2 = enc->cw / 2;
+  for (int r = 0; r < 16; r++)
+    for (int c = 0; c < 16; c++) {
+      mb->recon[16 * r + c] = (uint8_t)luma[16 * r + c];
+      enc->rec[0][(16 * t->y + r) * enc->cw + 16 * t->x + c] = (uint8_t)luma[16 * r + c];
+    }
+  for (int r = 0; r < 8; r++)
+    for (int c = 0; c < 8; c++) {
+      mb->recon[256 + 8 * r + c] = (uint8_t)cb[8 * r + c];
+      mb->recon[320 + 8 * r + c] = (uint8_t)cr[8 * r + c];
+      enc->rec[1][(8 * t->y + r) * cw2 + 8 * t->x + c] = (uint8_t)cb[8 * r + c];
+      enc->rec[2][(8 * t->y + r) * cw2 + 8 * t->x + c] = (uint8_t)cr[8 * r + c];
+    }
+}
+
+static void forced_intra(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
+  int top[17], left[17], luma[256], cb[64], cr[64], avail;
+  mb->type = KUL_MB_I16X16;
+  mb->t8 = 0;
+  mb->i16_mode = 2;
+  mb->chroma_mode = 0;
+  mb->cbp = 0;
+  memset(&mb->md, 0, sizeof(mb->md));
+  mb->md.intra = 1;
+  gather_luma16(enc, enc->rec[0], t, top, left, &avail);
+  kul_intra16(2, top + 1, left + 1, avail, luma);
+  avail = gather_chroma(enc, enc->rec[1], t, top, left);
+  kul_intra_chroma(0, top + 1, left + 1, avail, cb);
+  gather_chroma(enc, enc->rec[2], t, top, left);
+  kul_intra_chroma(0, top + 1, left + 1, avail, cr);
+  store_prediction(enc, t, mb, luma, cb, cr);
+}
+
+// The coded vector is the P_Skip vector from final neighbours. It differs from the skip
+// candidate only when the left macroblock changed after its mode decision, and the
+// prediction is then built again from the coded vector.
+static void forced_skip(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb, const int *skip_luma,
+                        const int *skip_cb, const int *skip_cr) {
+  int fx, fy, luma[256], cb[64], cr[64];
+  const kul_stage_t *stage = &mb->stage;
+  skip_vector(enc, t, NULL, &fx, &fy);
+  mb->type = KUL_MB_PSKIP;
+  mb->t8 = 0;
+  mb->cbp = 0;
+  mb->part_mv[0][0] = fx;
+  mb->part_mv[0][1] = fy;
+  mb->md.part = 0;
+  mb->md.intra = 0;
+  for (int q = 0; q < 4; q++) {
+    mb->md.mv[q][0] = stage->skip_mv[0];
+    mb->md.mv[q][1] = stage->skip_mv[1];
+  }
+  if (fx == stage->skip_mv[0] && fy == stage->skip_mv[1]) {
+    store_prediction(enc, t, mb, skip_luma, skip_cb, skip_cr);
+    return;
+  }
+  int one[4][2] = {{fx, fy}};
+  enc->forced_skip_moved++;
+  inter_pred(enc, t, 0, (const int(*)[2])one, luma, cb, cr);
+  store_prediction(enc, t, mb, luma, cb, cr);
+}
+
 // Whole macroblock
 
 void kul_mb_encode(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
@@ -871,13 +938,38 @@ void kul_mb_encode(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
     mb->t8 = mb->type == KUL_MB_I8X8;
     mb->md.intra = 1;
 
-    recon_intra(enc, t, mb, src);
-    int top[9], left[9];
-    int avail = gather_chroma(enc, enc->rec[1], t, top, left);
-    kul_intra_chroma(mb->chroma_mode, top + 1, left + 1, avail, pred_cb);
-    gather_chroma(enc, enc->rec[2], t, top, left);
-    kul_intra_chroma(mb->chroma_mode, top + 1, left + 1, avail, pred_cr);
-    recon_chroma(enc, t, mb, src_cb, src_cr, pred_cb, pred_cr, 1);
+    if (t->forced) {
+      forced_intra(enc, t, mb);
+    } else {
+      recon_intra(enc, t, mb, src);
+      int top[9], left[9];
+      int avail = gather_chroma(enc, enc->rec[1], t, top, left);
+      kul_intra_chroma(mb->chroma_mode, top + 1, left + 1, avail, pred_cb);
+      gather_chroma(enc, enc->rec[2], t, top, left);
+      kul_intra_chroma(mb->chroma_mode, top + 1, left + 1, avail, pred_cr);
+      recon_chroma(enc, t, mb, src_cb, src_cr, pred_cb, pred_cr, 1);
+    }
+  } else if (t->forced) {
+    int mv[4][2], skip_luma[256], skip_cb[64], skip_cr[64];
+    kul_stage_t *stage = &mb->stage;
+    memset(mv, 0, sizeof(mv));
+    integer_search(enc, t, &mb->ime, stage);
+    stage->fme_cost = refine(enc, t, src, &mb->ime, mv, &mb->fme);
+    stage->fme_part = mb->fme.part;
+    memcpy(stage->fme_mv, mv, sizeof(mv));
+    inter_pred(enc, t, mb->fme.part, (const int(*)[2])mv, pred, pred_cb, pred_cr);
+    pack_pred(pred, pred_cb, pred_cr, stage->inter_pred);
+    skip_vector(enc, t, enc->md_est, &stage->skip_mv[0], &stage->skip_mv[1]);
+    stage->skip_valid = in_range(stage->skip_mv[0], stage->skip_mv[1]);
+    if (stage->skip_valid) {
+      int one[4][2] = {{stage->skip_mv[0], stage->skip_mv[1]}};
+      inter_pred(enc, t, 0, (const int(*)[2])one, skip_luma, skip_cb, skip_cr);
+      stage->skip_cost = satd_area(src, 16, skip_luma, 16, 16, 16);
+      pack_pred(skip_luma, skip_cb, skip_cr, stage->skip_pred);
+      forced_skip(enc, t, mb, skip_luma, skip_cb, skip_cr);
+    } else {
+      forced_intra(enc, t, mb);
+    }
   } else {
     int mv[4][2];
     kul_stage_t *stage = &mb->stage;
@@ -944,10 +1036,10 @@ void kul_mb_encode(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
   }
 
   int writes_delta = mb->type == KUL_MB_I16X16 || (mb->type != KUL_MB_PSKIP && mb->cbp != 0);
-  mb->qp_final = writes_delta ? t->qp : qp_pred;
+  mb->qp_final = writes_delta && !t->forced ? t->qp : qp_pred;
 
   // I_PCM by exact size
-  if (mb->type != KUL_MB_PSKIP) {
+  if (mb->type != KUL_MB_PSKIP && !t->forced) {
     kul_bits_t bw;
     kul_bits_init(&bw, 1024);
     mb->layer_bits = kul_mb_write(enc, mb, &bw);
@@ -984,7 +1076,7 @@ void kul_mb_syntax(const kul_enc_t *enc, const kul_mb_t *mb, kul_syntax_t *syn,
   syn->i16_mode = mb->i16_mode;
   syn->chroma_mode = mb->chroma_mode;
   syn->cbp = type == KUL_MB_IPCM ? 0 : mb->cbp;
-  int delta = t->qp - mb->qp_pred + 26;
+  int delta = t->forced ? 26 : t->qp - mb->qp_pred + 26;
   syn->qp_delta = ((delta % 52) + 52) % 52 - 26;
   memcpy(syn->mvd, mb->mvd, sizeof(mb->mvd));
 

@@ -99,6 +99,7 @@ static void put_token(FILE *f, int pic, const kul_token_t *t, int qp) {
   put_int(f, "y", t->y, 1);
   put_int(f, "slice_first", t->slice_first, 1);
   put_int(f, "qp", qp, 1);
+  put_int(f, "forced", t->forced, 1);
 }
 
 static int part_count(int part) { return part == 0 ? 1 : part == 3 ? 4 : 2; }
@@ -269,15 +270,20 @@ static void write_blk(FILE *f, int pic, const kul_mb_t *mb, const kul_syntax_t *
   fputc('\n', f);
 }
 
-// Bits of the macroblock in the slice data, mb_skip_run included, packed MSB first
-static void write_bits(FILE *f, int pic, const kul_mb_t *mb, const kul_bits_t *bits, long from,
-                       int slice_start, int slice_qp) {
+// Bits of the macroblock as kul_ec sends them, mb_skip_run included, packed MSB first.
+// commit differs from len only for the last skipped macroblock of a slice closed by a
+// restart, whose final mb_skip_run is written by kul_nal.
+void kul_stage_bits(kul_stage_out_t *out, int pic, int addr, const kul_bits_t *bits, long from,
+                    int slice_start, int slice_qp, int commit) {
+  FILE *f = out->file[KUL_STAGE_BITS];
   long count = bits->nbits - from;
-  fprintf(f, "%d %d", pic, mb->token.addr);
+  if (!out->enabled) return;
+  fprintf(f, "%d %d", pic, addr);
   put_int(f, "slice_start", slice_start, 1);
   put_int(f, "slice_qp", slice_qp, slice_start);
   put_int(f, "phase", (int)from, 1);
   put_int(f, "len", (int)count, 1);
+  put_int(f, "commit", commit, 1);
   fputs(" bits=", f);
   for (long byte = 0; byte < (count + 7) / 8; byte++) {
     int value = 0;
@@ -302,8 +308,7 @@ void kul_stage_picture_start(kul_stage_out_t *out, const kul_enc_t *enc, int pic
   fputc('\n', f);
 }
 
-void kul_stage_mb(kul_stage_out_t *out, const kul_enc_t *enc, int pic, const kul_mb_t *mb,
-                  const kul_bits_t *bits, long from, int slice_start, int slice_qp) {
+void kul_stage_mb(kul_stage_out_t *out, const kul_enc_t *enc, int pic, const kul_mb_t *mb) {
   kul_syntax_t syn;
   kul_ec_nb_t nb;
   uint8_t pix[384];
@@ -316,7 +321,6 @@ void kul_stage_mb(kul_stage_out_t *out, const kul_enc_t *enc, int pic, const kul
   write_fme(out->file[KUL_STAGE_FME], enc, pic, mb, pix);
   write_rec(out->file[KUL_STAGE_REC], enc, pic, mb, &syn);
   write_blk(out->file[KUL_STAGE_BLK], pic, mb, &syn);
-  write_bits(out->file[KUL_STAGE_BITS], pic, mb, bits, from, slice_start, slice_qp);
 
   FILE *f = out->file[KUL_STAGE_RECON];
   fprintf(f, "%d %d", pic, mb->token.addr);

@@ -33,8 +33,9 @@ const char *kul_stage_name(int stage);
 int kul_stage_open(kul_stage_out_t *out, const char *dir);
 void kul_stage_close(kul_stage_out_t *out);
 void kul_stage_picture_start(kul_stage_out_t *out, const kul_enc_t *enc, int pic);
-void kul_stage_mb(kul_stage_out_t *out, const kul_enc_t *enc, int pic, const kul_mb_t *mb,
-                  const kul_bits_t *bits, long from, int slice_start, int slice_qp);
+void kul_stage_mb(kul_stage_out_t *out, const kul_enc_t *enc, int pic, const kul_mb_t *mb);
+void kul_stage_bits(kul_stage_out_t *out, int pic, int addr, const kul_bits_t *bits, long from,
+                    int slice_start, int slice_qp, int commit);
 void kul_stage_deblocked(kul_stage_out_t *out, const kul_enc_t *enc, int pic,
                          uint8_t *const plane[3]);
 

@@ -75,6 +75,16 @@ check() {
   fi
 }
 
+# A case also fails when its model log lacks an event that it exists for
+expect() {
+  name=$1
+  pattern=$2
+  if ! grep -Eq "$pattern" "$work/$name/model.log" 2>/dev/null; then
+    echo "TEST ${name}_events FAIL (no line matching: $pattern)"
+    status=1
+  fi
+}
+
 size=176x144
 testsrc="testsrc2=size=$size:rate=30"
 mandel="mandelbrot=size=$size:rate=30"
@@ -125,5 +135,34 @@ check chroma_offset_pos "$mandel" 176 144 3 "qp 40" "chroma_qp_offset 12"
 check intra_rows "$mandel" 176 144 3 "qp 24" "idr_period 1" "row_slices 1"
 check intra_rows_2mb "$testsrc" 32 64 3 "qp 30" "idr_period 1" "row_slices 1"
 check idr_every_2 "$pan" 176 144 5 "qp 26" "idr_period 2"
+
+# Slice limits with early closes and restarts after skip runs
+bars_patch="smptebars=size=$size:rate=30,geq=lum='if(eq(mod(floor(X/16)*7+floor(Y/16)*3+N,11),0),random(1)*255,p(X,Y))':cb='p(X,Y)':cr='p(X,Y)'"
+check slices_640_patch "$bars_patch" 176 144 4 "qp 16" "slice_max 640"
+check slices_1000_patch "$bars_patch" 176 144 4 "qp 22" "slice_max 1000"
+check slices_700_rc "$pan" 176 144 6 "slice_max 700" "rc 1" "bitrate 1000000" \
+  "cpb_size 500000" "qp 24"
+
+# CPB guard: forced P_Skip and forced Intra16x16 after a scene cut, and a CPB at the limit
+cut="smptebars=size=$size:rate=30,geq=lum='if(lt(N,2),p(X,Y),random(1)*255)':cb='if(lt(N,2),p(X,Y),random(2)*255)':cr='if(lt(N,2),p(X,Y),random(3)*255)'"
+check cpb_forced_cut "$cut" 176 144 6 "idr_period 4" "rc 1" "bitrate 128000" \
+  "cpb_size 200000" "qp 30"
+check cpb_forced_limit "$testsrc" 176 144 4 "rc 1" "bitrate 64000" "cpb_size 7824" "qp 30"
+check cpb_forced_slices "$cut" 176 144 5 "rc 1" "bitrate 128000" "cpb_size 160000" \
+  "qp 24" "slice_max 800"
+
+# Intra-only build
+check intra_only_rc "$mandel" 176 144 4 "intra_only 1" "rc 1" "bitrate 2000000" \
+  "cpb_size 400000" "qp 26"
+check intra_only_2mb "$pan" 32 48 3 "intra_only 1" "qp 20"
+
+expect slices_640_patch "\(P\) .* [1-9][0-9]* early closes \([1-9]"
+expect slices_640_patch "\(P\) .* [1-9][0-9]* restarts \([1-9]"
+expect slices_1000_patch "\(P\) .* [1-9][0-9]* restarts \([1-9]"
+expect cpb_forced_cut "\(P\) .* forced from [1-9]"
+expect cpb_forced_cut "\(I\) .* forced from [1-9]"
+expect cpb_forced_limit "picture 0 \(I\) .* forced from 1$"
+expect intra_only_rc "picture 3 \(I\) 9 slices"
+expect intra_only_2mb "picture 2 \(I\) 3 slices"
 
 exit $status

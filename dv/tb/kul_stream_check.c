@@ -8,7 +8,7 @@
 
 typedef struct {
   long long width, height, frames, idr_period, rc, bitrate, cpb_size, fps_num, fps_den;
-  long long rate_target, error_picture;
+  long long rate_target, error_picture, slice_max, intra_only;
 } case_t;
 
 typedef struct {
@@ -65,7 +65,11 @@ static int read_case(const char *path, case_t *c) {
     else if (!strcmp(key, "fps_den")) c->fps_den = value;
     else if (!strcmp(key, "rate_target")) c->rate_target = value;
     else if (!strcmp(key, "error_picture")) c->error_picture = value;
+    else if (!strcmp(key, "abort_picture")) c->error_picture = value;
+    else if (!strcmp(key, "slice_max")) c->slice_max = value;
+    else if (!strcmp(key, "intra_only")) c->intra_only = value;
   }
+  if (c->intra_only) c->idr_period = 1;
   fclose(f);
   return 0;
 }
@@ -244,6 +248,34 @@ static void check_sps(const nal_t *nal, const case_t *c) {
   free(b.data);
 }
 
+// Slices of one picture: first_mb_in_slice rises from 0, every slice fits SLICE_MAX, and
+// the intra build starts a slice at every macroblock row
+typedef struct {
+  int count;
+  long long next_first;
+} slices_t;
+
+static void check_slice(const nal_t *nal, int index, int pic, const case_t *c, slices_t *st) {
+  bits_t b;
+  long long mb_w = (c->width + 15) / 16, mb_h = (c->height + 15) / 16;
+  rbsp_init(&b, nal);
+  long long first = read_ue(&b);
+  free(b.data);
+  if (first == 0) st->count = 0;
+  if (st->count > 0 && first <= st->next_first - 1)
+    fail("slices", "picture %d slice %d starts at %lld, after a slice at %lld", pic,
+         st->count, first, st->next_first - 1);
+  if (first >= mb_w * mb_h) fail("slices", "picture %d slice starts at %lld", pic, first);
+  if (c->slice_max > 0 && nal->size > c->slice_max)
+    fail("slices", "NAL unit %d (picture %d, first macroblock %lld) is %ld bytes, limit %lld",
+         index, pic, first, nal->size, c->slice_max);
+  if (c->intra_only && first != mb_w * st->count)
+    fail("slices", "picture %d slice %d starts at %lld, not at row %d", pic, st->count, first,
+         st->count);
+  st->count++;
+  st->next_first = first + 1;
+}
+
 int main(int argc, char **argv) {
   case_t c;
   if (argc != 3) {
@@ -274,7 +306,9 @@ int main(int argc, char **argv) {
   long long *pic_bytes = calloc((size_t)count + 1, sizeof(long long));
   long long *filler_bytes = calloc((size_t)count + 1, sizeof(long long));
   int *pic_idr = calloc((size_t)count + 1, sizeof(int));
-  int pics = -1, last_vcl = 1, sps_seen = 0;
+  int pics = -1, last_vcl = 1, sps_seen = 0, slices_max = 0, slices_min = 1 << 30;
+  int *pic_slices = calloc((size_t)count + 1, sizeof(int));
+  slices_t slice_state = {0, 0};
   for (int i = 0; i < count; i++) {
     const nal_t *nal = &nals[i];
     int type = nal->type;
@@ -295,6 +329,10 @@ int main(int argc, char **argv) {
     if (type == 12) filler_bytes[pics] += bytes;
     else pic_bytes[pics] += bytes;
     if (type == 5) pic_idr[pics] = 1;
+    if (type == 1 || type == 5) {
+      check_slice(nal, i, pics, &c, &slice_state);
+      pic_slices[pics] = slice_state.count;
+    }
     if (type == 7) {
       check_sps(nal, &c);
       sps_seen = 1;
@@ -310,7 +348,14 @@ int main(int argc, char **argv) {
               (c.error_picture > 0 && p == c.error_picture);
     if (pic_idr[p] != idr) fail("framing", "picture %d has IDR %d", p, pic_idr[p]);
   }
-  printf("stream: %ld bytes, %d NAL units, %d pictures\n", size, count, pics);
+  for (int p = 0; p < pics; p++) {
+    if (pic_slices[p] > slices_max) slices_max = pic_slices[p];
+    if (pic_slices[p] < slices_min) slices_min = pic_slices[p];
+    if (c.intra_only && pic_slices[p] != (c.height + 15) / 16)
+      fail("slices", "picture %d has %d slices in the intra build", p, pic_slices[p]);
+  }
+  printf("stream: %ld bytes, %d NAL units, %d pictures, %d to %d slices a picture\n", size,
+         count, pics, pics > 0 ? slices_min : 0, slices_max);
 
   // CPB arithmetic of the rate control section, from the bytes received
   if (c.rc) {
@@ -363,6 +408,7 @@ int main(int argc, char **argv) {
   free(pic_bytes);
   free(filler_bytes);
   free(pic_idr);
+  free(pic_slices);
   free(stream);
   return failures ? 1 : 0;
 }
