@@ -776,7 +776,7 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
   fclose(run->trace);
   fclose(run->refused);
   if (enc->forced_skip_moved)
-    fprintf(stderr, "kul_model: %d forced P_Skip macroblocks moved off their skip candidate\n",
+    fprintf(stderr, "kul_model: %d forced P macroblocks coded as intra because the final P_Skip vector left the candidate\n",
             enc->forced_skip_moved);
   kul_stage_close(&run->stages);
   free(frame);

@@ -877,13 +877,25 @@ static void forced_intra(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
 }
 
 // The coded vector is the P_Skip vector from final neighbours. It differs from the skip
-// candidate only when the left macroblock changed after its mode decision, and the
-// prediction is then built again from the coded vector.
+// candidate only when the left macroblock changed after its mode decision. There is no
+// prediction for the final vector then, so the macroblock takes the forced intra coding,
+// while its mode decision notice still names the candidate.
 static void forced_skip(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb, const int *skip_luma,
                         const int *skip_cb, const int *skip_cr) {
-  int fx, fy, luma[256], cb[64], cr[64];
+  int fx, fy;
   const kul_stage_t *stage = &mb->stage;
   skip_vector(enc, t, NULL, &fx, &fy);
+  if (fx != stage->skip_mv[0] || fy != stage->skip_mv[1]) {
+    enc->forced_skip_moved++;
+    forced_intra(enc, t, mb);
+    mb->md.intra = 0;
+    mb->md.part = 0;
+    for (int q = 0; q < 4; q++) {
+      mb->md.mv[q][0] = stage->skip_mv[0];
+      mb->md.mv[q][1] = stage->skip_mv[1];
+    }
+    return;
+  }
   mb->type = KUL_MB_PSKIP;
   mb->t8 = 0;
   mb->cbp = 0;
@@ -895,14 +907,7 @@ static void forced_skip(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb, cons
     mb->md.mv[q][0] = stage->skip_mv[0];
     mb->md.mv[q][1] = stage->skip_mv[1];
   }
-  if (fx == stage->skip_mv[0] && fy == stage->skip_mv[1]) {
-    store_prediction(enc, t, mb, skip_luma, skip_cb, skip_cr);
-    return;
-  }
-  int one[4][2] = {{fx, fy}};
-  enc->forced_skip_moved++;
-  inter_pred(enc, t, 0, (const int(*)[2])one, luma, cb, cr);
-  store_prediction(enc, t, mb, luma, cb, cr);
+  store_prediction(enc, t, mb, skip_luma, skip_cb, skip_cr);
 }
 
 // Whole macroblock
