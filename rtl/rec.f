@@ -9,4 +9,8 @@ rtl/rec/kul_rec_in.sv
 rtl/rec/kul_rec_record.sv
 rtl/rec/kul_rec_bits.sv
 rtl/rec/kul_rec_out.sv
+rtl/rec/kul_rec_nbr.sv
+rtl/rec/kul_rec_issue.sv
+rtl/rec/kul_rec_pix.sv
+rtl/rec/kul_rec_result.sv
 rtl/rec/kul_rec.sv

@@ -1,9 +1,8 @@
 // Rate control with the CPB model of a CBR hypothetical reference decoder. A picture
 // state machine sets the sequence state at an IDR picture, derives the target and QP of
 // each picture, and afterwards takes its bits, sizes the filler and averages the QP.
-// A separate pipeline answers the macroblock QP requests from the bits committed
-// Cfg.rc_lag macroblocks earlier. Wide products and quotients share one sequential
-// multiplier and one shift-subtract divider.
+// The macroblock QPs and the forcing rule come from kul_rc_mb. Wide products and
+// quotients share one sequential multiplier and one shift-subtract divider.
 module kul_rc
   import kul_pkg::*;
 #(
@@ -11,8 +10,7 @@ module kul_rc
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
-  // Only the rate-control fields of the picture context are read, and commits arrive
-  // in address order, so their address and epoch are not needed
+  // Only the rate-control fields of the picture context are read
   // verilator lint_off UNUSEDSIGNAL
   input  pic_t              pic_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -25,10 +23,9 @@ module kul_rc
   input  rc_qp_req_t        qp_req_i,
   output logic              qp_valid_o,
   output qp_t               qp_o,
+  output logic              qp_forced_o,
   input  logic              commit_valid_i,
-  // verilator lint_off UNUSEDSIGNAL
   input  commit_t           commit_i,
-  // verilator lint_on UNUSEDSIGNAL
   input  logic              pic_bits_valid_i,
   input  logic       [31:0] pic_bits_i,
   output logic              filler_valid_o,
@@ -37,8 +34,6 @@ module kul_rc
   output logic              underflow_o
 );
 
-  localparam int unsigned Lag = Cfg.rc_lag;
-  localparam int unsigned CommitDepth = 2 * Lag;
   localparam int unsigned FullWidth = 56;
   localparam int unsigned FrameBitsWidth = 48;
   localparam int unsigned TargetWidth = 50;
@@ -78,14 +73,6 @@ module kul_rc
     RcReport
   } state_e;
 
-  typedef enum logic [2:0] {
-    MbIdle,
-    MbWait,
-    MbDiff,
-    MbShift,
-    MbClip,
-    MbOut
-  } mb_state_e;
 
   function automatic bitlen_t bitlen(input target_t value);
     bitlen_t length;
@@ -185,7 +172,7 @@ module kul_rc
     .remainder_o(div_remainder)
   );
 
-  logic [SumQpWidth-1:0] sum_qp_q;
+  logic [SumQpWidth-1:0] sum_qp;
   logic op_done;
   logic op_wait;
 
@@ -234,7 +221,7 @@ module kul_rc
       end
       RcMulAvg: begin
         mul_start = !op_started_q;
-        mul_a = 64'(sum_qp_q);
+        mul_a = 64'(sum_qp);
         mul_b = 32'(recip_q);
       end
       RcIdle, RcWrap, RcRise, RcOffset, RcTarget, RcClamp, RcPicQp, RcRun: ;
@@ -483,143 +470,40 @@ module kul_rc
   assign avg_qp_o = avg_qp_q;
   assign underflow_o = underflow_q;
 
-  // Commits waiting for the QP requests Lag macroblocks later
-  logic commit_push;
-  logic commit_room;
-  logic commit_ready;
-  logic commit_pop;
-  logic [15:0] commit_bits;
-  logic [$clog2(CommitDepth+1)-1:0] commit_count;
-
-  assign commit_push = commit_valid_i && rc_on;
-
-  kul_fifo #(
-    .data_t(logic [15:0]),
-    .Depth (CommitDepth)
-  ) u_commits (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (pic_start_i),
-    .in_valid_i (commit_push),
-    .in_ready_o (commit_room),
-    .in_data_i  (commit_i.bits),
-    .out_valid_o(commit_ready),
-    .out_ready_i(commit_pop),
-    .out_data_o (commit_bits),
-    .count_o    (commit_count)
+  // Macroblock QP, forcing and the QP sum
+  kul_rc_mb #(
+    .Cfg        (Cfg),
+    .FullWidth  (FullWidth),
+    .TargetWidth(TargetWidth),
+    .SumQpWidth (SumQpWidth)
+  ) u_mb (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .pic_start_i   (pic_start_i),
+    .rc_on_i       (rc_on),
+    .num_mbs_i     (pic_i.num_mbs),
+    .frame_qp_i    (pic_i.cmd.frame.qp),
+    .qp_min_i      (pic_i.cmd.seq.qp_min),
+    .qp_max_i      (pic_i.cmd.seq.qp_max),
+    .qp_step_i     (pic_i.cmd.seq.qp_step),
+    .pic_ready_i   (pic_ready_q),
+    .qp_pic_i      (qp_pic_q),
+    .target_len_i  (target_len_q),
+    .mb_target_i   (mb_target_q),
+    .limit_load_i  (state_q == RcPicQp),
+    .full_i        (full_q),
+    .qp_req_valid_i(qp_req_valid_i),
+    .qp_req_ready_o(qp_req_ready_o),
+    .qp_req_i      (qp_req_i),
+    .qp_valid_o    (qp_valid_o),
+    .qp_o          (qp_o),
+    .qp_forced_o   (qp_forced_o),
+    .commit_valid_i(commit_valid_i),
+    .commit_i      (commit_i),
+    .sum_qp_o      (sum_qp)
   );
 
-  // Macroblock QP pipeline
-  mb_state_e mb_state_q;
-  mb_addr_t mb_next_q;
-  logic [31:0] committed_q;
-  logic [FullWidth-1:0] linear_q;
-  full_t gap_q;
-  logic signed [4:0] step_adjust_q;
-  qp_t mb_qp_q;
-  logic qp_valid_q;
-  logic accept;
-  full_t gap_shifted;
-  full_t step_limit;
-
-  assign qp_req_ready_o = pic_ready_q && (mb_state_q == MbIdle) && !pic_start_i;
-  assign accept = qp_req_valid_i && qp_req_ready_o;
-  assign commit_pop = (mb_state_q == MbWait) && commit_ready;
-  assign step_limit = full_t'(pic_i.cmd.seq.qp_step);
-  assign gap_shifted = gap_q >>> ((target_len_q > 6'd4) ? target_len_q - 6'd4 : 6'd0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mb_state_q <= MbIdle;
-      mb_next_q <= '0;
-      committed_q <= '0;
-      linear_q <= '0;
-      gap_q <= '0;
-      step_adjust_q <= '0;
-      mb_qp_q <= '0;
-      qp_valid_q <= 1'b0;
-      sum_qp_q <= '0;
-    end else if (pic_start_i) begin
-      mb_state_q <= MbIdle;
-      mb_next_q <= '0;
-      committed_q <= '0;
-      linear_q <= '0;
-      qp_valid_q <= 1'b0;
-      sum_qp_q <= '0;
-    end else begin
-      qp_valid_q <= 1'b0;
-      case (mb_state_q)
-        MbIdle: begin
-          if (accept) begin
-            mb_next_q <= mb_next_q + 1'b1;
-            if (!rc_on) begin
-              mb_qp_q <= pic_i.cmd.frame.qp;
-              mb_state_q <= MbOut;
-            end else if (32'(qp_req_i.addr) < Lag) begin
-              mb_qp_q <= qp_pic_q;
-              mb_state_q <= MbOut;
-            end else begin
-              mb_state_q <= MbWait;
-            end
-          end
-        end
-        MbWait: begin
-          if (commit_ready) begin
-            committed_q <= committed_q + 32'(commit_bits);
-            linear_q <= linear_q + FullWidth'(mb_target_q);
-            mb_state_q <= MbDiff;
-          end
-        end
-        MbDiff: begin
-          gap_q <= full_t'(committed_q) - full_t'(linear_q);
-          mb_state_q <= MbShift;
-        end
-        MbShift: begin
-          if (gap_shifted > step_limit) begin
-            step_adjust_q <= $signed({1'b0, pic_i.cmd.seq.qp_step});
-          end else if (gap_shifted < -step_limit) begin
-            step_adjust_q <= -$signed({1'b0, pic_i.cmd.seq.qp_step});
-          end else begin
-            step_adjust_q <= 5'(gap_shifted);
-          end
-          mb_state_q <= MbClip;
-        end
-        MbClip: begin
-          mb_qp_q <= clip_qp(
-              $signed(
-                  {2'b00, qp_pic_q}
-              ) + 8'(step_adjust_q),
-              pic_i.cmd.seq.qp_min,
-              pic_i.cmd.seq.qp_max
-          );
-          mb_state_q <= MbOut;
-        end
-        MbOut: begin
-          qp_valid_q <= 1'b1;
-          sum_qp_q   <= sum_qp_q + SumQpWidth'(mb_qp_q);
-          mb_state_q <= MbIdle;
-        end
-        default: mb_state_q <= MbIdle;
-      endcase
-    end
-  end
-
-  assign qp_valid_o = qp_valid_q;
-  assign qp_o = mb_qp_q;
-
 `ifndef SYNTHESIS
-  commit_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(commit_count) <= CommitDepth)
-  else $error("kul_rc: commit queue count out of range");
-  commits_fit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_push |-> commit_room)
-  else $error("kul_rc: more than %0d commits ahead of the QP requests", CommitDepth);
-  requests_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> qp_req_i.addr == mb_next_q)
-  else $error("kul_rc: QP request for %0d, expected %0d", qp_req_i.addr, mb_next_q);
-  qp_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) qp_valid_o |-> 32'(qp_o) <= 51)
-  else $error("kul_rc: QP %0d out of range", qp_o);
   average_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == RcMulAvg) && op_done |-> mul_product[95:RecipShift+QpWidth] == '0)

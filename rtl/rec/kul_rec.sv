@@ -3,7 +3,8 @@
 // engine block by block, predicting intra blocks from its own reconstruction. When the
 // macroblock is finished its record is published on the final bus and handed with the
 // levels and the reconstruction to the output buffer for kul_ec and kul_dbf. A macroblock
-// whose coded size exceeds MaxMbBits goes out as I_PCM instead.
+// whose coded size exceeds MaxMbBits goes out as I_PCM instead, and a token with forced
+// set skips the transform and leaves as P_Skip or as Intra16x16 DC without levels.
 module kul_rec
   import kul_pkg::*;
   import kul_rec_pkg::*;
@@ -42,55 +43,6 @@ module kul_rec
 
   localparam int unsigned Columns = Cfg.max_width_mbs;
   localparam int unsigned ColWidth = $clog2(Columns);
-
-  typedef struct packed {
-    logic [15:0][7:0] luma;
-    logic [15:0][7:0] chroma;
-    mv_t q2;
-    mv_t q3;
-    logic intra;
-    logic [3:0][3:0] modes;
-    logic [3:0][4:0] tc;
-    logic [1:0][1:0][4:0] chroma_tc;
-  } row_entry_t;
-
-  typedef struct packed {
-    logic [15:0][7:0] luma;
-    logic [1:0][7:0][7:0] chroma;
-    mv_t q1;
-    mv_t q3;
-    logic intra;
-    logic [3:0][3:0] modes;
-    logic [3:0][4:0] tc;
-    logic [1:0][1:0][4:0] chroma_tc;
-  } left_entry_t;
-
-  typedef enum logic [4:0] {
-    StIdle,
-    StRowUp,
-    StRowUpRight,
-    StRowWait,
-    StDecide,
-    StTsize,
-    StTsizeWait,
-    StInterLuma,
-    StPred16,
-    StLumaDcPass,
-    StLumaDcRun,
-    StLumaAcPass,
-    StBlockPred,
-    StBlockStore,
-    StBlockIssue,
-    StBlockWait,
-    StChromaPred,
-    StChromaDcPass,
-    StChromaDcRun,
-    StChromaAcPass,
-    StFinish,
-    StCount,
-    StWrite,
-    StCommit
-  } state_e;
 
   // ---------------------------------------------------------------------------
   // Input join
@@ -139,17 +91,10 @@ module kul_rec
   // ---------------------------------------------------------------------------
   // Working macroblock
   // ---------------------------------------------------------------------------
-  state_e state_q;
+  rec_state_e state_q;
   mb_token_t token_q;
   part_e part_q;
   mv_t [3:0] part_mv_q;
-  typedef struct packed {
-    logic [15:0][3:0] i4_modes;
-    logic [3:0][3:0] i8_modes;
-    logic [1:0] i16_mode;
-    logic [1:0] chroma_mode;
-  } intra_choice_t;
-
   intra_choice_t ipe_cur_q;
   mb_pix_t src_q;
   mb_pix_t pred_q;
@@ -158,8 +103,11 @@ module kul_rec
   mv_t [3:0] mv_q;
   logic use_8x8_q;
   logic [4:0] count_q;
-  logic pcm_q;
+  logic [3:0] blk_q;
+  logic dc_start;
   logic slot_free;
+  logic count_done;
+  logic pcm_go;
 
   logic [2:0] rem6;
   logic [3:0] div6;
@@ -167,23 +115,28 @@ module kul_rec
   logic [3:0] chroma_div6;
   qp_t chroma_qp_value;
   logic intra_mb;
+  logic block8;
+  logic forced_dc;
 
   assign core_take = (state_q == StIdle) && in_full && ipe_full && slot_free && !pic_start_i;
   assign {div6, rem6} = qp_div6_rem6(token_q.qp);
   assign chroma_qp_value = chroma_qp(int'(token_q.qp) + int'(pic_i.cmd.seq.chroma_qp_offset));
   assign {chroma_div6, chroma_rem6} = qp_div6_rem6(chroma_qp_value);
   assign intra_mb = (type_q == MbI4x4) || (type_q == MbI8x8) || (type_q == MbI16x16);
+  assign block8 = (type_q == MbI8x8);
+  assign forced_dc = token_q.forced && (state_q == StPred16) && (count_q == 5'd17);
 
   // Neighbour state
   logic left_avail, up_avail, up_right_avail, up_left_avail;
   row_entry_t up_q;
   // The upper-right and upper-left entries are whole row-store words, and only the
-  // fields at those corners are read
+  // fields at those corners are read. The counts and modes of the left entry are read
+  // in kul_rec_result.
   /* verilator lint_off UNUSEDSIGNAL */
   row_entry_t up_right_q;
   row_entry_t up_left_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   left_entry_t left_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic row_re;
   logic [ColWidth-1:0] row_raddr;
   row_entry_t row_rdata;
@@ -212,6 +165,8 @@ module kul_rec
   assign row_re = (state_q == StRowUp) || (state_q == StRowUpRight);
   assign row_raddr = (state_q == StRowUp) ? ColWidth'(token_q.x) :
                      ColWidth'(token_q.x + mb_x_t'(1));
+  assign row_we = (state_q == StCommit);
+  assign row_waddr = ColWidth'(token_q.x);
 
   // Motion vector predictors
   mv_t [3:0] mvp;
@@ -240,52 +195,6 @@ module kul_rec
   );
 
   // ---------------------------------------------------------------------------
-  // Block access
-  // ---------------------------------------------------------------------------
-  function automatic logic [15:0][7:0] get_block4(input mb_pix_t pix, input logic [1:0] plane,
-                                                  input logic [3:0] blk);
-    logic [15:0][7:0] out;
-    logic [7:0] pos;
-    pos = blk4_pos(blk);
-    for (int r = 0; r < 4; r++) begin
-      for (int c = 0; c < 4; c++) begin
-        if (plane == 2'd0) begin
-          out[4*r+c] = pix[pos[7:4]+4'(r)][pos[3:0]+4'(c)];
-        end else begin
-          out[4*r+c] = pix[5'd16+5'({blk[1], 2'b00})+5'(r)][{blk[0], 2'b00, 1'b0} + 4'(2 * c) +
-                           4'(plane - 2'd1)];
-        end
-      end
-    end
-    return out;
-  endfunction
-
-  function automatic logic [63:0][7:0] get_block8(input mb_pix_t pix, input logic [1:0] b8);
-    logic [63:0][7:0] out;
-    for (int r = 0; r < 8; r++) begin
-      for (int c = 0; c < 8; c++) begin
-        out[8*r+c] = pix[{b8[1], 3'(r)}][{b8[0], 3'(c)}];
-      end
-    end
-    return out;
-  endfunction
-
-  // I_PCM block of 16 samples: luma rows 0 to 15, then Cb and Cr two rows a block
-  function automatic level_t [15:0] pcm_block(input mb_pix_t pix, input logic [4:0] index);
-    level_t [15:0] out;
-    for (int i = 0; i < 16; i++) begin
-      logic [3:0] lane;
-      lane = 4'(i);
-      if (!index[4]) begin
-        out[i] = level_t'({8'd0, pix[index][lane]});
-      end else begin
-        out[i] = level_t'({8'd0, pix[5'd16+5'({index[1:0], lane[3]})][{lane[2:0], index[2]}]});
-      end
-    end
-    return out;
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Transform engine, DC paths and transform size
   // ---------------------------------------------------------------------------
   logic eng_valid;
@@ -307,6 +216,7 @@ module kul_rec
   /* verilator lint_on UNUSEDSIGNAL */
   resid_t [63:0] eng_resid;
   logic eng_busy;
+  logic issuing;
 
   kul_rec_xform u_xform (
       .clk_i        (clk_i),
@@ -328,7 +238,6 @@ module kul_rec
       .busy_o       (eng_busy)
   );
 
-  logic dc_start;
   logic dc_busy;
   logic dc_done;
   level_t [15:0] dc_luma_level;
@@ -375,369 +284,150 @@ module kul_rec
       .use_8x8_o (tsize_use_8x8)
   );
 
-  // ---------------------------------------------------------------------------
-  // Intra prediction
-  // ---------------------------------------------------------------------------
-  logic [3:0] blk_q;
-  logic block8;
-  logic [3:0] blk_x0, blk_y0;
-  logic [3:0] blk_mode;
-  logic [15:0][7:0] nb_top;
-  logic [7:0][7:0] nb_left;
-  logic [7:0] nb_corner;
-  logic nb_top_avail, nb_left_avail, nb_corner_avail, nb_top_right_avail;
-  logic [15:0][7:0] pred4;
-  logic [63:0][7:0] pred8;
-
-  assign block8   = (type_q == MbI8x8);
-  assign blk_x0   = block8 ? {blk_q[0], 3'b000} : blk4_pos(blk_q) [3:0];
-  assign blk_y0   = block8 ? {blk_q[1], 3'b000} : blk4_pos(blk_q) [7:4];
-  assign blk_mode = block8 ? ipe_cur_q.i8_modes[blk_q[1:0]] : ipe_cur_q.i4_modes[blk_q];
-
-  // Neighbours of the current 4x4 or 8x8 block with the upper-right substitution
-  always_comb begin
-    int size;
-    size = block8 ? 8 : 4;
-    nb_top_avail = (blk_y0 != '0) || up_avail;
-    nb_left_avail = (blk_x0 != '0) || left_avail;
-    if (blk_x0 == '0 && blk_y0 == '0) nb_corner_avail = up_left_avail;
-    else if (blk_x0 == '0) nb_corner_avail = left_avail;
-    else if (blk_y0 == '0) nb_corner_avail = up_avail;
-    else nb_corner_avail = 1'b1;
-    if (block8) begin
-      case (blk_q[1:0])
-        2'd0: nb_top_right_avail = up_avail;
-        2'd1: nb_top_right_avail = up_right_avail;
-        2'd2: nb_top_right_avail = 1'b1;
-        default: nb_top_right_avail = 1'b0;
-      endcase
-    end else if (blk_q == 4'd3 || blk_q == 4'd7 || blk_q == 4'd11 || blk_q == 4'd13 ||
-                 blk_q == 4'd15) begin
-      nb_top_right_avail = 1'b0;
-    end else if (blk_y0 == '0) begin
-      nb_top_right_avail = (blk_x0 == 4'd12) ? up_right_avail : up_avail;
-    end else begin
-      nb_top_right_avail = 1'b1;
-    end
-
-    nb_top = '0;
-    for (int i = 0; i < 16; i++) begin
-      logic [4:0] x;
-      x = 5'(blk_x0) + 5'(i);
-      if (i < size || nb_top_right_avail) begin
-        if (blk_y0 == '0) begin
-          nb_top[i] = x[4] ? up_right_q.luma[x[3:0]] : up_q.luma[x[3:0]];
-        end else begin
-          nb_top[i] = rec_q[blk_y0-4'd1][x[3:0]];
-        end
-      end
-    end
-    if (!nb_top_right_avail) begin
-      for (int i = 4; i < 16; i++) begin
-        if (i >= size) nb_top[i] = nb_top[size-1];
-      end
-    end
-
-    for (int i = 0; i < 8; i++) begin
-      logic [3:0] y;
-      y = blk_y0 + 4'(i);
-      nb_left[i] = (blk_x0 == '0) ? left_q.luma[y] : rec_q[y][blk_x0-4'd1];
-    end
-
-    if (blk_x0 == '0 && blk_y0 == '0) nb_corner = up_left_q.luma[15];
-    else if (blk_x0 == '0) nb_corner = left_q.luma[blk_y0-4'd1];
-    else if (blk_y0 == '0) nb_corner = up_q.luma[blk_x0-4'd1];
-    else nb_corner = rec_q[blk_y0-4'd1][blk_x0-4'd1];
-  end
-
-  kul_rec_ipred_nxn #(
-      .N(4)
-  ) u_ipred4 (
-      .clk_i         (clk_i),
-      .mode_i        (blk_mode),
-      .top_i         (nb_top[7:0]),
-      .left_i        (nb_left[3:0]),
-      .corner_i      (nb_corner),
-      .top_avail_i   (nb_top_avail),
-      .left_avail_i  (nb_left_avail),
-      .corner_avail_i(nb_corner_avail),
-      .pred_o        (pred4)
-  );
-
-  kul_rec_ipred_nxn #(
-      .N(8)
-  ) u_ipred8 (
-      .clk_i         (clk_i),
-      .mode_i        (blk_mode),
-      .top_i         (nb_top),
-      .left_i        (nb_left),
-      .corner_i      (nb_corner),
-      .top_avail_i   (nb_top_avail),
-      .left_avail_i  (nb_left_avail),
-      .corner_avail_i(nb_corner_avail),
-      .pred_o        (pred8)
-  );
-
-  // 16x16 and chroma rows
-  logic [15:0][7:0] pred_row;
-  logic [1:0][7:0][7:0] chroma_top;
-  logic [1:0][7:0] chroma_corner;
-  logic pred_chroma;
-
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < 8; k++) chroma_top[p][k] = up_q.chroma[2*k+p];
-      chroma_corner[p] = up_left_q.chroma[14+p];
-    end
-  end
-
-  assign pred_chroma = (state_q == StChromaPred);
-
-  kul_rec_ipred16 u_ipred16 (
-      .clk_i          (clk_i),
-      .chroma_i       (pred_chroma),
-      .mode_i         (pred_chroma ? ipe_cur_q.chroma_mode : ipe_cur_q.i16_mode),
-      .row_i          (4'(count_q - 5'd1)),
-      .luma_top_i     (up_q.luma),
-      .luma_left_i    (left_q.luma),
-      .luma_corner_i  (up_left_q.luma[15]),
-      .chroma_top_i   (chroma_top),
-      .chroma_left_i  (left_q.chroma),
-      .chroma_corner_i(chroma_corner),
-      .top_avail_i    (up_avail),
-      .left_avail_i   (left_avail),
-      .row_o          (pred_row)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Issue to the engine
-  // ---------------------------------------------------------------------------
-  logic issuing;
-  xform_op_t op_base;
-
-  always_comb begin
-    op_base = '0;
-    op_base.rem6 = rem6;
-    op_base.div6 = div6;
-    op_base.intra = intra_mb;
-  end
-
-  always_comb begin
-    logic [63:0][7:0] src_pix;
-    logic [63:0][7:0] pred_pix;
-    eng_valid = 1'b0;
-    eng_op = op_base;
-    src_pix = '0;
-    pred_pix = '0;
-    case (state_q)
-      StInterLuma: begin
-        if (use_8x8_q) begin
-          eng_valid = eng_ready;
-          eng_op.kind = OpBlock8;
-          eng_op.blk = {2'b00, count_q[1:0]};
-          src_pix = get_block8(src_q, count_q[1:0]);
-          pred_pix = get_block8(pred_q, count_q[1:0]);
-        end else begin
-          eng_valid = 1'b1;
-          eng_op.kind = OpBlock4;
-          eng_op.blk = count_q[3:0];
-          src_pix[15:0] = get_block4(src_q, 2'd0, count_q[3:0]);
-          pred_pix[15:0] = get_block4(pred_q, 2'd0, count_q[3:0]);
-        end
-      end
-      StLumaDcPass, StLumaAcPass: begin
-        eng_valid = 1'b1;
-        eng_op.kind = (state_q == StLumaDcPass) ? OpDc4 : OpAc4;
-        eng_op.blk = count_q[3:0];
-        eng_op.dc = dc_luma[{blk4_pos(count_q[3:0]) [7:6], blk4_pos(count_q[3:0]) [3:2]}];
-        src_pix[15:0] = get_block4(src_q, 2'd0, count_q[3:0]);
-        pred_pix[15:0] = get_block4(pred_q, 2'd0, count_q[3:0]);
-      end
-      StBlockIssue: begin
-        eng_valid = eng_ready;
-        if (block8) begin
-          eng_op.kind = OpBlock8;
-          eng_op.blk = {2'b00, blk_q[1:0]};
-          src_pix = get_block8(src_q, blk_q[1:0]);
-          pred_pix = get_block8(pred_q, blk_q[1:0]);
-        end else begin
-          eng_op.kind = OpBlock4;
-          eng_op.blk = blk_q;
-          src_pix[15:0] = get_block4(src_q, 2'd0, blk_q);
-          pred_pix[15:0] = get_block4(pred_q, 2'd0, blk_q);
-        end
-      end
-      StChromaDcPass, StChromaAcPass: begin
-        eng_valid = (state_q == StChromaAcPass) || eng_ready;
-        eng_op.kind = (state_q == StChromaDcPass) ? OpDc4 : OpAc4;
-        eng_op.plane = count_q[2] ? 2'd2 : 2'd1;
-        eng_op.blk = {2'b00, count_q[1:0]};
-        eng_op.rem6 = chroma_rem6;
-        eng_op.div6 = chroma_div6;
-        eng_op.dc = dc_chroma[count_q[2]][count_q[1:0]];
-        src_pix[15:0] = get_block4(src_q, count_q[2] ? 2'd2 : 2'd1, {2'b00, count_q[1:0]});
-        pred_pix[15:0] = get_block4(pred_q, count_q[2] ? 2'd2 : 2'd1, {2'b00, count_q[1:0]});
-      end
-      default: eng_valid = 1'b0;
-    endcase
-    for (int i = 0; i < 64; i++) eng_res[i] = res_t'(src_pix[i]) - res_t'(pred_pix[i]);
-  end
-
-  assign issuing = eng_valid && eng_ready;
-
-  // Transform size residuals, one 8x8 block a cycle
   assign tsize_start = (state_q == StDecide);
   assign tsize_valid = (state_q == StTsize);
 
-  always_comb begin
-    logic [63:0][7:0] src_pix;
-    logic [63:0][7:0] pred_pix;
-    src_pix  = get_block8(src_q, count_q[1:0]);
-    pred_pix = get_block8(pred_q, count_q[1:0]);
-    for (int i = 0; i < 64; i++) tsize_res[i] = res_t'(src_pix[i]) - res_t'(pred_pix[i]);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Levels, counts and the reconstruction write-back
-  // ---------------------------------------------------------------------------
-  logic lvl_we;
-  logic [4:0] lvl_entry;
-  level_t [15:0] lvl_data;
-  logic [26:0] nonzero_q;
-  logic [15:0][4:0] luma_tc_q;
-  logic [1:0][3:0][4:0] chroma_tc_q;
-  logic [4:0] lvl_count;
-  logic [4:0] lvl_slot;
-
-  always_comb begin
-    lvl_count = '0;
-    for (int k = 0; k < 16; k++) lvl_count = lvl_count + 5'(eng_lvl[k] != '0);
-    if (eng_lvl_op.plane == 2'd0) begin
-      lvl_slot = 5'd1 + ((eng_lvl_op.kind == OpBlock8) ?
-                         5'({eng_lvl_op.blk[1:0], eng_lvl_quarter}) : 5'(eng_lvl_op.blk));
-    end else begin
-      lvl_slot = ((eng_lvl_op.plane == 2'd1) ? 5'd19 : 5'd23) + 5'(eng_lvl_op.blk[1:0]);
-    end
-  end
-
-  logic [4:0] write_index;
-
-  always_comb begin
-    lvl_we = 1'b0;
-    lvl_entry = lvl_slot;
-    lvl_data = eng_lvl;
-    write_index = count_q;
-    if (eng_lvl_valid) begin
-      lvl_we = 1'b1;
-    end else if (state_q == StWrite && pcm_q) begin
-      lvl_we = (count_q < 5'd24);
-      lvl_entry = count_q + 5'd1;
-      lvl_data = pcm_block(src_q, count_q);
-    end else if (state_q == StWrite && count_q >= 5'd24) begin
-      lvl_we = 1'b1;
-      case (count_q)
-        5'd24: begin
-          lvl_entry = 5'd0;
-          lvl_data  = dc_luma_level;
-        end
-        5'd25: begin
-          lvl_entry = 5'd17;
-          lvl_data = '0;
-          lvl_data[3:0] = dc_chroma_level[0];
-        end
-        default: begin
-          lvl_entry = 5'd18;
-          lvl_data = '0;
-          lvl_data[3:0] = dc_chroma_level[1];
-        end
-      endcase
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Record
-  // ---------------------------------------------------------------------------
-  qp_t qp_prev_q;
-  qp_t qp_pred;
-  mb_rec_t rec_out_q;
-  logic [26:0] coded_q;
-
-  assign qp_pred = (token_q.addr == token_q.slice_first) ? token_q.qp : qp_prev_q;
-
-  // Final decisions
-  logic [15:0] prev_flag;
-  logic [15:0][2:0] rem_mode;
-  logic [15:0][3:0] intra_modes;
-  logic [3:0] cbp_luma;
-  logic [1:0] cbp_chroma;
-  logic skip_final;
-  mb_type_e type_final;
-  logic sends_qp;
-  qp_t qp_coded;
-  logic signed [6:0] qp_diff;
-  logic [26:0] coded;
-
-  kul_rec_record u_record (
-      .type_i       (type_q),
-      .i4_modes_i   (ipe_cur_q.i4_modes),
-      .i8_modes_i   (ipe_cur_q.i8_modes),
-      .left_avail_i (left_avail),
-      .left_modes_i (left_q.modes),
-      .up_avail_i   (up_avail),
-      .up_modes_i   (up_q.modes),
-      .nonzero_i    (nonzero_q),
-      .chroma_dc_i  (dc_chroma_level),
-      .mv_i         (mv_q[0]),
-      .skip_mv_i    (skip_mv),
-      .qp_i         (token_q.qp),
-      .qp_pred_i    (qp_pred),
-      .prev_flag_o  (prev_flag),
-      .rem_mode_o   (rem_mode),
-      .intra_modes_o(intra_modes),
-      .cbp_luma_o   (cbp_luma),
-      .cbp_chroma_o (cbp_chroma),
-      .skip_o       (skip_final),
-      .type_o       (type_final),
-      .sends_qp_o   (sends_qp),
-      .qp_coded_o   (qp_coded),
-      .qp_delta_o   (qp_diff),
-      .coded_o      (coded)
+  kul_rec_issue u_issue (
+      .state_i      (state_q),
+      .count_i      (count_q[3:0]),
+      .blk_i        (blk_q),
+      .block8_i     (block8),
+      .use_8x8_i    (use_8x8_q),
+      .src_i        (src_q),
+      .pred_i       (pred_q),
+      .rem6_i       (rem6),
+      .div6_i       (div6),
+      .chroma_rem6_i(chroma_rem6),
+      .chroma_div6_i(chroma_div6),
+      .intra_i      (intra_mb),
+      .eng_ready_i  (eng_ready),
+      .dc_luma_i    (dc_luma),
+      .dc_chroma_i  (dc_chroma),
+      .eng_valid_o  (eng_valid),
+      .eng_op_o     (eng_op),
+      .eng_res_o    (eng_res),
+      .tsize_res_o  (tsize_res)
   );
 
-  // Size of the coded macroblock for the I_PCM decision
-  logic bits_idle;
-  logic [15:0] mb_bits;
-  logic count_done;
-  logic pcm_go;
+  assign issuing = eng_valid && eng_ready;
 
-  kul_rec_bits u_bits (
+  // ---------------------------------------------------------------------------
+  // Intra prediction and the working pixels
+  // ---------------------------------------------------------------------------
+  logic [3:0] blk_x0, blk_y0;
+  logic [15:0][7:0] pred4;
+  logic [63:0][7:0] pred8;
+  logic [15:0][7:0] pred_row;
+  logic pred_chroma;
+
+  assign pred_chroma = (state_q == StChromaPred);
+
+  kul_rec_nbr u_nbr (
+      .clk_i           (clk_i),
+      .block8_i        (block8),
+      .blk_i           (blk_q),
+      .modes_i         (ipe_cur_q),
+      .chroma_i        (pred_chroma),
+      .row_i           (4'(count_q - 5'd1)),
+      .rec_luma_i      (rec_q[15:0]),
+      .up_luma_i       (up_q.luma),
+      .up_chroma_i     (up_q.chroma),
+      .up_right_luma_i (up_right_q.luma),
+      .up_left_luma_i  (up_left_q.luma[15]),
+      .up_left_chroma_i(up_left_q.chroma[15:14]),
+      .left_luma_i     (left_q.luma),
+      .left_chroma_i   (left_q.chroma),
+      .left_avail_i    (left_avail),
+      .up_avail_i      (up_avail),
+      .up_right_avail_i(up_right_avail),
+      .up_left_avail_i (up_left_avail),
+      .blk_x0_o        (blk_x0),
+      .blk_y0_o        (blk_y0),
+      .pred4_o         (pred4),
+      .pred8_o         (pred8),
+      .pred_row_o      (pred_row)
+  );
+
+  kul_rec_pix u_pix (
+      .clk_i         (clk_i),
+      .take_i        (core_take),
+      .src_i         (in_src),
+      .pred_i        (in_pred),
+      .pcm_i         (pcm_go),
+      .state_i       (state_q),
+      .count_i       (count_q),
+      .intra_chroma_i(intra_mb),
+      .copy_i        (token_q.forced && (state_q == StFinish)),
+      .pred_row_i    (pred_row),
+      .block8_i      (block8),
+      .blk_i         (blk_q[1:0]),
+      .blk_x0_i      (blk_x0),
+      .blk_y0_i      (blk_y0),
+      .pred4_i       (pred4),
+      .pred8_i       (pred8),
+      .resid_valid_i (eng_resid_valid),
+      .resid_kind_i  (eng_resid_op.kind),
+      .resid_plane_i (eng_resid_op.plane),
+      .resid_blk_i   (eng_resid_op.blk),
+      .resid_i       (eng_resid),
+      .src_o         (src_q),
+      .pred_o        (pred_q),
+      .rec_o         (rec_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Record, size, final state and output buffer
+  // ---------------------------------------------------------------------------
+  kul_rec_result u_result (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .clear_i          (core_take),
+      .state_i          (state_q),
+      .count_i          (count_q),
+      .take_i           (core_take),
+      .eng_busy_i       (eng_busy),
+      .token_i          (token_q),
+      .type_i           (type_q),
+      .intra_i          (intra_mb),
+      .use_8x8_i        (use_8x8_q),
+      .modes_i          (ipe_cur_q),
+      .mv_i             (mv_q),
+      .part_mv_i        (part_mv_q),
+      .mvp_i            (mvp),
+      .skip_mv_i        (skip_mv),
       .left_avail_i     (left_avail),
       .up_avail_i       (up_avail),
-      .left_tc_i        (left_q.tc),
-      .up_tc_i          (up_q.tc),
-      .left_chroma_tc_i (left_q.chroma_tc),
-      .up_chroma_tc_i   (up_q.chroma_tc),
-      .luma_tc_i        (luma_tc_q),
-      .chroma_tc_i      (chroma_tc_q),
-      .blk_valid_i      (eng_lvl_valid),
-      .blk_slot_i       (lvl_slot),
-      .blk_ac_i         (eng_lvl_op.kind == OpAc4),
-      .blk_level_i      (eng_lvl),
-      .luma_dc_valid_i  (dc_done && state_q == StLumaDcRun),
-      .luma_dc_i        (dc_luma_level),
+      .up_i             (up_q),
+      .lvl_valid_i      (eng_lvl_valid),
+      .lvl_kind_i       (eng_lvl_op.kind),
+      .lvl_plane_i      (eng_lvl_op.plane),
+      .lvl_blk_i        (eng_lvl_op.blk),
+      .lvl_quarter_i    (eng_lvl_quarter),
+      .lvl_i            (eng_lvl),
+      .luma_dc_valid_i  ((dc_done && state_q == StLumaDcRun) || forced_dc),
       .chroma_dc_valid_i(dc_done && state_q == StChromaDcRun),
-      .chroma_dc_i      (dc_chroma_level),
-      .rec_i            (rec_out_q),
-      .idle_o           (bits_idle),
-      .bits_o           (mb_bits)
+      .dc_luma_level_i  (dc_luma_level),
+      .dc_chroma_level_i(dc_chroma_level),
+      .src_i            (src_q),
+      .rec_i            (rec_q),
+      .count_done_o     (count_done),
+      .pcm_go_o         (pcm_go),
+      .left_o           (left_q),
+      .up_left_o        (up_left_q),
+      .row_wdata_o      (row_wdata),
+      .final_valid_o    (final_valid_o),
+      .final_o          (final_o),
+      .slot_free_o      (slot_free),
+      .ec_rec_valid_o   (ec_rec_valid_o),
+      .ec_rec_ready_i   (ec_rec_ready_i),
+      .ec_rec_o         (ec_rec_o),
+      .ec_blk_valid_o   (ec_blk_valid_o),
+      .ec_blk_ready_i   (ec_blk_ready_i),
+      .ec_blk_o         (ec_blk_o),
+      .dbf_valid_o      (dbf_valid_o),
+      .dbf_ready_i      (dbf_ready_i),
+      .dbf_rec_o        (dbf_rec_o),
+      .dbf_beat_o       (dbf_beat_o)
   );
-
-  // The header lengths need three cycles after the record is frozen
-  assign count_done = (state_q == StCount) && bits_idle && (count_q >= 5'd3);
-  assign pcm_go = count_done && (rec_out_q.mb_type != MbPSkip) && (32'(mb_bits) > MaxMbBits);
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -753,7 +443,6 @@ module kul_rec
       count_q <= '0;
       blk_q <= '0;
       dc_start <= 1'b0;
-      qp_prev_q <= '0;
       token_q <= '0;
       part_q <= Part16x16;
       part_mv_q <= '0;
@@ -761,31 +450,10 @@ module kul_rec
       type_q <= MbPSkip;
       mv_q <= '0;
       use_8x8_q <= 1'b0;
-      pcm_q <= 1'b0;
       up_q <= '0;
       up_right_q <= '0;
-      up_left_q <= '0;
-      left_q <= '0;
-      nonzero_q <= '0;
-      luma_tc_q <= '0;
-      chroma_tc_q <= '0;
-      rec_out_q <= '0;
-      coded_q <= '0;
-      final_valid_o <= 1'b0;
-      final_o <= '0;
     end else begin
       dc_start <= 1'b0;
-      final_valid_o <= 1'b0;
-
-      // Level counts as they come out of the quantizer
-      if (eng_lvl_valid) begin
-        nonzero_q[lvl_slot] <= (lvl_count != '0);
-        if (eng_lvl_op.plane == 2'd0) begin
-          luma_tc_q[lvl_slot-5'd1] <= lvl_count;
-        end else begin
-          chroma_tc_q[eng_lvl_op.plane[1]][eng_lvl_op.blk[1:0]] <= lvl_count;
-        end
-      end
 
       case (state_q)
         StIdle: begin
@@ -798,10 +466,6 @@ module kul_rec
             ipe_cur_q.i8_modes <= ipe_q.i8_modes;
             ipe_cur_q.i16_mode <= ipe_q.i16_mode;
             ipe_cur_q.chroma_mode <= ipe_q.chroma_mode;
-            nonzero_q <= '0;
-            pcm_q <= 1'b0;
-            luma_tc_q <= '0;
-            chroma_tc_q <= '0;
             count_q <= '0;
             blk_q <= '0;
             if (!pic_i.p_pic) begin
@@ -829,6 +493,16 @@ module kul_rec
               part_q <= Part16x16;
               part_mv_q <= {4{in_skip_mv}};
             end
+
+            // Forced: the skip candidate when there is one, Intra16x16 DC otherwise
+            if (in_token.forced) begin
+              ipe_cur_q.i16_mode <= 2'd2;
+              ipe_cur_q.chroma_mode <= 2'd0;
+              if (!pic_i.p_pic || !in_skip) begin
+                type_q <= MbI16x16;
+                mv_q   <= '0;
+              end
+            end
           end
         end
 
@@ -847,12 +521,27 @@ module kul_rec
         // The predictor registers settle here
         StDecide: begin
           count_q <= '0;
-          if (pic_i.p_pic) begin
+          if (token_q.forced) begin
+            state_q <= (type_q == MbI16x16) ? StPred16 : StForceSkip;
+          end else if (pic_i.p_pic) begin
             state_q <= StTsize;
           end else if (type_q == MbI16x16) begin
             state_q <= StPred16;
           end else begin
             state_q <= StBlockPred;
+          end
+        end
+
+        // The skip candidate becomes P_Skip only with the vector from final neighbours.
+        // The left macroblock can have fallen back to I_PCM after its notice, and then
+        // we code Intra16x16 DC, which stays within the forced size bound.
+        StForceSkip: begin
+          if (mv_q[0] == skip_mv) begin
+            state_q <= StFinish;
+          end else begin
+            type_q  <= MbI16x16;
+            mv_q    <= '0;
+            state_q <= StPred16;
           end
         end
 
@@ -885,7 +574,7 @@ module kul_rec
           count_q <= count_q + 5'd1;
           if (count_q == 5'd17) begin
             count_q <= '0;
-            state_q <= StLumaDcPass;
+            state_q <= token_q.forced ? StChromaPred : StLumaDcPass;
           end
         end
 
@@ -939,7 +628,7 @@ module kul_rec
         end
 
         StChromaPred: begin
-          if (pic_i.p_pic) begin
+          if (!intra_mb) begin
             if (!eng_busy) begin
               count_q <= '0;
               state_q <= StChromaDcPass;
@@ -948,7 +637,7 @@ module kul_rec
             count_q <= count_q + 5'd1;
             if (count_q == 5'd9) begin
               count_q <= '0;
-              state_q <= StChromaDcPass;
+              state_q <= token_q.forced ? StFinish : StChromaDcPass;
             end
           end
         end
@@ -981,39 +670,11 @@ module kul_rec
           end
         end
 
-        // Wait for the last blocks, then freeze the record
+        // Wait for the last blocks, the record is frozen on the way out
         StFinish: begin
           if (!eng_busy) begin
             state_q <= StCount;
             count_q <= '0;
-            coded_q <= coded;
-            rec_out_q.token <= token_q;
-            rec_out_q.token.qp <= qp_coded;
-            rec_out_q.mb_type <= type_final;
-            rec_out_q.transform_8x8 <= (type_final == MbI8x8) ||
-                                       (!intra_mb && use_8x8_q && cbp_luma != '0);
-            rec_out_q.i16_mode <= (type_q == MbI16x16) ? ipe_cur_q.i16_mode : 2'd0;
-            rec_out_q.chroma_mode <= intra_mb ? ipe_cur_q.chroma_mode : 2'd0;
-            rec_out_q.intra_modes <= intra_modes;
-            rec_out_q.prev_intra_flag <= (type_q == MbI4x4 || type_q == MbI8x8) ? prev_flag : '0;
-            rec_out_q.rem_intra_mode <= (type_q == MbI4x4 || type_q == MbI8x8) ? rem_mode : '0;
-            rec_out_q.mv <= mv_q;
-            for (int p = 0; p < 4; p++) begin
-              rec_out_q.mvd[p].x <= part_mv_q[p].x - mvp[p].x;
-              rec_out_q.mvd[p].y <= part_mv_q[p].y - mvp[p].y;
-            end
-            if (skip_final || intra_mb) begin
-              rec_out_q.mvd <= '0;
-            end else if (type_q == MbP16x16) begin
-              rec_out_q.mvd[3:1] <= '0;
-            end else if (type_q == MbP16x8 || type_q == MbP8x16) begin
-              rec_out_q.mvd[3:2] <= '0;
-            end
-            rec_out_q.cbp <= skip_final ? 6'd0 : {cbp_chroma, cbp_luma};
-            rec_out_q.qp_delta <= sends_qp ? qp_diff : 7'sd0;
-            rec_out_q.qp_dbf <= qp_coded;
-            rec_out_q.luma_tc <= luma_tc_q;
-            rec_out_q.chroma_tc <= chroma_tc_q;
           end
         end
 
@@ -1024,25 +685,6 @@ module kul_rec
             state_q <= StWrite;
             count_q <= '0;
           end
-          if (pcm_go) begin
-            pcm_q <= 1'b1;
-            coded_q <= 27'h1FF_FFFE;
-            rec_out_q.token.qp <= qp_pred;
-            rec_out_q.mb_type <= MbIPcm;
-            rec_out_q.transform_8x8 <= 1'b0;
-            rec_out_q.i16_mode <= '0;
-            rec_out_q.chroma_mode <= '0;
-            rec_out_q.intra_modes <= {16{4'd2}};
-            rec_out_q.prev_intra_flag <= '0;
-            rec_out_q.rem_intra_mode <= '0;
-            rec_out_q.mv <= '0;
-            rec_out_q.mvd <= '0;
-            rec_out_q.cbp <= '0;
-            rec_out_q.qp_delta <= '0;
-            rec_out_q.qp_dbf <= '0;
-            rec_out_q.luma_tc <= {16{5'd16}};
-            rec_out_q.chroma_tc <= {8{5'd16}};
-          end
         end
 
         StWrite: begin
@@ -1052,160 +694,12 @@ module kul_rec
           end
         end
 
-        StCommit: begin
-          state_q <= StIdle;
-          final_valid_o <= 1'b1;
-          final_o <= rec_out_q;
-          qp_prev_q <= rec_out_q.token.qp;
-          up_left_q <= up_q;
-          for (int r = 0; r < 16; r++) left_q.luma[r] <= rec_q[r][15];
-          for (int r = 0; r < 8; r++) begin
-            left_q.chroma[0][r] <= rec_q[16+r][14];
-            left_q.chroma[1][r] <= rec_q[16+r][15];
-          end
-          left_q.q1 <= rec_out_q.mv[1];
-          left_q.q3 <= rec_out_q.mv[3];
-          left_q.intra <= intra_mb || pcm_q;
-          left_q.tc <= {
-            rec_out_q.luma_tc[15], rec_out_q.luma_tc[13], rec_out_q.luma_tc[7], rec_out_q.luma_tc[5]
-          };
-          for (int p = 0; p < 2; p++) begin
-            left_q.chroma_tc[p] <= {rec_out_q.chroma_tc[p][3], rec_out_q.chroma_tc[p][1]};
-          end
-          left_q.modes <= {
-            rec_out_q.intra_modes[15],
-            rec_out_q.intra_modes[13],
-            rec_out_q.intra_modes[7],
-            rec_out_q.intra_modes[5]
-          };
-        end
+        StCommit: state_q <= StIdle;
 
         default: state_q <= StIdle;
       endcase
     end
   end
-
-  // Working pixels
-  always_ff @(posedge clk_i) begin
-    if (core_take) begin
-      src_q  <= in_src;
-      pred_q <= in_pred;
-    end
-    if (pcm_go) begin
-      rec_q <= src_q;
-    end
-    if (state_q == StPred16 && count_q >= 5'd2) begin
-      pred_q[count_q-5'd2] <= pred_row;
-    end
-    if (state_q == StChromaPred && !pic_i.p_pic && count_q >= 5'd2) begin
-      pred_q[5'd16+count_q-5'd2] <= pred_row;
-    end
-    if (state_q == StBlockStore) begin
-      if (block8) begin
-        for (int r = 0; r < 8; r++) begin
-          for (int c = 0; c < 8; c++) begin
-            pred_q[{blk_q[1], 3'(r)}][{blk_q[0], 3'(c)}] <= pred8[8*r+c];
-          end
-        end
-      end else begin
-        for (int r = 0; r < 4; r++) begin
-          for (int c = 0; c < 4; c++) begin
-            pred_q[blk_y0+4'(r)][blk_x0+4'(c)] <= pred4[4*r+c];
-          end
-        end
-      end
-    end
-    if (eng_resid_valid) begin
-      if (eng_resid_op.kind == OpBlock8) begin
-        for (int r = 0; r < 8; r++) begin
-          for (int c = 0; c < 8; c++) begin
-            rec_q[{eng_resid_op.blk[1], 3'(r)}][{eng_resid_op.blk[0], 3'(c)}] <=
-                recon_pixel(pred_q[{eng_resid_op.blk[1], 3'(r)}][{eng_resid_op.blk[0], 3'(c)}],
-                            eng_resid[8*r+c]);
-          end
-        end
-      end else if (eng_resid_op.plane == 2'd0) begin
-        for (int r = 0; r < 4; r++) begin
-          for (int c = 0; c < 4; c++) begin
-            rec_q[blk4_pos(
-                eng_resid_op.blk
-            ) [7:4]+4'(r)][blk4_pos(
-                eng_resid_op.blk
-            ) [3:0]+4'(c)] <= recon_pixel(
-                pred_q[blk4_pos(
-                    eng_resid_op.blk
-                ) [7:4]+4'(r)][blk4_pos(
-                    eng_resid_op.blk
-                ) [3:0]+4'(c)],
-                eng_resid[4*r+c]
-            );
-          end
-        end
-      end else begin
-        for (int r = 0; r < 4; r++) begin
-          for (int c = 0; c < 4; c++) begin
-            logic [4:0] row;
-            logic [3:0] col;
-            row = 5'd16 + 5'({eng_resid_op.blk[1], 2'b00}) + 5'(r);
-            col = {eng_resid_op.blk[0], 3'b000} + 4'(2 * c) + 4'(eng_resid_op.plane[1]);
-            rec_q[row][col] <= recon_pixel(pred_q[row][col], eng_resid[4*r+c]);
-          end
-        end
-      end
-    end
-  end
-
-  // Row store write at commit
-  assign row_we = (state_q == StCommit);
-  assign row_waddr = ColWidth'(token_q.x);
-
-  always_comb begin
-    row_wdata.luma = rec_q[15];
-    row_wdata.chroma = rec_q[23];
-    row_wdata.q2 = rec_out_q.mv[2];
-    row_wdata.q3 = rec_out_q.mv[3];
-    row_wdata.intra = intra_mb || pcm_q;
-    row_wdata.tc = {
-      rec_out_q.luma_tc[15], rec_out_q.luma_tc[14], rec_out_q.luma_tc[11], rec_out_q.luma_tc[10]
-    };
-    for (int p = 0; p < 2; p++) begin
-      row_wdata.chroma_tc[p] = {rec_out_q.chroma_tc[p][3], rec_out_q.chroma_tc[p][2]};
-    end
-    row_wdata.modes = {
-      rec_out_q.intra_modes[15],
-      rec_out_q.intra_modes[14],
-      rec_out_q.intra_modes[11],
-      rec_out_q.intra_modes[10]
-    };
-  end
-
-  // ---------------------------------------------------------------------------
-  // Output buffer
-  // ---------------------------------------------------------------------------
-  kul_rec_out u_out (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lvl_we_i      (lvl_we),
-      .lvl_entry_i   (lvl_entry),
-      .lvl_data_i    (lvl_data),
-      .beat_we_i     (state_q == StWrite && count_q < 5'd24),
-      .beat_index_i  (write_index),
-      .beat_data_i   (rec_q[write_index]),
-      .commit_i      (state_q == StCommit),
-      .commit_rec_i  (rec_out_q),
-      .commit_coded_i(coded_q),
-      .slot_free_o   (slot_free),
-      .ec_rec_valid_o(ec_rec_valid_o),
-      .ec_rec_ready_i(ec_rec_ready_i),
-      .ec_rec_o      (ec_rec_o),
-      .ec_blk_valid_o(ec_blk_valid_o),
-      .ec_blk_ready_i(ec_blk_ready_i),
-      .ec_blk_o      (ec_blk_o),
-      .dbf_valid_o   (dbf_valid_o),
-      .dbf_ready_i   (dbf_ready_i),
-      .dbf_rec_o     (dbf_rec_o),
-      .dbf_beat_o    (dbf_beat_o)
-  );
 
 `ifndef SYNTHESIS
   issue_accepted :

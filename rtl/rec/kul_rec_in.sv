@@ -43,12 +43,14 @@ module kul_rec_in
   ipe_result_t ipe_q;
   logic take_beat;
   logic use_skip;
+  logic forced_intra;
 
   assign fme_ready_o = !in_full_q;
   assign ipe_ready_o = !ipe_full_q;
   assign take_beat = fme_valid_i && fme_ready_o;
   assign use_skip = p_pic_i && fme_result_i.skip_valid &&
-                    (fme_result_i.skip_cost <= fme_result_i.cost);
+                    (fme_result_i.token.forced || (fme_result_i.skip_cost <= fme_result_i.cost));
+  assign forced_intra = fme_result_i.token.forced && !use_skip;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,8 +108,8 @@ module kul_rec_in
       md_valid_o <= take_beat && (in_count_q == '0);
       if (take_beat && (in_count_q == '0)) begin
         md_o.addr  <= fme_result_i.token.addr;
-        md_o.intra <= !p_pic_i;
-        if (!p_pic_i) begin
+        md_o.intra <= !p_pic_i || forced_intra;
+        if (!p_pic_i || forced_intra) begin
           md_o.mv <= '0;
         end else if (use_skip) begin
           md_o.mv <= {4{fme_result_i.skip_mv}};

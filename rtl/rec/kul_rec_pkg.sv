@@ -499,4 +499,65 @@ package kul_rec_pkg;
     endcase
   endfunction
 
+  // Sequencer states of the reconstruction core
+  typedef enum logic [4:0] {
+    StIdle,
+    StRowUp,
+    StRowUpRight,
+    StRowWait,
+    StDecide,
+    StForceSkip,
+    StTsize,
+    StTsizeWait,
+    StInterLuma,
+    StPred16,
+    StLumaDcPass,
+    StLumaDcRun,
+    StLumaAcPass,
+    StBlockPred,
+    StBlockStore,
+    StBlockIssue,
+    StBlockWait,
+    StChromaPred,
+    StChromaDcPass,
+    StChromaDcRun,
+    StChromaAcPass,
+    StFinish,
+    StCount,
+    StWrite,
+    StCommit
+  } rec_state_e;
+
+  // Row store word: bottom pixels and final state of one macroblock column
+  typedef struct packed {
+    logic [15:0][7:0] luma;
+    logic [15:0][7:0] chroma;
+    kul_pkg::mv_t q2;
+    kul_pkg::mv_t q3;
+    logic intra;
+    logic [3:0][3:0] modes;
+    logic [3:0][4:0] tc;
+    logic [1:0][1:0][4:0] chroma_tc;
+  } row_entry_t;
+
+  // Left macroblock: right column and final state
+  typedef struct packed {
+    logic [15:0][7:0] luma;
+    logic [1:0][7:0][7:0] chroma;
+    kul_pkg::mv_t q1;
+    kul_pkg::mv_t q3;
+    logic intra;
+    logic [3:0][3:0] modes;
+    logic [3:0][4:0] tc;
+    logic [1:0][1:0][4:0] chroma_tc;
+  } left_entry_t;
+
+  // Intra modes chosen by the estimate
+  typedef struct packed {
+    logic [15:0][3:0] i4_modes;
+    logic [3:0][3:0] i8_modes;
+    logic [1:0] i16_mode;
+    logic [1:0] chroma_mode;
+  } intra_choice_t;
+
 endpackage

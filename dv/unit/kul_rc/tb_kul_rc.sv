@@ -21,6 +21,7 @@ module tb_kul_rc;
   rc_qp_req_t qp_req;
   logic qp_valid;
   qp_t qp;
+  logic qp_forced;
   logic commit_valid;
   commit_t commit;
   logic pic_bits_valid;
@@ -45,6 +46,7 @@ module tb_kul_rc;
     .qp_req_i        (qp_req),
     .qp_valid_o      (qp_valid),
     .qp_o            (qp),
+    .qp_forced_o     (qp_forced),
     .commit_valid_i  (commit_valid),
     .commit_i        (commit),
     .pic_bits_valid_i(pic_bits_valid),
@@ -146,6 +148,7 @@ module tb_kul_rc;
       end
       m_first = 0;
     end
+    m_force_full = m_full;
     t0 = m_fb_q + ((m_full - half) >>> 2);
     t0 = max2(t0, m_fb_q >> 2);
     m_target = p.p_pic ? t0 : (t0 << 1);
@@ -193,6 +196,19 @@ module tb_kul_rc;
     ));
   endfunction
 
+  // Underflow prevention: need(n) against the fullness of the picture start
+  localparam int ForceLag = 8;
+  bit m_forced_sticky;
+  int m_first_forced;
+  longint m_force_full;
+
+  function automatic bit model_force_cond(input pic_t p, input int n, input longint committed);
+    longint need;
+    need = committed + longint'((n < ForceLag - 1) ? n : ForceLag - 1) * 3300 +
+        longint'(int'(p.num_mbs) - n) * 16 + 1024;
+    return 3 * need > 2 * m_force_full;
+  endfunction
+
   // Returns the filler size, updates the buffer
   function automatic longint model_pic_end(input pic_t p, input longint bits, input longint sum_qp,
                                            output bit under, output int average);
@@ -228,6 +244,7 @@ module tb_kul_rc;
 
   // Stimulus state
   int bits_mode;
+  int force_bits;
   int commit_pct;
   int max_jump;
   int qp_trace[$];
@@ -277,6 +294,8 @@ module tb_kul_rc;
       1: return longint'($urandom_range(int'(clip3(0, 65535, base / 8))));
       2: return clip3(0, 65535, base * 4 + longint'($urandom_range(200)));
       3: return (n < int'(mb_bits.size()) - Lag - 1) ? 0 : 65535;
+      5: return longint'(force_bits);
+      6: return (n < 4) ? longint'(force_bits) : 0;
       default: return longint'($urandom_range(65535));
     endcase
   endfunction
@@ -328,6 +347,8 @@ module tb_kul_rc;
     returned = 0;
     committed_count = 0;
     sum_qp = 0;
+    m_forced_sticky = 0;
+    m_first_forced = -1;
     fork
       begin
         longint prefix;
@@ -368,6 +389,14 @@ module tb_kul_rc;
             end
           end
           if (int'(qp) != expected) fail($sformatf("MB %0d QP %0d, expected %0d", n, qp, expected));
+          begin
+            bit want_forced;
+            want_forced = p.cmd.seq.rc_enable && (m_forced_sticky || model_force_cond(p, n, prefix));
+            if (want_forced && !m_forced_sticky) m_first_forced = n;
+            m_forced_sticky = want_forced;
+            if (qp_forced !== want_forced)
+              fail($sformatf("MB %0d forced %0d, expected %0d", n, qp_forced, want_forced));
+          end
           if (n >= Lag && committed_count < n - Lag + 1)
             fail($sformatf("MB %0d QP before commit of %0d", n, n - Lag));
           if (prev_qp >= 0 && (int'(qp) - prev_qp > max_jump || prev_qp - int'(qp) > max_jump)) begin
@@ -640,6 +669,188 @@ module tb_kul_rc;
     report("rc_reset_mid_picture", errors_before);
   endtask
 
+
+  // Forcing from several macroblocks, from macroblock 0 and never, with a constant load
+  // of 2,000 bits a macroblock on 6x5 macroblocks, and once with a load that falls back
+  // below the bound so that only the sticky rule keeps the forcing
+  task automatic test_force_start();
+    int unsigned errors_before;
+    seq_params_t s;
+    int cpb_sizes[6];
+    int starts[$];
+    bit saw_zero;
+    bit saw_none;
+    bit saw_sticky;
+    errors_before = errors;
+    cpb_sizes = '{4000, 20000, 60000, 120000, 180000, 1000000};
+    saw_zero = 0;
+    saw_none = 0;
+    saw_sticky = 0;
+    foreach (cpb_sizes[i]) begin
+      s = make_seq(1, 64_000, cpb_sizes[i], 30, 1, 0, 51, 4);
+      bits_mode = 5;
+      force_bits = 2000;
+      run_pic(make_pic(s, 6, 5, 1, 30), 500);
+      $display("tb_kul_rc: CPB %0d, forced from macroblock %0d", cpb_sizes[i], m_first_forced);
+      if (m_first_forced == 0) saw_zero = 1;
+      else if (m_first_forced < 0) saw_none = 1;
+      else begin
+        bit known;
+        known = 0;
+        foreach (starts[k]) if (starts[k] == m_first_forced) known = 1;
+        if (!known) starts.push_back(m_first_forced);
+      end
+    end
+
+    // 4 x 20,000 bits and then nothing: the bound is passed at macroblock 11 and falls
+    // back under it later
+    s = make_seq(1, 64_000, 312_800, 30, 1, 0, 51, 4);
+    bits_mode = 6;
+    force_bits = 20000;
+    run_pic(make_pic(s, 6, 5, 1, 30), 500);
+    $display("tb_kul_rc: falling load, forced from macroblock %0d", m_first_forced);
+    if (m_first_forced > 0 && !model_force_cond(make_pic(s, 6, 5, 1, 30), 29, 80000)) begin
+      saw_sticky = 1;
+    end
+    if (!saw_zero || !saw_none || starts.size() < 3 || !saw_sticky) begin
+      fail($sformatf("forcing cases not reached: zero %0d none %0d starts %p sticky %0d",
+                     saw_zero, saw_none, starts, saw_sticky));
+    end
+    report("rc_force_start", errors_before);
+  endtask
+
+  // A slice restart: macroblocks from n_restart are issued again after later ones were
+  // answered. The reissued answers follow the formula, forcing that began above the
+  // restart point begins again at the same macroblock, and the average QP counts each
+  // committed macroblock once.
+  task automatic test_force_restart();
+    int unsigned errors_before;
+    seq_params_t s;
+    pic_t p;
+    int n_mbs;
+    int first_cond;
+    int restart_at;
+    int last_before;
+    int committed_count;
+    int limit;
+    int answered;
+    bit cond_at[];
+    int qp_of[];
+    longint prefix_of[];
+    longint sum_commit;
+    longint sum_issue;
+    longint total;
+    longint exp_filler;
+    bit exp_under;
+    int exp_avg;
+    errors_before = errors;
+
+    // 8x5 macroblocks of 1,000 bits against a 110,000-bit CPB: the bound is passed at
+    // macroblock 20
+    s = make_seq(1, 64_000, 110_000, 30, 1, 0, 51, 4);
+    p = make_pic(s, 8, 5, 1, 30);
+    n_mbs = int'(p.num_mbs);
+    pic <= p;
+    pic_start <= 1'b1;
+    @(posedge clk);
+    pic_start <= 1'b0;
+    model_pic_start(p);
+    @(posedge clk);
+    while (!pic_ready) @(posedge clk);
+
+    cond_at = new[n_mbs];
+    qp_of = new[n_mbs];
+    prefix_of = new[n_mbs];
+    mb_bits = new[n_mbs];
+    total = 700;
+    for (int i = 0; i < n_mbs; i++) begin
+      mb_bits[i] = 1000;
+      total += mb_bits[i];
+    end
+    for (int i = 0; i < n_mbs; i++) begin
+      prefix_of[i] = 0;
+      for (int j = 0; j + Lag <= i; j++) prefix_of[i] += mb_bits[j];
+    end
+    first_cond = -1;
+    for (int i = n_mbs - 1; i >= 0; i--) begin
+      if (model_force_cond(p, i, prefix_of[i])) first_cond = i;
+    end
+    if (first_cond != 20) fail($sformatf("restart case set up wrong, bound passed at %0d", first_cond));
+    restart_at = first_cond - 3;
+    last_before = first_cond + 3;
+    sum_commit = 0;
+    sum_issue = 0;
+    committed_count = 0;
+    limit = restart_at;
+    answered = 0;
+
+    fork
+      begin
+        int n;
+        n = 0;
+        while (n < n_mbs) begin
+          bit want_forced;
+          qp_req_valid <= 1'b1;
+          qp_req.addr  <= mb_addr_t'(n);
+          @(posedge clk);
+          while (!qp_req_ready) @(posedge clk);
+          qp_req_valid <= 1'b0;
+          while (!qp_valid) @(posedge clk);
+          cond_at[n] = model_force_cond(p, n, prefix_of[n]);
+          want_forced = 0;
+          for (int j = 0; j <= n; j++) want_forced |= cond_at[j];
+          if (qp_forced !== want_forced)
+            fail($sformatf("restart: MB %0d forced %0d, expected %0d", n, qp_forced, want_forced));
+          if (int'(qp) != model_mb_qp(p, n, prefix_of[n]))
+            fail($sformatf("restart: MB %0d QP %0d, expected %0d", n, qp, model_mb_qp(
+                 p, n, prefix_of[n])));
+          qp_of[n] = int'(qp);
+          sum_issue += longint'(qp);
+          answered = n + 1;
+          if (n == last_before && limit == restart_at) begin
+            // Nothing from the restart point on has committed, so issue goes back there
+            repeat (5) @(posedge clk);
+            n = restart_at;
+            answered = restart_at;
+            limit = n_mbs;
+          end else begin
+            n++;
+          end
+        end
+      end
+      begin
+        while (committed_count < n_mbs) begin
+          @(posedge clk);
+          commit_valid <= 1'b0;
+          // Commit only what the current issue pass has answered
+          if (committed_count < limit && committed_count < answered && $urandom_range(99) < 50) begin
+            commit_valid <= 1'b1;
+            commit.addr  <= mb_addr_t'(committed_count);
+            commit.bits  <= 16'(mb_bits[committed_count]);
+            committed_count++;
+          end
+        end
+        @(posedge clk);
+        commit_valid <= 1'b0;
+      end
+    join
+
+    for (int i = 0; i < n_mbs; i++) sum_commit += longint'(qp_of[i]);
+    repeat (3) @(posedge clk);
+    pic_bits_valid <= 1'b1;
+    pic_bits <= 32'(total);
+    @(posedge clk);
+    pic_bits_valid <= 1'b0;
+    while (!filler_valid) @(posedge clk);
+    exp_filler = model_pic_end(p, total, sum_commit, exp_under, exp_avg);
+    if (int'(avg_qp) != exp_avg) fail($sformatf("restart: average QP %0d, expected %0d", avg_qp, exp_avg));
+    if (mul_shift24(sum_issue, m_recip) == longint'(exp_avg))
+      fail("restart case cannot tell the sum at commit from the sum at issue");
+    if (longint'(filler_bytes) != exp_filler) fail("restart: filler size");
+    @(posedge clk);
+    report("rc_force_restart", errors_before);
+  endtask
+
   initial begin
     errors = 0;
     c_model_checks = 0;
@@ -669,6 +880,8 @@ module tb_kul_rc;
     test_restart();
     test_extreme_rates();
     test_reset_mid_picture();
+    test_force_start();
+    test_force_restart();
     commit_pct = 20;
     test_random_sequences();
 

@@ -3,7 +3,7 @@ module tb_kul_rec;
 
   localparam int unsigned WatchdogCycles = 4_000_000;
   localparam int unsigned BudgetCycles = 330;
-  localparam int unsigned Runs = 3;
+  localparam int unsigned Runs = 4;
 
   logic clk;
   logic rst_n;
@@ -17,6 +17,9 @@ module tb_kul_rec;
   int mb_busy[Runs];
   int mb_pcm[Runs];
   int mb_near[Runs];
+  int forced_skip;
+  int forced_intra;
+  int forced_fallback;
 
   initial begin
     clk = 1'b0;
@@ -44,12 +47,16 @@ module tb_kul_rec;
       .p_only_i  (1'b0),
       .qp_low_i  (0),
       .qp_high_i (51),
+      .force_pct_i(0),
       .done_o    (mb_done[0]),
       .errors_o  (mb_errors[0]),
       .mbs_o     (mb_count[0]),
       .busy_max_o(mb_busy[0]),
       .pcm_o     (mb_pcm[0]),
-      .near_o    (mb_near[0])
+      .near_o    (mb_near[0]),
+      .forced_skip_o(),
+      .forced_intra_o(),
+      .forced_fallback_o()
   );
 
   // One macroblock wide, so the upper-right neighbour never exists
@@ -65,12 +72,16 @@ module tb_kul_rec;
       .p_only_i  (1'b0),
       .qp_low_i  (0),
       .qp_high_i (51),
+      .force_pct_i(0),
       .done_o    (mb_done[1]),
       .errors_o  (mb_errors[1]),
       .mbs_o     (mb_count[1]),
       .busy_max_o(mb_busy[1]),
       .pcm_o     (mb_pcm[1]),
-      .near_o    (mb_near[1])
+      .near_o    (mb_near[1]),
+      .forced_skip_o(),
+      .forced_intra_o(),
+      .forced_fallback_o()
   );
 
   // Low QP only, where the largest levels and reconstruction errors occur
@@ -86,12 +97,41 @@ module tb_kul_rec;
       .p_only_i  (1'b0),
       .qp_low_i  (0),
       .qp_high_i (6),
+      .force_pct_i(0),
       .done_o    (mb_done[2]),
       .errors_o  (mb_errors[2]),
       .mbs_o     (mb_count[2]),
       .busy_max_o(mb_busy[2]),
       .pcm_o     (mb_pcm[2]),
-      .near_o    (mb_near[2])
+      .near_o    (mb_near[2]),
+      .forced_skip_o(),
+      .forced_intra_o(),
+      .forced_fallback_o()
+  );
+
+  // Forcing from a random macroblock to the end of most pictures, I and P
+  tb_rec_mb #(
+      .Width (4),
+      .Height(3),
+      .Seed  (31)
+  ) u_tb_mb_forced (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .start_i   (mb_start[3]),
+      .pictures_i(15),
+      .p_only_i  (1'b0),
+      .qp_low_i  (0),
+      .qp_high_i (51),
+      .force_pct_i(80),
+      .done_o    (mb_done[3]),
+      .errors_o  (mb_errors[3]),
+      .mbs_o     (mb_count[3]),
+      .busy_max_o(mb_busy[3]),
+      .pcm_o     (mb_pcm[3]),
+      .near_o    (mb_near[3]),
+      .forced_skip_o(forced_skip),
+      .forced_intra_o(forced_intra),
+      .forced_fallback_o(forced_fallback)
   );
 
   initial begin
@@ -108,8 +148,8 @@ module tb_kul_rec;
     int total;
     int expected[Runs];
     string names[Runs];
-    expected = '{12 * 20, 9 * 6, 9 * 9};
-    names = '{"rec_mb_5x4_all_qp", "rec_mb_1x6_all_qp", "rec_mb_3x3_low_qp"};
+    expected = '{12 * 20, 9 * 6, 9 * 9, 15 * 12};
+    names = '{"rec_mb_5x4_all_qp", "rec_mb_1x6_all_qp", "rec_mb_3x3_low_qp", "rec_mb_4x3_forced"};
     void'($urandom(32'h5EC0_0001));
     rst_n = 1'b0;
     xform_start = 1'b0;
@@ -150,6 +190,13 @@ module tb_kul_rec;
                pcm_total, near_total);
       if (pcm_total == 0 || coded_total == 0 || near_total == 0) total++;
     end
+
+    // Every macroblock of the forced run is checked above, and this asks that all three
+    // ways of coding a forced macroblock occurred
+    $display("TEST rec_forced %s (%0d P_Skip, %0d Intra16x16 DC, %0d of them without the final skip vector)",
+             (forced_skip > 0 && forced_intra > 0 && forced_fallback > 0 && mb_errors[3] == 0) ?
+             "PASS" : "FAIL", forced_skip, forced_intra, forced_fallback);
+    if (forced_skip == 0 || forced_intra == 0 || forced_fallback == 0) total++;
 
     if (total != 0) begin
       $fatal(1, "tb_kul_rec: %0d errors", total);

@@ -16,12 +16,16 @@ module tb_rec_mb
     input  bit   p_only_i,
     input  int   qp_low_i,
     input  int   qp_high_i,
+    input  int   force_pct_i,
     output logic done_o,
     output int   errors_o,
     output int   mbs_o,
     output int   busy_max_o,
     output int   pcm_o,
-    output int   near_o
+    output int   near_o,
+    output int   forced_skip_o,
+    output int   forced_intra_o,
+    output int   forced_fallback_o
 );
 
   localparam int unsigned MaxW = Width;
@@ -115,6 +119,9 @@ module tb_rec_mb
   int pcm_seen;
   int coded_seen;
   int near_seen;
+  int forced_skip_seen;
+  int forced_intra_seen;
+  int forced_fallback_seen;
   int sizes_checked;
   int exp_size[$];
 
@@ -808,6 +815,153 @@ module tb_rec_mb
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Forced macroblocks
+  // ---------------------------------------------------------------------------
+  // Sets the forced flag and, on half of the P macroblocks with a skip candidate, makes the
+  // candidate the P_Skip vector from final neighbours so that both outcomes occur
+  task automatic force_mb(input int cur, input int sf, inout mb_token_t tok,
+                          inout fme_result_t fr, inout ipe_result_t ir);
+    tok.forced = 1'b1;
+    fr.token = tok;
+    ir.token = tok;
+    if (p_picture && fr.skip_valid && $urandom_range(1) == 0) begin
+      int nbv[16], smv[2];
+      cur_motion_t empty;
+      for (int k = 0; k < 16; k++) empty.part_of[k] = 0;
+      empty.mvx = '{0, 0, 0, 0};
+      empty.mvy = '{0, 0, 0, 0};
+      mv_neighbours(cur, sf, empty, 0, 0, 0, 16, nbv);
+      kul_pskip_mv(nbv, smv);
+      fr.skip_mv.x = mv_comp_t'(smv[0]);
+      fr.skip_mv.y = mv_comp_t'(smv[1]);
+    end
+  endtask
+
+  // P_Skip with the skip prediction when the candidate is the P_Skip vector from final
+  // neighbours, otherwise Intra16x16 DC with chroma DC and no levels, always at QPpred
+  task automatic model_forced_mb(input mb_token_t token, input fme_result_t fr,
+                                 input mb_pixels_t px);
+    int cur = int'(token.addr);
+    int sf = int'(token.slice_first);
+    int pred_qp = (cur == sf) ? int'(token.qp) : qp_prev;
+    int x0 = (cur % width_mbs) * 16, y0 = (cur / width_mbs) * 16;
+    int cx0 = (cur % width_mbs) * 8, cy0 = (cur / width_mbs) * 8;
+    int out_y[16][16];
+    int out_c[2][8][8];
+    bit skip;
+    mb_rec_t r;
+
+    skip = 0;
+    if (p_picture && fr.skip_valid) begin
+      int nbv[16], smv[2];
+      cur_motion_t empty;
+      for (int k = 0; k < 16; k++) empty.part_of[k] = 0;
+      empty.mvx = '{0, 0, 0, 0};
+      empty.mvy = '{0, 0, 0, 0};
+      mv_neighbours(cur, sf, empty, 0, 0, 0, 16, nbv);
+      kul_pskip_mv(nbv, smv);
+      skip = (smv[0] == int'(fr.skip_mv.x)) && (smv[1] == int'(fr.skip_mv.y));
+      if (!skip) forced_fallback_seen++;
+    end
+
+    r = '0;
+    r.token = token;
+    r.token.qp = qp_t'(pred_qp);
+    r.qp_dbf = qp_t'(pred_qp);
+    r.qp_delta = '0;
+    r.intra_modes = {16{4'd2}};
+    if (skip) begin
+      r.mb_type = MbPSkip;
+      r.mv = {4{fr.skip_mv}};
+      for (int y = 0; y < 16; y++) for (int x = 0; x < 16; x++) out_y[y][x] = px.skip_y[y][x];
+      for (int p = 0; p < 2; p++)
+        for (int y = 0; y < 8; y++) for (int x = 0; x < 8; x++) out_c[p][y][x] = px.skip_c[p][y][x];
+      forced_skip_seen++;
+    end else begin
+      int nb[33], p256[256];
+      bit up = sample_avail(cur, sf, 0, -1, 16);
+      bit lf = sample_avail(cur, sf, -1, 0, 16);
+      bit ul = sample_avail(cur, sf, -1, -1, 16);
+      int av = (lf ? 1 : 0) | (up ? 2 : 0) | (ul ? 8 : 0);
+      r.mb_type = MbI16x16;
+      r.i16_mode = 2'd2;
+      r.chroma_mode = 2'd0;
+      nb[0] = ul ? rec_y[y0-1][x0-1] : 0;
+      for (int k = 0; k < 16; k++) begin
+        nb[1+k]  = up ? rec_y[y0-1][x0+k] : 0;
+        nb[17+k] = lf ? rec_y[y0+k][x0-1] : 0;
+      end
+      if (kul_intra16x16_pred(2, nb, av, p256) == 0) begin
+        $display("tb_rec_mb: Intra16x16 DC refused by the model");
+        errors++;
+      end
+      for (int k = 0; k < 256; k++) out_y[k/16][k%16] = p256[k];
+      for (int p = 0; p < 2; p++) begin
+        int cnb[17], p64[64];
+        cnb[0] = ul ? rec_c[p][cy0-1][cx0-1] : 0;
+        for (int k = 0; k < 8; k++) begin
+          cnb[1+k] = up ? rec_c[p][cy0-1][cx0+k] : 0;
+          cnb[9+k] = lf ? rec_c[p][cy0+k][cx0-1] : 0;
+        end
+        if (kul_chroma_pred(0, cnb, av, p64) == 0) begin
+          $display("tb_rec_mb: chroma DC refused by the model");
+          errors++;
+        end
+        for (int k = 0; k < 64; k++) out_c[p][k/8][k%8] = p64[k];
+      end
+      forced_intra_seen++;
+    end
+    qp_prev = pred_qp;
+
+    // The coded size, exact for an I picture. In a P picture the unit's own count leaves
+    // out the mb_type offset of an intra macroblock, which only the I_PCM test reads.
+    if (skip || p_picture) begin
+      exp_size.push_back(-1);
+    end else begin
+      coef_blk_t dc[$];
+      coef_blk_t blk;
+      blk = '0;
+      blk.kind = BlkLumaDc;
+      dc.push_back(blk);
+      exp_size.push_back(layer_bits(cur, sf, r, dc));
+      coded_seen++;
+    end
+
+    for (int y = 0; y < 16; y++) for (int x = 0; x < 16; x++) rec_y[y0+y][x0+x] = out_y[y][x];
+    for (int p = 0; p < 2; p++)
+      for (int y = 0; y < 8; y++) for (int x = 0; x < 8; x++) rec_c[p][cy0+y][cx0+x] = out_c[p][y][x];
+    mb_intra[cur] = skip ? 0 : 1;
+    for (int q = 0; q < 4; q++) begin
+      mb_mvx[cur][q] = int'(r.mv[q].x);
+      mb_mvy[cur][q] = int'(r.mv[q].y);
+    end
+    for (int k = 0; k < 16; k++) mb_modes[cur][k] = 2;
+    for (int k = 0; k < 16; k++) mb_tc[cur][k] = 0;
+    for (int k = 0; k < 8; k++) mb_ctc[cur][k] = 0;
+
+    exp_final.push_back(r);
+    exp_ec_rec.push_back(r);
+    exp_dbf_rec.push_back(r);
+    types_seen[int'(r.mb_type)]++;
+    if (!skip) begin
+      coef_blk_t blk;
+      blk = '0;
+      blk.kind = BlkLumaDc;
+      blk.last = 1'b1;
+      exp_blk.push_back(blk);
+    end
+    for (int row = 0; row < 24; row++) begin
+      mb_beat_t beat;
+      beat.last = (row == 23);
+      for (int c = 0; c < 16; c++) begin
+        int v = (row < 16) ? out_y[row][c] : out_c[c%2][row-16][c/2];
+        beat.data[8*c+:8] = 8'(v);
+      end
+      exp_beat.push_back(beat);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
   function automatic int pick_mode(int kind, bit up, bit lf, bit ul);
@@ -962,11 +1116,12 @@ module tb_rec_mb
 
   function automatic md_notice_t make_md(fme_result_t fr, bit p);
     md_notice_t n;
-    bit skip = p && fr.skip_valid && (fr.skip_cost <= fr.cost);
+    bit skip = p && fr.skip_valid && (fr.token.forced || fr.skip_cost <= fr.cost);
+    bit forced_intra = fr.token.forced && !skip;
     n.addr = fr.token.addr;
-    n.intra = !p;
+    n.intra = !p || forced_intra;
     n.mv = '0;
-    if (p) begin
+    if (p && !forced_intra) begin
       if (skip) n.mv = {4{fr.skip_mv}};
       else begin
         case (fr.part)
@@ -1126,13 +1281,13 @@ module tb_rec_mb
 
   // The unit's own size count against the model's coder, exact on every coded macroblock
   always @(posedge clk_i) begin
-    if (rst_ni && dut.count_done) begin
+    if (rst_ni && dut.u_result.count_done) begin
       int want;
       want = (exp_size.size() == 0) ? -2 : exp_size.pop_front();
-      if (want == -2 || (want >= 0 && want != int'(dut.mb_bits))) begin
+      if (want == -2 || (want >= 0 && want != int'(dut.u_result.mb_bits))) begin
         errors++;
         if (errors < 10) begin
-          $display("tb_rec_mb: macroblock size %0d, model %0d", dut.mb_bits, want);
+          $display("tb_rec_mb: macroblock size %0d, model %0d", dut.u_result.mb_bits, want);
         end
       end
       if (want >= 0) sizes_checked++;
@@ -1189,6 +1344,9 @@ module tb_rec_mb
     pcm_seen = 0;
     coded_seen = 0;
     near_seen = 0;
+    forced_skip_seen = 0;
+    forced_intra_seen = 0;
+    forced_fallback_seen = 0;
     sizes_checked = 0;
     foreach (types_seen[i]) types_seen[i] = 0;
     done_o = 1'b0;
@@ -1197,6 +1355,9 @@ module tb_rec_mb
     busy_max_o = 0;
     pcm_o = 0;
     near_o = 0;
+    forced_skip_o = 0;
+    forced_intra_o = 0;
+    forced_fallback_o = 0;
     width_mbs = Width;
     height_mbs = Height;
     wait (start_i);
@@ -1207,9 +1368,12 @@ module tb_rec_mb
       int total;
       int sf;
       int second_slice;
+      int force_from;
       total = width_mbs * height_mbs;
       sf = 0;
       second_slice = $urandom_range(total - 1);
+      force_from = total;
+      if (force_pct_i > 0 && $urandom_range(99) < force_pct_i) force_from = $urandom_range(total - 1);
       p_picture = p_only_i || (n % 3 != 0);
       chroma_offset = int'($urandom_range(24)) - 12;
       pic = '0;
@@ -1230,8 +1394,10 @@ module tb_rec_mb
         qp = qp_low_i + int'($urandom_range(qp_high_i - qp_low_i));
         if (cur == second_slice && cur != 0) sf = cur;
         make_mb(cur, sf, qp, tok, fr, ir, px);
+        if (cur >= force_from) force_mb(cur, sf, tok, fr, ir);
         exp_md.push_back(make_md(fr, p_picture));
-        model_mb(tok, fr, ir, px);
+        if (tok.forced) model_forced_mb(tok, fr, px);
+        else model_mb(tok, fr, ir, px);
         send_mb(fr, ir, px);
       end
       // Pictures do not overlap
@@ -1254,6 +1420,9 @@ module tb_rec_mb
     busy_max_o = busy_max;
     pcm_o = pcm_seen;
     near_o = near_seen;
+    forced_skip_o = forced_skip_seen;
+    forced_intra_o = forced_intra_seen;
+    forced_fallback_o = forced_fallback_seen;
     done_o = 1'b1;
   end
 

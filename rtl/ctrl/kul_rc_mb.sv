@@ -1,0 +1,314 @@
+// Macroblock side of kul_rc: the QP of each issued macroblock from the bits committed
+// Lag macroblocks earlier, the forcing rule against a CPB underflow, and the QP sum of the
+// committed macroblocks for the picture average.
+module kul_rc_mb
+  import kul_pkg::*;
+#(
+  parameter cfg_t Cfg = EncCfg,
+  parameter int unsigned FullWidth = 56,
+  parameter int unsigned TargetWidth = 50,
+  parameter int unsigned SumQpWidth = 22
+) (
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic                          pic_start_i,
+  input  logic                          rc_on_i,
+  input  logic               [15:0]     num_mbs_i,
+  input  qp_t                           frame_qp_i,
+  input  qp_t                           qp_min_i,
+  input  qp_t                           qp_max_i,
+  input  logic               [ 3:0]     qp_step_i,
+  input  logic                          pic_ready_i,
+  input  qp_t                           qp_pic_i,
+  input  logic               [ 5:0]     target_len_i,
+  input  logic               [TargetWidth-1:0] mb_target_i,
+  input  logic                          limit_load_i,
+  input  logic signed        [FullWidth-1:0] full_i,
+  input  logic                          qp_req_valid_i,
+  output logic                          qp_req_ready_o,
+  input  rc_qp_req_t                    qp_req_i,
+  output logic                          qp_valid_o,
+  output qp_t                           qp_o,
+  output logic                          qp_forced_o,
+  input  logic                          commit_valid_i,
+  // Commits arrive in address order and only of the current epoch
+  // verilator lint_off UNUSEDSIGNAL
+  input  commit_t                       commit_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic               [SumQpWidth-1:0] sum_qp_o
+);
+
+  localparam int unsigned Lag = Cfg.rc_lag;
+  localparam int unsigned TableDepth = 2 * Lag;
+  localparam int unsigned SlotWidth = $clog2(TableDepth);
+
+  // Underflow bound terms: bits in flight per lagging macroblock, bits of a forced
+  // macroblock and the picture's fixed overhead
+  localparam int unsigned ForceNeedWidth = 35;
+  localparam int unsigned ForceLimitWidth = ForceNeedWidth + 1;
+  localparam int unsigned ForceInFlightBits = 3300;
+  localparam int unsigned ForceTailShift = 4;
+  localparam int unsigned ForceOverheadBits = 1024;
+
+  typedef logic signed [FullWidth-1:0] full_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [ForceNeedWidth-1:0] need_t;
+  typedef logic signed [ForceLimitWidth-1:0] force_limit_t;
+
+  typedef enum logic [2:0] {
+    MbIdle,
+    MbWait,
+    MbDiff,
+    MbShift,
+    MbClip,
+    MbOut
+  } mb_state_e;
+
+  function automatic qp_t clip_qp(input logic signed [7:0] value, input qp_t low, input qp_t high);
+    if (value < $signed({2'b0, low})) begin
+      return low;
+    end else if (value > $signed({2'b0, high})) begin
+      return high;
+    end
+    return qp_t'(value);
+  endfunction
+
+  // Twice the fullness, saturated to the range that three times a need can reach
+  function automatic force_limit_t force_limit(input full_t fullness);
+    if (fullness < 0) return '1;
+    if ((fullness >>> (ForceNeedWidth - 1)) != 0) return {1'b0, {ForceNeedWidth{1'b1}}};
+    return force_limit_t'(fullness <<< 1);
+  endfunction
+
+  // Limit of the picture, taken with the picture QP
+  force_limit_t force_limit_q;
+  logic [SumQpWidth-1:0] sum_qp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_limit_q <= '0;
+    end else if (limit_load_i) begin
+      force_limit_q <= force_limit(full_i);
+    end
+  end
+
+  // Per-address tables indexed by the low address bits. Commits come in address order and
+  // fill the running sums, and a request reads the sums at its lagging macroblock, so a
+  // macroblock issued again after a slice restart gets the same answer as the first time.
+  logic [TableDepth-1:0][31:0] cum_bits_q;
+  logic [TableDepth-1:0][FullWidth-1:0] cum_linear_q;
+  qp_t [TableDepth-1:0] qp_table_q;
+  logic [31:0] commit_sum_q;
+  logic [FullWidth-1:0] commit_linear_q;
+  mb_addr_t committed_q;
+  slot_t commit_slot;
+  logic [31:0] commit_sum_next;
+  logic [FullWidth-1:0] commit_linear_next;
+
+  assign commit_slot = slot_t'(commit_i.addr);
+  assign commit_sum_next = commit_sum_q + 32'(commit_i.bits);
+  assign commit_linear_next = commit_linear_q + FullWidth'(mb_target_i);
+
+  // The average QP counts committed macroblocks only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= '0;
+      commit_sum_q <= '0;
+      commit_linear_q <= '0;
+      sum_qp_q <= '0;
+    end else if (pic_start_i) begin
+      committed_q <= '0;
+      commit_sum_q <= '0;
+      commit_linear_q <= '0;
+      sum_qp_q <= '0;
+    end else if (commit_valid_i) begin
+      committed_q <= committed_q + 1'b1;
+      commit_sum_q <= commit_sum_next;
+      commit_linear_q <= commit_linear_next;
+      sum_qp_q <= sum_qp_q + SumQpWidth'(qp_table_q[commit_slot]);
+    end
+  end
+
+  // Macroblock QP and forcing pipeline
+  mb_state_e mb_state_q;
+  mb_addr_t mb_next_q;
+  mb_addr_t req_addr_q;
+  mb_addr_t lag_addr_q;
+  logic early_q;
+  logic [19:0] tail_q;
+  logic [19:0] in_flight_q;
+  logic [31:0] lag_bits_q;
+  logic [FullWidth-1:0] lag_linear_q;
+  logic [20:0] fixed_need_q;
+  need_t need_q;
+  need_t need3_q;
+  full_t gap_q;
+  logic signed [4:0] step_adjust_q;
+  qp_t mb_qp_q;
+  logic over_q;
+  logic qp_valid_q;
+  logic qp_forced_q;
+  logic forced_seen_q;
+  mb_addr_t forced_first_q;
+  logic accept;
+  logic lag_ready;
+  full_t gap_shifted;
+  full_t step_limit;
+  logic [$clog2(Lag)-1:0] in_flight_mbs;
+
+  assign qp_req_ready_o = pic_ready_i && (mb_state_q == MbIdle) && !pic_start_i;
+  assign accept = qp_req_valid_i && qp_req_ready_o;
+  assign lag_ready = early_q || (committed_q > lag_addr_q);
+  assign step_limit = full_t'(qp_step_i);
+  assign gap_shifted = gap_q >>> ((target_len_i > 6'd4) ? target_len_i - 6'd4 : 6'd0);
+  assign in_flight_mbs = (qp_req_i.addr < mb_addr_t'(Lag - 1)) ? $bits(in_flight_mbs)'(qp_req_i.addr) :
+                         $bits(in_flight_mbs)'(Lag - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mb_state_q <= MbIdle;
+      mb_next_q <= '0;
+      req_addr_q <= '0;
+      lag_addr_q <= '0;
+      early_q <= 1'b0;
+      tail_q <= '0;
+      in_flight_q <= '0;
+      lag_bits_q <= '0;
+      lag_linear_q <= '0;
+      fixed_need_q <= '0;
+      need_q <= '0;
+      need3_q <= '0;
+      gap_q <= '0;
+      step_adjust_q <= '0;
+      mb_qp_q <= '0;
+      over_q <= 1'b0;
+      qp_valid_q <= 1'b0;
+      qp_forced_q <= 1'b0;
+      forced_seen_q <= 1'b0;
+      forced_first_q <= '0;
+    end else if (pic_start_i) begin
+      mb_state_q <= MbIdle;
+      mb_next_q <= '0;
+      qp_valid_q <= 1'b0;
+      qp_forced_q <= 1'b0;
+      forced_seen_q <= 1'b0;
+    end else begin
+      qp_valid_q <= 1'b0;
+      case (mb_state_q)
+        MbIdle: begin
+          if (accept) begin
+            mb_next_q <= qp_req_i.addr + 1'b1;
+            req_addr_q <= qp_req_i.addr;
+            lag_addr_q <= qp_req_i.addr - mb_addr_t'(Lag);
+            early_q <= (32'(qp_req_i.addr) < Lag);
+            tail_q <= 20'(num_mbs_i - qp_req_i.addr) << ForceTailShift;
+            in_flight_q <= 20'(in_flight_mbs * ForceInFlightBits);
+            if (!rc_on_i) begin
+              mb_qp_q <= frame_qp_i;
+              over_q <= 1'b0;
+              mb_state_q <= MbOut;
+            end else begin
+              mb_state_q <= MbWait;
+            end
+          end
+        end
+
+        // Macroblocks from Lag on wait for the commit Lag macroblocks back
+        MbWait: begin
+          if (lag_ready) begin
+            lag_bits_q <= early_q ? '0 : cum_bits_q[slot_t'(lag_addr_q)];
+            lag_linear_q <= early_q ? '0 : cum_linear_q[slot_t'(lag_addr_q)];
+            fixed_need_q <= 21'(tail_q) + 21'(in_flight_q) + 21'(ForceOverheadBits);
+            mb_state_q <= MbDiff;
+          end
+        end
+        MbDiff: begin
+          gap_q <= full_t'(lag_bits_q) - full_t'(lag_linear_q);
+          need_q <= need_t'(lag_bits_q) + need_t'(fixed_need_q);
+          mb_state_q <= MbShift;
+        end
+        MbShift: begin
+          if (gap_shifted > step_limit) begin
+            step_adjust_q <= $signed({1'b0, qp_step_i});
+          end else if (gap_shifted < -step_limit) begin
+            step_adjust_q <= -$signed({1'b0, qp_step_i});
+          end else begin
+            step_adjust_q <= 5'(gap_shifted);
+          end
+          need3_q <= need_q + (need_q << 1);
+          mb_state_q <= MbClip;
+        end
+        MbClip: begin
+          if (early_q) begin
+            mb_qp_q <= qp_pic_i;
+          end else begin
+            mb_qp_q <= clip_qp(
+                $signed(
+                    {2'b00, qp_pic_i}
+                ) + 8'(step_adjust_q),
+                qp_min_i,
+                qp_max_i
+            );
+          end
+          over_q <= $signed({1'b0, need3_q}) > force_limit_q;
+          mb_state_q <= MbOut;
+        end
+
+        // Forcing is sticky from the lowest forced address, which a reissued macroblock
+        // below it finds again by the same formula
+        MbOut: begin
+          qp_valid_q <= 1'b1;
+          qp_forced_q <= over_q || (forced_seen_q && (forced_first_q < req_addr_q));
+          if (over_q && (!forced_seen_q || (req_addr_q < forced_first_q))) begin
+            forced_seen_q  <= 1'b1;
+            forced_first_q <= req_addr_q;
+          end
+          mb_state_q <= MbIdle;
+        end
+        default: mb_state_q <= MbIdle;
+      endcase
+    end
+  end
+
+  // Table writes
+  always_ff @(posedge clk_i) begin
+    if (commit_valid_i) begin
+      cum_bits_q[commit_slot]   <= commit_sum_next;
+      cum_linear_q[commit_slot] <= commit_linear_next;
+    end
+    if (mb_state_q == MbOut) begin
+      qp_table_q[slot_t'(req_addr_q)] <= mb_qp_q;
+    end
+  end
+
+  assign qp_valid_o = qp_valid_q;
+  assign qp_o = mb_qp_q;
+  assign qp_forced_o = qp_forced_q;
+  assign sum_qp_o = sum_qp_q;
+
+`ifndef SYNTHESIS
+  commits_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_i |-> commit_i.addr == committed_q)
+  else $error("kul_rc: commit of %0d, expected %0d", commit_i.addr, committed_q);
+  requests_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |-> (qp_req_i.addr <= mb_next_q) && (qp_req_i.addr >= committed_q))
+  else $error("kul_rc: QP request for %0d, next %0d, committed %0d", qp_req_i.addr, mb_next_q,
+               committed_q);
+  lag_entry_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mb_state_q == MbWait) && lag_ready && !early_q |-> 32'(committed_q - lag_addr_q) <= TableDepth)
+  else $error("kul_rc: commit table overwritten before its request");
+  qp_entry_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_valid_i && rc_on_i |-> 32'(mb_next_q - commit_i.addr) <= TableDepth)
+  else $error("kul_rc: QP table overwritten before its commit");
+  forced_needs_rc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) qp_valid_o && qp_forced_o |-> rc_on_i)
+  else $error("kul_rc: forced macroblock with rate control off");
+  qp_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) qp_valid_o |-> 32'(qp_o) <= 51)
+  else $error("kul_rc: QP %0d out of range", qp_o);
+`endif
+
+endmodule

@@ -1,0 +1,153 @@
+// Intra neighbours of the current block or macroblock, and the intra predictors fed from them
+module kul_rec_nbr
+  import kul_pkg::*;
+  import kul_rec_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            block8_i,
+    input  logic          [ 3:0]            blk_i,
+    input  intra_choice_t                   modes_i,
+    input  logic                            chroma_i,
+    input  logic          [ 3:0]            row_i,
+    input  logic          [15:0][15:0][7:0] rec_luma_i,
+    input  logic          [15:0][ 7:0]      up_luma_i,
+    input  logic          [15:0][ 7:0]      up_chroma_i,
+    input  logic          [15:0][ 7:0]      up_right_luma_i,
+    input  logic          [ 7:0]            up_left_luma_i,
+    input  logic          [ 1:0][ 7:0]      up_left_chroma_i,
+    input  logic          [15:0][ 7:0]      left_luma_i,
+    input  logic          [ 1:0][ 7:0][7:0] left_chroma_i,
+    input  logic                            left_avail_i,
+    input  logic                            up_avail_i,
+    input  logic                            up_right_avail_i,
+    input  logic                            up_left_avail_i,
+    output logic          [ 3:0]            blk_x0_o,
+    output logic          [ 3:0]            blk_y0_o,
+    output logic          [15:0][ 7:0]      pred4_o,
+    output logic          [63:0][ 7:0]      pred8_o,
+    output logic          [15:0][ 7:0]      pred_row_o
+);
+
+  logic [3:0] blk_x0, blk_y0;
+  logic [3:0] blk_mode;
+  logic [15:0][7:0] nb_top;
+  logic [7:0][7:0] nb_left;
+  logic [7:0] nb_corner;
+  logic nb_top_avail, nb_left_avail, nb_corner_avail, nb_top_right_avail;
+
+  assign blk_x0   = block8_i ? {blk_i[0], 3'b000} : blk4_pos(blk_i) [3:0];
+  assign blk_y0   = block8_i ? {blk_i[1], 3'b000} : blk4_pos(blk_i) [7:4];
+  assign blk_mode = block8_i ? modes_i.i8_modes[blk_i[1:0]] : modes_i.i4_modes[blk_i];
+  assign blk_x0_o = blk_x0;
+  assign blk_y0_o = blk_y0;
+
+  // Neighbours of the current 4x4 or 8x8 block with the upper-right substitution
+  always_comb begin
+    int size;
+    size = block8_i ? 8 : 4;
+    nb_top_avail = (blk_y0 != '0) || up_avail_i;
+    nb_left_avail = (blk_x0 != '0) || left_avail_i;
+    if (blk_x0 == '0 && blk_y0 == '0) nb_corner_avail = up_left_avail_i;
+    else if (blk_x0 == '0) nb_corner_avail = left_avail_i;
+    else if (blk_y0 == '0) nb_corner_avail = up_avail_i;
+    else nb_corner_avail = 1'b1;
+    if (block8_i) begin
+      case (blk_i[1:0])
+        2'd0: nb_top_right_avail = up_avail_i;
+        2'd1: nb_top_right_avail = up_right_avail_i;
+        2'd2: nb_top_right_avail = 1'b1;
+        default: nb_top_right_avail = 1'b0;
+      endcase
+    end else if (blk_i == 4'd3 || blk_i == 4'd7 || blk_i == 4'd11 || blk_i == 4'd13 ||
+                 blk_i == 4'd15) begin
+      nb_top_right_avail = 1'b0;
+    end else if (blk_y0 == '0) begin
+      nb_top_right_avail = (blk_x0 == 4'd12) ? up_right_avail_i : up_avail_i;
+    end else begin
+      nb_top_right_avail = 1'b1;
+    end
+
+    nb_top = '0;
+    for (int i = 0; i < 16; i++) begin
+      logic [4:0] x;
+      x = 5'(blk_x0) + 5'(i);
+      if (i < size || nb_top_right_avail) begin
+        if (blk_y0 == '0) begin
+          nb_top[i] = x[4] ? up_right_luma_i[x[3:0]] : up_luma_i[x[3:0]];
+        end else begin
+          nb_top[i] = rec_luma_i[blk_y0-4'd1][x[3:0]];
+        end
+      end
+    end
+    if (!nb_top_right_avail) begin
+      for (int i = 4; i < 16; i++) begin
+        if (i >= size) nb_top[i] = nb_top[size-1];
+      end
+    end
+
+    for (int i = 0; i < 8; i++) begin
+      logic [3:0] y;
+      y = blk_y0 + 4'(i);
+      nb_left[i] = (blk_x0 == '0) ? left_luma_i[y] : rec_luma_i[y][blk_x0-4'd1];
+    end
+
+    if (blk_x0 == '0 && blk_y0 == '0) nb_corner = up_left_luma_i;
+    else if (blk_x0 == '0) nb_corner = left_luma_i[blk_y0-4'd1];
+    else if (blk_y0 == '0) nb_corner = up_luma_i[blk_x0-4'd1];
+    else nb_corner = rec_luma_i[blk_y0-4'd1][blk_x0-4'd1];
+  end
+
+  kul_rec_ipred_nxn #(
+      .N(4)
+  ) u_ipred4 (
+      .clk_i         (clk_i),
+      .mode_i        (blk_mode),
+      .top_i         (nb_top[7:0]),
+      .left_i        (nb_left[3:0]),
+      .corner_i      (nb_corner),
+      .top_avail_i   (nb_top_avail),
+      .left_avail_i  (nb_left_avail),
+      .corner_avail_i(nb_corner_avail),
+      .pred_o        (pred4_o)
+  );
+
+  kul_rec_ipred_nxn #(
+      .N(8)
+  ) u_ipred8 (
+      .clk_i         (clk_i),
+      .mode_i        (blk_mode),
+      .top_i         (nb_top),
+      .left_i        (nb_left),
+      .corner_i      (nb_corner),
+      .top_avail_i   (nb_top_avail),
+      .left_avail_i  (nb_left_avail),
+      .corner_avail_i(nb_corner_avail),
+      .pred_o        (pred8_o)
+  );
+
+  // 16x16 and chroma rows
+  logic [1:0][7:0][7:0] chroma_top;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < 8; k++) chroma_top[p][k] = up_chroma_i[2*k+p];
+    end
+  end
+
+  kul_rec_ipred16 u_ipred16 (
+      .clk_i          (clk_i),
+      .chroma_i       (chroma_i),
+      .mode_i         (chroma_i ? modes_i.chroma_mode : modes_i.i16_mode),
+      .row_i          (row_i),
+      .luma_top_i     (up_luma_i),
+      .luma_left_i    (left_luma_i),
+      .luma_corner_i  (up_left_luma_i),
+      .chroma_top_i   (chroma_top),
+      .chroma_left_i  (left_chroma_i),
+      .chroma_corner_i(up_left_chroma_i),
+      .top_avail_i    (up_avail_i),
+      .left_avail_i   (left_avail_i),
+      .row_o          (pred_row_o)
+  );
+
+endmodule
