@@ -1,5 +1,7 @@
 rtl/ctrl/kul_regs.sv
+rtl/ctrl/kul_mb_slice.sv
 rtl/ctrl/kul_mb_ctrl.sv
 rtl/ctrl/kul_rc_mul.sv
 rtl/ctrl/kul_rc_div.sv
+rtl/ctrl/kul_rc_mb.sv
 rtl/ctrl/kul_rc.sv

@@ -104,8 +104,17 @@
 #define KUL_FRAME_RATE_DEN_SHIFT 16
 #define KUL_FRAME_RATE_DEN_MASK  (0xFFFFu << KUL_FRAME_RATE_DEN_SHIFT)
 
-/* SLICE_MAX */
+/* SLICE_MAX: 0 for one slice a picture, otherwise at least KUL_SLICE_MAX_MIN (frame
+   encoder only) */
 #define KUL_SLICE_MAX_BYTES_MASK 0xFFFFu
+#define KUL_SLICE_MAX_MIN        640u
+
+/* Intra build: coded width at least two macroblocks, width a multiple of 4 pixels */
+#define KUL_INTRA_MIN_WIDTH_MBS  2u
+#define KUL_INTRA_WIDTH_ALIGN    4u
+
+/* An IDR command with rate control on needs 3 * (16 * mbs + 1024) <= 2 * (CPB_SIZE >> 1) */
+#define KUL_CPB_MIN_BITS(mbs)    (3u * (16u * (mbs) + 1024u))
 
 /* DEBLOCK, offsets are two's complement in their fields */
 #define KUL_DEBLOCK_DISABLE                 (1u << 0)

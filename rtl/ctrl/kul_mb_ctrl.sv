@@ -1,15 +1,17 @@
 // Picture and macroblock sequencer. It pops a command, broadcasts the picture context
-// with pic_start_o and, once rate control has the picture QP, issues the macroblocks in
-// raster order. The QP of the next macroblock is fetched from kul_rc while the current
-// token waits in the issue slot for the row interlock on the final bus. The picture
-// ends when kul_nal and kul_dbf report it done, and its record goes to the done queue.
-// On an abort or AXI error we keep issuing the rest of the picture under stopped_o,
-// which kul_fetch answers without reading the source, because kul_rec and kul_nal only
-// return to idle at the end of a whole picture. The queued commands are then discarded.
+// with pic_start_o and issues the macroblocks in raster order, asking kul_rc for each QP
+// while the previous token waits in the issue slot for the row interlock and, with a
+// slice limit, for the early slice close check. A restart from kul_nal bumps the epoch,
+// drops the slot and reissues from its address as a new slice. A stop also bumps the
+// epoch and then waits for the pipeline to drain and for kul_nal and kul_dbf to end the
+// picture.
 module kul_mb_ctrl
   import kul_pkg::*;
 #(
-  parameter cfg_t Cfg = EncCfg
+  parameter cfg_t Cfg = EncCfg,
+  // Clear this only with a kul_nal that cannot end a picture early on stop_i. We then
+  // issue the rest of a stopped picture, which kul_fetch answers without source reads.
+  parameter bit DropOnStop = 1'b1
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
@@ -26,6 +28,7 @@ module kul_mb_ctrl
   input  logic              resume_i,
   output logic              halted_o,
   output logic              stopped_o,
+  output epoch_t            epoch_o,
   output logic              issue_valid_o,
   input  logic              issue_ready_i,
   output mb_token_t         issue_o,
@@ -34,16 +37,30 @@ module kul_mb_ctrl
   output rc_qp_req_t        qp_req_o,
   input  logic              qp_valid_i,
   input  qp_t               qp_i,
+  input  logic              qp_forced_i,
   input  logic              rc_pic_ready_i,
   input  qp_t               avg_qp_i,
   input  logic              cpb_underflow_i,
   input  logic              final_valid_i,
   input  mb_addr_t          final_addr_i,
+  input  epoch_t            final_epoch_i,
+  input  logic              commit_valid_i,
+  // Commits carry their epoch for kul_rc, and arrive here in address order anyway
+  // verilator lint_off UNUSEDSIGNAL
+  input  commit_t           commit_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic              restart_valid_i,
+  input  mb_addr_t          restart_addr_i,
   input  logic              nal_pic_done_i,
   input  logic       [31:0] nal_pic_bytes_i,
   input  logic       [31:0] nal_pic_offset_i,
   input  logic              dbf_pic_done_i
 );
+
+  localparam int unsigned Lag = Cfg.rc_lag;
+  localparam bit IntraOnly = (Cfg.intra_only != 0);
+  localparam int unsigned PlaceDepth = 16;
+  localparam int unsigned PlaceWidth = $clog2(PlaceDepth);
 
   typedef logic [MbXWidth:0] width_mbs_t;
   typedef logic [MbYWidth:0] height_mbs_t;
@@ -54,8 +71,8 @@ module kul_mb_ctrl
     StSetup,
     StStart,
     StWaitRc,
-    StIssue,
-    StDrain,
+    StRun,
+    StStop,
     StDone,
     StDiscard
   } state_e;
@@ -67,8 +84,19 @@ module kul_mb_ctrl
     FrontEnd
   } front_e;
 
+  typedef enum logic [1:0] {
+    SlotEmpty,
+    SlotCheck,
+    SlotClose,
+    SlotReady
+  } slot_e;
+
+  typedef struct packed {
+    mb_x_t x;
+    mb_y_t y;
+  } place_t;
+
   state_e state_q;
-  front_e front_q;
   pic_t pic_q;
   logic halted_q;
   logic stopped_q;
@@ -79,65 +107,91 @@ module kul_mb_ctrl
   logic [31:0] nal_bytes_q;
   logic [31:0] nal_offset_q;
   mb_count_t finished_q;
+  mb_count_t in_flight_q;
 
   // Front: QP request for the next macroblock
+  front_e front_q;
   mb_addr_t next_addr_q;
   mb_x_t next_x_q;
   mb_y_t next_y_q;
   qp_t hold_qp_q;
+  logic hold_forced_q;
+  logic discard_q;
 
   // Issue slot
-  mb_token_t slot_q;
-  logic slot_full_q;
+  slot_e slot_q;
+  mb_token_t slot_token_q;
   logic slot_wait_q;
   mb_count_t slot_need_q;
+  mb_addr_t slice_first_q;
 
-  logic running;
+  // Positions of recent tokens, looked up by a restart
+  place_t place_q[PlaceDepth];
+
   logic stop;
+  logic restart;
   logic pop;
-  logic issue_fire;
+  logic running;
+  logic slice_limit;
+  mb_count_t committed;
+  logic lag_committed;
+  logic qp_arrived;
   logic qp_ready;
   qp_t slot_qp;
+  logic slot_forced;
   logic slot_load;
   logic front_last;
-  logic issue_done;
+  logic issue_fire;
   logic interlock_ok;
+  logic check_done;
+  logic check_close;
+  logic final_current;
 
-  assign running = (state_q == StIssue);
-  assign stop = abort_i && (state_q inside {StSetup, StStart, StWaitRc, StIssue, StDrain})
-      && !stopped_q;
   assign pop = cmd_valid_i && cmd_ready_o;
+  assign stop = abort_i && !stopped_q && (state_q inside {StSetup, StStart, StWaitRc, StRun});
+  assign restart = restart_valid_i && (state_q == StRun) && !stopped_q && !stop;
+  assign running = (state_q == StRun) && (!stopped_q || !DropOnStop);
+  assign slice_limit = !IntraOnly && (pic_q.cmd.seq.slice_max_bytes != '0);
+
+  // With a slice limit the QP of m is only asked for once m - D has committed. kul_rc
+  // then always answers, and a request that a restart makes stale can be drained.
+  assign lag_committed = !slice_limit || (32'(next_addr_q) < Lag)
+      || (committed + mb_count_t'(Lag) > mb_count_t'(next_addr_q));
 
   // Front and slot handoff
-  assign qp_ready = running
-      && (((front_q == FrontWait) && qp_valid_i) || (front_q == FrontHold));
+  assign qp_arrived = (front_q == FrontWait) && qp_valid_i && !discard_q;
+  assign qp_ready = running && (qp_arrived || (front_q == FrontHold));
   assign slot_qp = (front_q == FrontHold) ? hold_qp_q : qp_i;
+  assign slot_forced = (front_q == FrontHold) ? hold_forced_q : qp_forced_i;
   assign issue_fire = issue_valid_o && issue_ready_i;
-  assign slot_load = qp_ready && (!slot_full_q || issue_fire);
+  assign slot_load = qp_ready && ((slot_q == SlotEmpty) || issue_fire) && !restart;
   assign front_last = (32'(next_addr_q) + 1 == 32'(pic_q.num_mbs));
-  assign issue_done = (front_q == FrontEnd) && !slot_full_q;
 
   // Row interlock: the upper-right macroblock, or the upper one in the last column,
   // must have left kul_rec
   assign interlock_ok = !slot_wait_q || (finished_q >= slot_need_q);
 
-  assign qp_req_valid_o = running && (front_q == FrontReq);
+  assign qp_req_valid_o = running && (front_q == FrontReq) && lag_committed;
   assign qp_req_o = '{addr: next_addr_q};
-  assign issue_valid_o = running && slot_full_q && interlock_ok;
-  assign issue_o = slot_q;
+  assign issue_valid_o = running && (slot_q == SlotReady) && interlock_ok;
+  assign issue_o = slot_token_q;
+  assign epoch_o = epoch_q;
 
   // Token for the slot
   mb_token_t load_token;
   mb_count_t load_need;
+  logic row_start;
 
   always_comb begin
+    row_start = (next_x_q == '0);
     load_token = '0;
     load_token.addr = next_addr_q;
     load_token.x = next_x_q;
     load_token.y = next_y_q;
-    load_token.slice_first = '0;
+    load_token.slice_first = (IntraOnly && row_start) ? next_addr_q : slice_first_q;
     load_token.qp = slot_qp;
     load_token.epoch = epoch_q;
+    load_token.forced = slot_forced;
     load_token.last = front_last;
 
     if (9'(next_x_q) + 9'd1 == pic_q.width_mbs) begin
@@ -148,6 +202,10 @@ module kul_mb_ctrl
   end
 
   // Picture sequencing
+  logic drained;
+
+  assign drained = nal_done_q && dbf_done_q && (in_flight_q == '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q   <= StIdle;
@@ -164,17 +222,21 @@ module kul_mb_ctrl
         StSetup: state_q <= StStart;
         StStart: state_q <= StWaitRc;
         StWaitRc: begin
-          if (rc_pic_ready_i) begin
-            state_q <= StIssue;
+          if ((stopped_q || stop) && DropOnStop) begin
+            state_q <= StStop;
+          end else if (rc_pic_ready_i) begin
+            state_q <= StRun;
           end
         end
-        StIssue: begin
-          if (issue_done) begin
-            state_q <= StDrain;
+        StRun: begin
+          if ((stopped_q || stop) && DropOnStop) begin
+            state_q <= StStop;
+          end else if (drained) begin
+            state_q <= StDone;
           end
         end
-        StDrain: begin
-          if (nal_done_q && dbf_done_q) begin
+        StStop: begin
+          if (drained) begin
             state_q <= StDone;
           end
         end
@@ -192,9 +254,12 @@ module kul_mb_ctrl
         default: state_q <= StIdle;
       endcase
 
+      if (stop || restart) begin
+        epoch_q <= epoch_q + 1'b1;
+      end
+
       if (stop) begin
         stopped_q <= 1'b1;
-        epoch_q   <= epoch_q + 1'b1;
       end else if (state_q == StIdle) begin
         stopped_q <= 1'b0;
       end
@@ -241,7 +306,11 @@ module kul_mb_ctrl
 
   assign pic_o = pic_q;
 
-  // Completion reports of the picture
+  // Completion reports and the interlock count. Finish notices of another epoch belong
+  // to macroblocks that a restart dropped, and everything below the restart address has
+  // already finished. A stop also bumps the epoch, but then every notice still counts.
+  assign final_current = final_valid_i && ((final_epoch_i == epoch_q) || stopped_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nal_done_q   <= 1'b0;
@@ -262,9 +331,20 @@ module kul_mb_ctrl
       if (dbf_pic_done_i) begin
         dbf_done_q <= 1'b1;
       end
-      if (final_valid_i) begin
+      if (restart) begin
+        finished_q <= mb_count_t'(restart_addr_i);
+      end else if (final_current) begin
         finished_q <= mb_count_t'(final_addr_i) + 1'b1;
       end
+    end
+  end
+
+  // Every issued token leaves kul_rec exactly once, whatever its epoch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + mb_count_t'(issue_fire) - mb_count_t'(final_valid_i);
     end
   end
 
@@ -276,20 +356,49 @@ module kul_mb_ctrl
       next_x_q <= '0;
       next_y_q <= '0;
       hold_qp_q <= '0;
-    end else if (!running) begin
+      hold_forced_q <= 1'b0;
+      discard_q <= 1'b0;
+    end else if (pic_start_o) begin
       front_q <= FrontReq;
       next_addr_q <= '0;
       next_x_q <= '0;
       next_y_q <= '0;
-    end else begin
+      discard_q <= 1'b0;
+    end else if (restart) begin
+      next_addr_q <= restart_addr_i;
+      next_x_q <= place_q[restart_addr_i[PlaceWidth-1:0]].x;
+      next_y_q <= place_q[restart_addr_i[PlaceWidth-1:0]].y;
+      case (front_q)
+        FrontWait: begin
+          if (qp_valid_i) begin
+            front_q   <= FrontReq;
+            discard_q <= 1'b0;
+          end else begin
+            discard_q <= 1'b1;
+          end
+        end
+        FrontReq: begin
+          if (qp_req_valid_o && qp_req_ready_i) begin
+            front_q   <= FrontWait;
+            discard_q <= 1'b1;
+          end
+        end
+        default: front_q <= FrontReq;
+      endcase
+    end else if (running) begin
       case (front_q)
         FrontReq: begin
-          if (qp_req_ready_i) begin
+          if (qp_req_valid_o && qp_req_ready_i) begin
             front_q <= FrontWait;
           end
         end
         FrontWait, FrontHold: begin
-          if (slot_load) begin
+          if ((front_q == FrontWait) && discard_q) begin
+            if (qp_valid_i) begin
+              front_q   <= FrontReq;
+              discard_q <= 1'b0;
+            end
+          end else if (slot_load) begin
             front_q <= front_last ? FrontEnd : FrontReq;
             next_addr_q <= next_addr_q + 1'b1;
             if (9'(next_x_q) + 9'd1 == pic_q.width_mbs) begin
@@ -298,9 +407,10 @@ module kul_mb_ctrl
             end else begin
               next_x_q <= next_x_q + 1'b1;
             end
-          end else if (qp_ready && (front_q == FrontWait)) begin
-            front_q   <= FrontHold;
+          end else if (qp_arrived) begin
+            front_q <= FrontHold;
             hold_qp_q <= qp_i;
+            hold_forced_q <= qp_forced_i;
           end
         end
         FrontEnd: ;
@@ -309,24 +419,84 @@ module kul_mb_ctrl
     end
   end
 
-  // Issue slot
+  // Issue slot. A slot token waits for the early close check, which may make it the first
+  // macroblock of a new slice, and then for the interlock.
+  logic check_start;
+  logic slice_start;
+  mb_addr_t slice_start_addr;
+
+  assign check_start = running && (slot_q == SlotCheck) && slice_limit;
+  assign slice_start = restart || (check_done && check_close && (slot_q == SlotClose) && running);
+  assign slice_start_addr = restart ? restart_addr_i : slot_token_q.addr;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q <= '0;
-      slot_full_q <= 1'b0;
+      slot_q <= SlotEmpty;
+      slot_token_q <= '0;
       slot_wait_q <= 1'b0;
       slot_need_q <= '0;
-    end else if (!running) begin
-      slot_full_q <= 1'b0;
-    end else if (slot_load) begin
-      slot_q <= load_token;
-      slot_full_q <= 1'b1;
-      slot_wait_q <= (next_y_q != '0);
-      slot_need_q <= load_need;
-    end else if (issue_fire) begin
-      slot_full_q <= 1'b0;
+      slice_first_q <= '0;
+      for (int i = 0; i < PlaceDepth; i++) begin
+        place_q[i] <= '0;
+      end
+    end else if (pic_start_o || ((stop || stopped_q) && DropOnStop)) begin
+      slot_q <= SlotEmpty;
+      slice_first_q <= '0;
+    end else if (restart) begin
+      slot_q <= SlotEmpty;
+      slice_first_q <= restart_addr_i;
+    end else begin
+      case (slot_q)
+        SlotCheck: slot_q <= slice_limit ? SlotClose : SlotReady;
+        SlotClose: begin
+          if (check_done) begin
+            slot_q <= SlotReady;
+            if (check_close) begin
+              slot_token_q.slice_first <= slot_token_q.addr;
+              slice_first_q <= slot_token_q.addr;
+            end
+          end
+        end
+        default:   ;
+      endcase
+
+      if (issue_fire) begin
+        slot_q <= SlotEmpty;
+      end
+
+      if (slot_load) begin
+        slot_q <= SlotCheck;
+        slot_token_q <= load_token;
+        slot_wait_q <= !IntraOnly && (next_y_q != '0);
+        slot_need_q <= load_need;
+        place_q[next_addr_q[PlaceWidth-1:0]] <= '{x: next_x_q, y: next_y_q};
+        if (IntraOnly && row_start) begin
+          slice_first_q <= next_addr_q;
+        end
+      end
     end
   end
+
+  kul_mb_slice #(
+    .Cfg(Cfg)
+  ) u_slice (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .pic_start_i       (pic_start_o),
+    .slice_max_i       (slice_limit ? pic_q.cmd.seq.slice_max_bytes : 16'd0),
+    .commit_valid_i    (commit_valid_i),
+    .commit_addr_i     (commit_i.addr),
+    .commit_bits_i     (commit_i.bits),
+    .slice_start_i     (slice_start),
+    .slice_start_addr_i(slice_start_addr),
+    .check_start_i     (check_start),
+    .check_addr_i      (slot_token_q.addr),
+    .check_first_i     (slot_token_q.slice_first),
+    .cancel_i          (restart || (stop && DropOnStop)),
+    .check_done_o      (check_done),
+    .check_close_o     (check_close),
+    .committed_o       (committed)
+  );
 
   // Done record
   always_comb begin
@@ -352,13 +522,15 @@ module kul_mb_ctrl
 `ifndef SYNTHESIS
   issue_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_valid_o && !issue_ready_i && !abort_i |=> issue_valid_o && $stable(
+      issue_valid_o && !issue_ready_i && !abort_i && !restart_valid_i |=> issue_valid_o
+      && $stable(
       issue_o
   ))
   else $error("kul_mb_ctrl: issue token dropped or changed under backpressure");
   qp_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      qp_req_valid_o && !qp_req_ready_i && !abort_i |=> qp_req_valid_o && $stable(
+      qp_req_valid_o && !qp_req_ready_i && !abort_i && !restart_valid_i |=> qp_req_valid_o
+      && $stable(
       qp_req_o
   ))
   else $error("kul_mb_ctrl: QP request dropped or changed");
@@ -374,12 +546,27 @@ module kul_mb_ctrl
   else $error("kul_mb_ctrl: QP arrived without a request");
   finished_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      final_valid_i && !stopped_q && busy_o |-> mb_count_t'(final_addr_i) == finished_q)
+      final_current && !restart && !stopped_q && busy_o
+      |-> mb_count_t'(final_addr_i) == finished_q)
   else $error("kul_mb_ctrl: macroblock %0d finished out of order", final_addr_i);
   issue_interlocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_fire && (issue_o.y != '0) |-> finished_q >= slot_need_q)
+      issue_fire && (issue_o.y != '0) && !IntraOnly |-> finished_q >= slot_need_q)
   else $error("kul_mb_ctrl: macroblock %0d issued before its upper neighbours", issue_o.addr);
+  issue_after_lag_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_fire && slice_limit && (32'(issue_o.addr) >= Lag)
+      |-> committed + mb_count_t'(Lag) > mb_count_t'(issue_o.addr))
+  else $error("kul_mb_ctrl: macroblock %0d issued before its lag commit", issue_o.addr);
+  restart_in_reach :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart |-> (mb_count_t'(restart_addr_i) < mb_count_t'(next_addr_q) + 1'b1)
+      && (mb_count_t'(restart_addr_i) + mb_count_t'(PlaceDepth) > mb_count_t'(next_addr_q)))
+  else $error("kul_mb_ctrl: restart address %0d out of reach", restart_addr_i);
+  in_flight_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      final_valid_i |-> (in_flight_q != '0) || issue_fire)
+  else $error("kul_mb_ctrl: finish notice without a macroblock in flight");
   pic_in_limits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pic_start_o |-> (32'(pic_o.width_mbs) <= Cfg.max_width_mbs)

@@ -30,6 +30,7 @@ module kul_regs
   input logic halted_i,
   input logic busy_i,
   input logic dma_error_i,
+  output logic ring_reset_o,
   output logic irq_o
 );
 
@@ -98,8 +99,11 @@ module kul_regs
   localparam int unsigned MaxHeight = 2304;
   localparam int unsigned MinSize = 16;
   localparam int unsigned MaxQp = 51;
+  localparam int unsigned MinSliceMax = 640;
+  localparam int unsigned MinIntraWidthMbs = 2;
+  localparam int unsigned CpbSyntaxBits = 1024;
 
-  localparam bit IntraBuild = (Cfg.win_slots == 0);
+  localparam bit IntraBuild = (Cfg.intra_only != 0);
   localparam int unsigned CmdCountWidth = unsigned'($clog2(Cfg.cmd_depth + 1));
   localparam int unsigned DoneCountWidth = unsigned'($clog2(Cfg.done_depth + 1));
 
@@ -225,17 +229,29 @@ module kul_regs
   logic qp_ok;
   logic rate_ok;
   logic deblock_ok;
+  logic slice_ok;
+  logic build_ok;
+  logic cpb_ok;
   logic cmd_invalid;
+  logic [18:0] frame_mbs;
+  logic [23:0] forced_bits;
+  logic [25:0] forced_bits_x3;
 
-  assign width_mbs  = 10'((14'(seq_q.width) + 14'd15) >> 4);
+  assign width_mbs = 10'((14'(seq_q.width) + 14'd15) >> 4);
   assign height_mbs = 9'((13'(seq_q.height) + 13'd15) >> 4);
-  assign width_64   = (14'(seq_q.width) + 14'd63) & ~14'd63;
+  assign width_64 = (14'(seq_q.width) + 14'd63) & ~14'd63;
+  assign frame_mbs = 19'(width_mbs) * 19'(height_mbs);
+
+  // A fully forced IDR picture costs 16 bits a macroblock plus 1024, and the 3/2 margin
+  // for emulation prevention must still fit in half the CPB
+  assign forced_bits = {1'b0, frame_mbs, 4'b0} + 24'(CpbSyntaxBits);
+  assign forced_bits_x3 = {2'b0, forced_bits} + {1'b0, forced_bits, 1'b0};
 
   always_comb begin
     size_ok = !seq_q.width[0] && !seq_q.height[0]
         && (32'(seq_q.width) >= MinSize) && (32'(seq_q.width) <= MaxWidth)
         && (32'(seq_q.height) >= MinSize) && (32'(seq_q.height) <= MaxHeight)
-        && (32'(width_mbs) * 32'(height_mbs) <= Cfg.max_mbs);
+        && (32'(frame_mbs) <= Cfg.max_mbs);
 
     pitch_ok = (seq_q.src_pitch_luma[5:0] == '0) && (seq_q.src_pitch_chroma[5:0] == '0)
         && (16'(width_64) <= seq_q.src_pitch_luma) && (16'(width_64) <= seq_q.src_pitch_chroma);
@@ -254,8 +270,18 @@ module kul_regs
         && (seq_q.beta_offset_div2 >= -4'sd6) && (seq_q.beta_offset_div2 <= 4'sd6)
         && (seq_q.chroma_qp_offset >= -5'sd12) && (seq_q.chroma_qp_offset <= 5'sd12);
 
-    cmd_invalid = !(size_ok && pitch_ok && base_ok && qp_ok && rate_ok && deblock_ok)
-        || (seq_q.slice_max_bytes != '0);
+    slice_ok = (seq_q.slice_max_bytes == '0)
+        || (!IntraBuild && (32'(seq_q.slice_max_bytes) >= MinSliceMax));
+
+    // The intra build has no source or picture memory, so it ignores pitches and bases
+    build_ok = IntraBuild
+        ? ((seq_q.width[1:0] == '0) && (32'(width_mbs) >= MinIntraWidthMbs))
+        : (pitch_ok && base_ok);
+
+    cpb_ok = !(seq_q.rc_enable && frame_q.idr)
+        || (32'(forced_bits_x3) <= {seq_q.cpb_size[31:1], 1'b0});
+
+    cmd_invalid = !(size_ok && qp_ok && rate_ok && deblock_ok && slice_ok && build_ok && cpb_ok);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -533,6 +559,10 @@ module kul_regs
 
   assign ring_o = '{base: ring_base_q, size: ring_size_q, rd_ptr: ring_rd_q};
 
+  // The write pointer lives in the ring writer. It resets in the same cycle as the read
+  // pointer, so a RING_WR_PTR read right after the write already sees 0.
+  assign ring_reset_o = ring_config_wr;
+
   // Stop bookkeeping
   logic stop_record;
 
@@ -623,7 +653,7 @@ module kul_regs
       if (cmd_pop) begin
         pic_mbs_q <= head_mbs;
       end
-      if (done_push && (done_i.status == DoneOk)) begin
+      if (done_push && (done_i.status != DoneDiscarded)) begin
         perf_mbs_q <= perf_mbs_q + 32'(pic_mbs_q);
       end
     end

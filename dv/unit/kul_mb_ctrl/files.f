@@ -1,3 +1,5 @@
 -f rtl/common.f
+rtl/ctrl/kul_mb_slice.sv
 rtl/ctrl/kul_mb_ctrl.sv
+dv/unit/kul_mb_ctrl/tb_mb_ctrl_bench.sv
 dv/unit/kul_mb_ctrl/tb_kul_mb_ctrl.sv

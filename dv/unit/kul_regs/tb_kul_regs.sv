@@ -137,6 +137,7 @@ module tb_kul_regs;
   logic halted = 1'b0;
   logic busy = 1'b0;
   logic dma_error = 1'b0;
+  logic ring_reset;
   logic irq;
 
   kul_regs #(
@@ -161,6 +162,7 @@ module tb_kul_regs;
       .halted_i     (halted),
       .busy_i       (busy),
       .dma_error_i  (dma_error),
+      .ring_reset_o (ring_reset),
       .irq_o        (irq)
   );
 
@@ -178,12 +180,54 @@ module tb_kul_regs;
       .apb_rsp_i(apb_rsp)
   );
 
+  // Intra-only build with its own APB master and an idle encoder
+  apb_req_t intra_apb_req;
+  apb_rsp_t intra_apb_rsp;
+  logic intra_cmd_valid;
+  cmd_t intra_cmd;
+  logic intra_cmd_ready = 1'b0;
+
+  kul_regs #(
+      .Cfg      (IntraCfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_dut_intra (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .apb_req_i    (intra_apb_req),
+      .apb_rsp_o    (intra_apb_rsp),
+      .cmd_valid_o  (intra_cmd_valid),
+      .cmd_ready_i  (intra_cmd_ready),
+      .cmd_o        (intra_cmd),
+      .done_valid_i (1'b0),
+      .done_ready_o (),
+      .done_i       ('0),
+      .ring_o       (),
+      .ring_wr_ptr_i('0),
+      .abort_o      (),
+      .resume_o     (),
+      .halted_i     (1'b0),
+      .busy_i       (1'b0),
+      .dma_error_i  (1'b0),
+      .ring_reset_o (),
+      .irq_o        ()
+  );
+
+  kul_apb_master u_apb_intra (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_o(intra_apb_req),
+      .apb_rsp_i(intra_apb_rsp)
+  );
+
   // Pulse counters for the control outputs
   int unsigned abort_pulses = 0;
   int unsigned resume_pulses = 0;
+  int unsigned ring_reset_pulses = 0;
   always @(posedge clk) begin
     if (rst_n && abort) abort_pulses++;
     if (rst_n && resume) resume_pulses++;
+    if (rst_n && ring_reset) ring_reset_pulses++;
   end
 
   // Bookkeeping
@@ -237,6 +281,29 @@ module tb_kul_regs;
     read_reg(addr, data);
     expect_true((data & mask) === (want & mask), $sformatf(
                 "%s register %h reads %h, expected %h", what, addr, data & mask, want & mask));
+  endtask
+
+  // The intra-only build
+  task automatic intra_write(logic [11:0] addr, logic [31:0] data, bit expect_error = 1'b0);
+    logic slverr;
+    u_apb_intra.write(addr, data, slverr);
+    expect_true(slverr === expect_error, $sformatf(
+                "intra write %h = %h pslverr %b, expected %b", addr, data, slverr, expect_error));
+  endtask
+
+  task automatic intra_expect(logic [11:0] addr, logic [31:0] want, string what);
+    logic [31:0] value;
+    logic slverr;
+    u_apb_intra.read(addr, value, slverr);
+    expect_true(!slverr && value === want, $sformatf(
+                "intra %s: register %h reads %h, expected %h", what, addr, value, want));
+  endtask
+
+  task automatic intra_pop();
+    @(negedge clk);
+    intra_cmd_ready = 1'b1;
+    @(negedge clk);
+    intra_cmd_ready = 1'b0;
   endtask
 
   // Clear every W1C bit
@@ -525,7 +592,8 @@ module tb_kul_regs;
         '{RegDeblock, {11'h0, 5'd0, 4'h0, 4'b1000, 4'd0, 3'h0, 1'b0}, "beta -8"},
         '{RegDeblock, {11'h0, 5'd13, 4'h0, 4'd0, 4'd0, 3'h0, 1'b0}, "chroma offset 13"},
         '{RegDeblock, {11'h0, 5'b10011, 4'h0, 4'd0, 4'd0, 3'h0, 1'b0}, "chroma offset -13"},
-        '{RegSliceMax, 32'd1500, "nonzero slice limit"}
+        '{RegSliceMax, 32'd1, "slice limit 1"},
+        '{RegSliceMax, 32'd639, "slice limit 639"}
     };
     bad_field_t rc_cases[] = '{
         '{RegBitrate, 32'd0, "bitrate zero"},
@@ -576,15 +644,86 @@ module tb_kul_regs;
     write_reg(RegPicSize, {4'h0, 12'd16, 3'h0, 13'd16});
     write_reg(RegSrcPitch, {16'd64, 16'd64});
     push();
+    program_valid(1'b1);
+    write_reg(RegSliceMax, 32'd640);
+    push();
+    program_valid(1'b1);
+    write_reg(RegSliceMax, 32'h0001_FFFF);
+    push();
     expect_error_bits(32'h0, "limits accepted");
     cmd_count(count);
-    expect_true(count == 2, "both limit commands queued");
+    expect_true(count == 4, "every limit command queued");
     while (cmd_valid) begin
       cmd_t popped;
       pop_cmd(popped);
+      expect_true(popped.seq.slice_max_bytes inside {16'd0, 16'd640, 16'hFFFF},
+                  $sformatf("slice limit %0d queued", popped.seq.slice_max_bytes));
     end
     clear_flags();
     end_case("regs_invalid_cmd");
+  endtask
+
+  // An IDR command with rate control on is refused when even a fully forced picture
+  // could underflow half the CPB
+  function automatic bit cpb_too_small(int width, int height, logic [31:0] cpb_size);
+    longint mbs;
+    mbs = longint'((width + 15) / 16) * longint'((height + 15) / 16);
+    return 3 * (16 * mbs + 1024) > 2 * longint'(cpb_size >> 1);
+  endfunction
+
+  task automatic try_cpb(int width, int height, logic [31:0] cpb_size, bit idr, bit rc_on);
+    bit refuse;
+    int unsigned count;
+    refuse = idr && rc_on && cpb_too_small(width, height, cpb_size);
+    write_reg(RegPicSize, {4'h0, 12'(height), 3'h0, 13'(width)});
+    write_reg(RegSrcPitch, {16'd4096, 16'd4096});
+    write_reg(RegRcCtrl, {4'h0, 4'd4, 2'h0, 6'd51, 2'h0, 6'd0, 7'h0, rc_on});
+    write_reg(RegCpbSize, cpb_size);
+    write_reg(RegFrameCtrl, {12'h0, 4'd0, 2'b00, 6'd26, 7'h0, idr});
+    clear_flags();
+    push(refuse);
+    expect_error_bits(refuse ? 32'(1) << ErrInvalidCmd : 32'h0, $sformatf(
+                      "%0dx%0d CPB %0d IDR %0d rate control %0d", width, height, cpb_size, idr,
+                      rc_on));
+    cmd_count(count);
+    expect_true(count == (refuse ? 0 : 1), "CPB check: queue count");
+    if (!refuse) begin
+      cmd_t popped;
+      pop_cmd(popped);
+    end
+  endtask
+
+  task automatic test_cpb_check();
+    begin_case();
+    apply_reset();
+    program_valid(1'b1);
+
+    // 176x144 has 99 macroblocks, so the bound is 3 * (16 * 99 + 1024) = 7824 bits
+    try_cpb(176, 144, 32'd7824, 1'b1, 1'b1);
+    try_cpb(176, 144, 32'd7808, 1'b1, 1'b1);
+    try_cpb(176, 144, 32'd7808, 1'b1, 1'b0);
+    try_cpb(4096, 2304, 32'd1_772_544, 1'b1, 1'b1);
+    try_cpb(4096, 2304, 32'd1_772_528, 1'b1, 1'b1);
+
+    // P commands of the accepted sequence are not checked
+    try_cpb(176, 144, 32'd7824, 1'b1, 1'b1);
+    try_cpb(176, 144, 32'd7824, 1'b0, 1'b1);
+
+    // Random sizes around the bound
+    for (int i = 0; i < 40; i++) begin
+      int width;
+      int height;
+      longint bound;
+      logic [31:0] cpb_size;
+      width = 2 * $urandom_range(2048, 8);
+      height = 2 * $urandom_range(1152, 8);
+      if (((width + 15) / 16) * ((height + 15) / 16) > 36864) continue;
+      bound = 3 * (16 * longint'(((width + 15) / 16) * ((height + 15) / 16)) + 1024);
+      cpb_size = 32'((bound + longint'($urandom_range(64)) - 32) & ~longint'(15));
+      try_cpb(width, height, cpb_size, 1'b1, 1'b1);
+    end
+    clear_flags();
+    end_case("regs_cpb_check");
   endtask
 
   task automatic test_idr_rules();
@@ -869,6 +1008,7 @@ module tb_kul_regs;
 
   task automatic test_ring();
     logic [31:0] data;
+    int unsigned pulses;
     begin_case();
     apply_reset();
     write_reg(RegRingBaseLo, 32'h0080_0000);
@@ -889,14 +1029,20 @@ module tb_kul_regs;
     ring_wr_ptr = 32'h0000_1230;
     expect_reg(RegRingWrPtr, 32'h0000_1230, '1, "RING_WR_PTR");
 
-    // A ring write resets the read pointer
+    // A ring write resets both pointers, the write pointer by a pulse to the ring writer
+    pulses = ring_reset_pulses;
+    write_reg(RegRingRdPtr, 32'h100);
+    expect_true(ring_reset_pulses == pulses, "no ring reset from a read pointer write");
     write_reg(RegRingSize, 32'h0002_0000);
+    expect_true(ring_reset_pulses == pulses + 1, "ring reset pulse from RING_SIZE");
     expect_reg(RegRingRdPtr, 32'h0, '1, "read pointer reset by RING_SIZE");
     write_reg(RegRingRdPtr, 32'h100);
     write_reg(RegRingBaseLo, 32'h0090_0000);
+    expect_true(ring_reset_pulses == pulses + 2, "ring reset pulse from RING_BASE_LO");
     expect_reg(RegRingRdPtr, 32'h0, '1, "read pointer reset by RING_BASE_LO");
     write_reg(RegRingRdPtr, 32'h100);
     write_reg(RegRingBaseHi, 32'h0000_0002);
+    expect_true(ring_reset_pulses == pulses + 3, "ring reset pulse from RING_BASE_HI");
     expect_reg(RegRingRdPtr, 32'h0, '1, "read pointer reset by RING_BASE_HI");
     write_reg(RegRingRdPtr, 32'h100);
 
@@ -913,6 +1059,7 @@ module tb_kul_regs;
     expect_reg(RegRingBaseHi, 32'h0000_0002, '1, "base kept");
     expect_reg(RegRingSize, 32'h0002_0000, '1, "size kept");
     expect_reg(RegRingRdPtr, 32'h100, '1, "read pointer kept");
+    expect_true(ring_reset_pulses == pulses + 3, "no ring reset from a refused write");
 
     // The read pointer moves while busy
     write_reg(RegRingRdPtr, 32'h200);
@@ -932,6 +1079,7 @@ module tb_kul_regs;
     end
     write_reg(RegRingSize, 32'h0004_0000);
     expect_reg(RegRingSize, 32'h0004_0000, '1, "ring write when idle");
+    expect_true(ring_reset_pulses == pulses + 4, "ring reset pulse when idle again");
     clear_flags();
     end_case("regs_ring");
   endtask
@@ -1067,6 +1215,83 @@ module tb_kul_regs;
     end_case("regs_perf_cycles");
   endtask
 
+  // Every started picture counts its macroblocks, whatever its status, and a discarded
+  // command counts none
+  typedef struct {
+    int width;
+    int height;
+    done_status_e status;
+  } perf_pic_t;
+
+  task automatic test_perf_mbs();
+    perf_pic_t pics[] = '{
+        '{176, 144, DoneOk},
+        '{64, 48, DoneError},
+        '{176, 144, DoneAborted},
+        '{30, 18, DoneDiscarded},
+        '{1920, 1080, DoneOk}
+    };
+    logic [31:0] start_count;
+    logic [31:0] count;
+    int unsigned expected;
+    begin_case();
+    apply_reset();
+    read_reg(RegPerfMbs, start_count);
+    expected = 0;
+    foreach (pics[i]) begin
+      cmd_t popped;
+      program_valid(1'b1);
+      write_reg(RegPicSize, {4'h0, 12'(pics[i].height), 3'h0, 13'(pics[i].width)});
+      write_reg(RegSrcPitch, {16'd2048, 16'd2048});
+      push();
+      pop_cmd(popped);
+      push_done(make_done(i, pics[i].status));
+      if (pics[i].status != DoneDiscarded) begin
+        expected += ((pics[i].width + 15) / 16) * ((pics[i].height + 15) / 16);
+      end
+      read_reg(RegPerfMbs, count);
+      expect_true(count - start_count == expected, $sformatf(
+                  "PERF_MBS counted %0d after picture %0d, expected %0d", count - start_count, i,
+                  expected));
+      read_reg(RegDoneInfo, count);
+    end
+    clear_flags();
+    end_case("regs_perf_mbs");
+  endtask
+
+  task automatic intra_try(int width, logic [15:0] slice_max, bit idr, bit refuse,
+                           logic [31:0] error_bit, string what);
+    intra_write(RegPicSize, {4'h0, 12'd144, 3'h0, 13'(width)});
+    intra_write(RegSliceMax, 32'(slice_max));
+    intra_write(RegFrameCtrl, {12'h0, 4'd0, 2'b00, 6'd26, 7'h0, idr});
+    intra_write(RegError, 32'hFFFF_FFFF);
+    intra_write(RegCtrl, 32'(1) << CtrlPush, refuse);
+    intra_expect(RegError, refuse ? error_bit : 32'h0, what);
+    expect_true(intra_cmd_valid == !refuse, {"intra ", what, ": queue"});
+    if (intra_cmd_valid) intra_pop();
+  endtask
+
+  task automatic test_intra_build();
+    begin_case();
+    apply_reset();
+    intra_expect(RegId, 32'h4B41_0180, "ID");
+
+    // No source or memory setup is needed, so pitches and bases stay at reset
+    intra_write(RegSrcLumaLo, 32'h0000_0013);
+    intra_try(176, 16'd0, 1'b1, 1'b0, 32'h0, "176 wide");
+    intra_try(32, 16'd0, 1'b1, 1'b0, 32'h0, "two macroblocks wide");
+    intra_try(20, 16'd0, 1'b1, 1'b0, 32'h0, "20 pixels wide");
+    intra_try(16, 16'd0, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "one macroblock wide");
+    intra_try(18, 16'd0, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "width not a multiple of 4");
+    intra_try(176, 16'd640, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "slice limit 640");
+    intra_try(176, 16'd1, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "slice limit 1");
+    intra_try(176, 16'd0, 1'b0, 1'b1, 32'(1) << ErrNotIdr, "P command");
+    intra_try(176, 16'd0, 1'b1, 1'b0, 32'h0, "IDR again");
+    intra_write(RegError, 32'hFFFF_FFFF);
+    intra_write(RegIrqStatus, 32'hFFFF_FFFF);
+    end_case("regs_intra_build");
+  endtask
+
   // Reset asserted in the middle of an access, with both queues holding entries
   task automatic test_reset_mid_traffic();
     logic [31:0] data;
@@ -1113,6 +1338,7 @@ module tb_kul_regs;
     test_unmapped();
     test_push_fields();
     test_invalid_cmd();
+    test_cpb_check();
     test_idr_rules();
     test_queue_full();
     test_push_pop_same_cycle();
@@ -1121,9 +1347,12 @@ module tb_kul_regs;
     test_ring();
     test_control();
     test_perf();
+    test_perf_mbs();
+    test_intra_build();
     test_reset_mid_traffic();
     begin_case();
-    expect_true(u_apb_checker.errors == 0 && u_apb.errors == 0, "APB protocol");
+    expect_true(u_apb_checker.errors == 0 && u_apb.errors == 0 && u_apb_intra.errors == 0,
+                "APB protocol");
     end_case("regs_apb_protocol");
     if (failures != 0) $fatal(1, "tb_kul_regs: %0d tests failed", failures);
     $finish;
