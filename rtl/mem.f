@@ -1,4 +1,6 @@
 rtl/mem/kul_dma_split.sv
+rtl/mem/kul_dma_bursts.sv
+rtl/mem/kul_dma_rd_track.sv
 rtl/mem/kul_dma_rd.sv
 rtl/mem/kul_dma_wr.sv
 rtl/mem/kul_dma.sv

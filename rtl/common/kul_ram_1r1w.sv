@@ -2,6 +2,9 @@
 module kul_ram_1r1w #(
   parameter int unsigned Depth = 64,
   parameter int unsigned Width = 32,
+  // Set by kul_ram_sp, which never reads and writes in one cycle, to build from the
+  // cheaper one-port macros
+  parameter bit OnePort = 1'b0,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
@@ -15,21 +18,25 @@ module kul_ram_1r1w #(
 
   // The ASAP7 flow defines KUL_FAKERAM and refuses arrays over 4096 bits as flops
 `ifdef KUL_FAKERAM
-  // Macro kinds: fakeregfile_128x64, fakeregfile_64x64 and fakeregfile_32x46, with
-  // their areas in um^2
-  localparam int NumKinds = 3;
-  localparam int KindDepth[NumKinds] = '{128, 64, 32};
-  localparam int KindWidth[NumKinds] = '{64, 64, 46};
-  localparam int KindArea[NumKinds] = '{275, 229, 82};
+  // Macro kinds 0 to 5 are fakeram_256x128, fakeram_256x64, fakeram7_128x64,
+  // fakeram7_256x32, fakeram7_64x256 and fakeram_512x8 (one port), kinds 6 to 8
+  // fakeregfile_128x64, fakeregfile_64x64 and fakeregfile_32x46 (one read and one write
+  // port, write mask tied high), with their areas in um^2
+  localparam int NumKinds = 9;
+  localparam int KindDepth[NumKinds] = '{256, 256, 128, 256, 64, 512, 128, 64, 32};
+  localparam int KindWidth[NumKinds] = '{128, 64, 64, 32, 256, 8, 64, 64, 46};
+  localparam int KindArea[NumKinds] = '{1376, 688, 344, 344, 1517, 172, 275, 229, 82};
+  localparam int FirstKind = OnePort ? 0 : 6;
+  localparam int LastKind = OnePort ? 5 : 8;
 
-  // The kind whose tiling of Depth x Width takes the least area
+  // The kind of the family whose tiling of Depth x Width takes the least area
   function automatic int best_kind();
-    int best = 0;
+    int best = FirstKind;
     int best_area = 0;
-    for (int k = 0; k < NumKinds; k++) begin
+    for (int k = FirstKind; k <= LastKind; k++) begin
       int tiles = ((Depth + KindDepth[k] - 1) / KindDepth[k]) *
           ((Width + KindWidth[k] - 1) / KindWidth[k]);
-      if (k == 0 || tiles * KindArea[k] < best_area) begin
+      if (k == FirstKind || tiles * KindArea[k] < best_area) begin
         best = k;
         best_area = tiles * KindArea[k];
       end
@@ -97,46 +104,101 @@ module kul_ram_1r1w #(
     assign rdata_o = rdata_wide[rrow_q][Width-1:0];
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      logic wen;
-      logic ren;
+      logic write;
+      logic read;
 
-      assign wen = we_i && (wrow == RowWidth'(r));
-      assign ren = re_i && (rrow == RowWidth'(r));
+      assign write = we_i && (wrow == RowWidth'(r));
+      assign read = re_i && (rrow == RowWidth'(r));
 
+      // A one-port macro takes the write address, which kul_ram_sp makes the read address
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (Kind == 0) begin : g_128x64
+        if (Kind == 0) begin : g_256x128
+          fakeram_256x128 u_ram (
+            .clk    (clk_i),
+            .ce_in  (read || write),
+            .we_in  (write),
+            .addr_in(tile_waddr),
+            .wd_in  (wdata_wide[c*TileWidth+:TileWidth]),
+            .rd_out (rdata_wide[r][c*TileWidth+:TileWidth])
+          );
+        end else if (Kind == 1) begin : g_256x64
+          fakeram_256x64 u_ram (
+            .clk    (clk_i),
+            .ce_in  (read || write),
+            .we_in  (write),
+            .addr_in(tile_waddr),
+            .wd_in  (wdata_wide[c*TileWidth+:TileWidth]),
+            .rd_out (rdata_wide[r][c*TileWidth+:TileWidth])
+          );
+        end else if (Kind == 2) begin : g_128x64
+          fakeram7_128x64 u_ram (
+            .clk    (clk_i),
+            .ce_in  (read || write),
+            .we_in  (write),
+            .addr_in(tile_waddr),
+            .wd_in  (wdata_wide[c*TileWidth+:TileWidth]),
+            .rd_out (rdata_wide[r][c*TileWidth+:TileWidth])
+          );
+        end else if (Kind == 3) begin : g_256x32
+          fakeram7_256x32 u_ram (
+            .clk    (clk_i),
+            .ce_in  (read || write),
+            .we_in  (write),
+            .addr_in(tile_waddr),
+            .wd_in  (wdata_wide[c*TileWidth+:TileWidth]),
+            .rd_out (rdata_wide[r][c*TileWidth+:TileWidth])
+          );
+        end else if (Kind == 4) begin : g_64x256
+          fakeram7_64x256 u_ram (
+            .clk    (clk_i),
+            .ce_in  (read || write),
+            .we_in  (write),
+            .addr_in(tile_waddr),
+            .wd_in  (wdata_wide[c*TileWidth+:TileWidth]),
+            .rd_out (rdata_wide[r][c*TileWidth+:TileWidth])
+          );
+        end else if (Kind == 5) begin : g_512x8
+          fakeram_512x8 u_ram (
+            .clk    (clk_i),
+            .ce_in  (read || write),
+            .we_in  (write),
+            .addr_in(tile_waddr),
+            .wd_in  (wdata_wide[c*TileWidth+:TileWidth]),
+            .rd_out (rdata_wide[r][c*TileWidth+:TileWidth])
+          );
+        end else if (Kind == 6) begin : g_rf_128x64
           fakeregfile_128x64 u_ram (
             .wclk     (clk_i),
-            .wen_in   (wen),
+            .wen_in   (write),
             .waddr_in (tile_waddr),
             .wdata_in (wdata_wide[c*TileWidth+:TileWidth]),
             .wmask_in ({TileWidth{1'b1}}),
             .rclk     (clk_i),
-            .ren_in   (ren),
+            .ren_in   (read),
             .raddr_in (tile_raddr),
             .rdata_out(rdata_wide[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == 1) begin : g_64x64
+        end else if (Kind == 7) begin : g_rf_64x64
           fakeregfile_64x64 u_ram (
             .wclk     (clk_i),
-            .wen_in   (wen),
+            .wen_in   (write),
             .waddr_in (tile_waddr),
             .wdata_in (wdata_wide[c*TileWidth+:TileWidth]),
             .wmask_in ({TileWidth{1'b1}}),
             .rclk     (clk_i),
-            .ren_in   (ren),
+            .ren_in   (read),
             .raddr_in (tile_raddr),
             .rdata_out(rdata_wide[r][c*TileWidth+:TileWidth])
           );
-        end else begin : g_32x46
+        end else begin : g_rf_32x46
           fakeregfile_32x46 u_ram (
             .wclk     (clk_i),
-            .wen_in   (wen),
+            .wen_in   (write),
             .waddr_in (tile_waddr),
             .wdata_in (wdata_wide[c*TileWidth+:TileWidth]),
             .wmask_in ({TileWidth{1'b1}}),
             .rclk     (clk_i),
-            .ren_in   (ren),
+            .ren_in   (read),
             .raddr_in (tile_raddr),
             .rdata_out(rdata_wide[r][c*TileWidth+:TileWidth])
           );

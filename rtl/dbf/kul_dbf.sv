@@ -1,7 +1,9 @@
 // Deblocking filter and reconstruction write-back. Macroblocks from kul_rec wait in a small
 // slot queue until their commit is seen, then the core filters them in raster order and
 // hands the final rows to the write-back queue. A macroblock sent again after a slice
-// restart replaces the queued copies at and after its address.
+// restart replaces the queued copies at and after its address. A stop abandons the
+// picture: input is taken and dropped, no new macroblock is filtered, and the picture
+// is done once the macroblock in the core and every issued write have finished.
 module kul_dbf
   import kul_pkg::*;
   import kul_dbf_pkg::*;
@@ -17,6 +19,8 @@ module kul_dbf
   // verilator lint_on SYNCASYNCNET
   input  pic_t        pic_i,
   input  logic        pic_start_i,
+  // Tied low by default, because an unconnected input simulates as a random value
+  input  logic        stop_i = 1'b0,
   input  logic        in_valid_i,
   output logic        in_ready_o,
   input  mb_rec_t     in_rec_i,
@@ -45,6 +49,7 @@ module kul_dbf
   epoch_t commit_epoch_q;
   mb_addr_t epoch_base_q;
   logic pic_active_q;
+  logic stopped_q;
   logic all_filtered_q;
   logic core_orphan_q;
   logic core_busy_q;
@@ -88,7 +93,7 @@ module kul_dbf
   end
 
   assign in_first = (beat_q == '0);
-  assign in_ready_o = pic_active_q && (!in_first || (keep < CountWidth'(DbfSlots)));
+  assign in_ready_o = pic_active_q && (stopped_q || !in_first || (keep < CountWidth'(DbfSlots)));
   assign in_handshake = in_valid_i && in_ready_o;
   assign in_last = in_beat_i.last;
   assign fill_slot = in_first ? rd_ptr_q + SlotWidth'(keep) : fill_slot_q;
@@ -98,7 +103,7 @@ module kul_dbf
     .Width(AxiDataWidth)
   ) u_slots (
     .clk_i  (clk_i),
-    .we_i   (in_handshake),
+    .we_i   (in_handshake && !stopped_q),
     .waddr_i({fill_slot, beat_q}),
     .wdata_i(in_beat_i.data),
     .re_i   (slot_re),
@@ -113,7 +118,7 @@ module kul_dbf
       ((head.epoch == commit_epoch_q) || (head.addr < epoch_base_q));
   assign head_stale = head_valid && ({1'b0, head.addr} < commit_count_q) &&
       (head.epoch != commit_epoch_q) && (head.addr >= epoch_base_q);
-  assign start_valid = head_done && !core_busy_q && pic_active_q;
+  assign start_valid = head_done && !core_busy_q && pic_active_q && !stopped_q;
 
   // A stale head waits while a new macroblock's first beat is counting the kept entries
   assign pop = (core_done && !core_orphan_q) ||
@@ -130,6 +135,7 @@ module kul_dbf
       commit_epoch_q <= '0;
       epoch_base_q <= '0;
       pic_active_q <= 1'b0;
+      stopped_q <= 1'b0;
       all_filtered_q <= 1'b0;
       core_orphan_q <= 1'b0;
       core_busy_q <= 1'b0;
@@ -140,6 +146,7 @@ module kul_dbf
       commit_count_q <= '0;
       epoch_base_q <= '0;
       pic_active_q <= 1'b1;
+      stopped_q <= 1'b0;
       all_filtered_q <= 1'b0;
       core_orphan_q <= core_busy_q && !core_done;
       core_busy_q <= core_busy_q && !core_done;
@@ -147,7 +154,7 @@ module kul_dbf
       // Input
       if (in_handshake) begin
         beat_q <= in_last ? '0 : beat_q + 5'd1;
-        if (in_first) begin
+        if (in_first && !stopped_q) begin
           slot_info_q[fill_slot] <= in_info;
           fill_slot_q <= fill_slot;
         end
@@ -156,6 +163,14 @@ module kul_dbf
           CountWidth'(in_handshake && in_last) - CountWidth'(pop);
       if (pop) begin
         rd_ptr_q <= rd_ptr_q + SlotWidth'(1);
+      end
+
+      // Stop empties the queue and keeps it empty
+      if (stop_i && pic_active_q) begin
+        stopped_q <= 1'b1;
+      end
+      if (stop_i || stopped_q) begin
+        count_q <= '0;
       end
 
       // Commits
@@ -220,7 +235,8 @@ module kul_dbf
     .dma_rsp_i   (dma_rsp_i)
   );
 
-  assign pic_done_o = pic_active_q && all_filtered_q && wb_idle;
+  assign pic_done_o = pic_active_q && wb_idle &&
+      (all_filtered_q || (stopped_q && !core_busy_q));
 
   // verilog_format: off
 `ifndef SYNTHESIS

@@ -41,7 +41,6 @@ module kul_dma_rd
   logic [NumClients-1:0] burst_ready;
   addr_t burst_addr [NumClients];
   logic [7:0] burst_len [NumClients];
-  logic [NumClients-1:0] burst_last;
   logic [NumClients-1:0] track_ready;
   logic [NumClients-1:0] track_head;
   logic [NumClients-1:0] track_pop;
@@ -63,59 +62,27 @@ module kul_dma_rd
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client
     localparam logic ClientId = c[0];
-    logic cmd_valid;
-    logic cmd_ready;
-    dma_cmd_t cmd;
     rd_beat_t beat_in;
     rd_beat_t beat_out;
     logic beat_valid;
-    logic cmd_in_ready;
 
-    // Command queue and splitter
-    kul_fifo #(
-      .data_t(dma_cmd_t),
-      .Depth (2)
-    ) u_cmd_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (client_req_i[c].cmd_valid && active_i),
-      .in_ready_o (cmd_in_ready),
-      .in_data_i  (client_req_i[c].cmd),
-      .out_valid_o(cmd_valid),
-      .out_ready_i(cmd_ready),
-      .out_data_o (cmd),
-      .count_o    ()
-    );
-
-    kul_dma_split u_split (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cmd_valid_i  (cmd_valid),
-      .cmd_ready_o  (cmd_ready),
-      .cmd_i        (cmd),
-      .burst_valid_o(burst_valid[c]),
-      .burst_ready_i(burst_ready[c]),
-      .burst_addr_o (burst_addr[c]),
-      .burst_len_o  (burst_len[c]),
-      .burst_last_o (burst_last[c])
-    );
-
-    // Issued bursts, one bit each: the burst ends its command
-    kul_fifo #(
-      .data_t(logic),
-      .Depth (Outstanding)
-    ) u_track_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (grant[c]),
-      .in_ready_o (track_ready[c]),
-      .in_data_i  (burst_last[c]),
-      .out_valid_o(track_valid[c]),
-      .out_ready_i(track_pop[c]),
-      .out_data_o (track_head[c]),
-      .count_o    ()
+    kul_dma_bursts #(
+      .Outstanding(Outstanding)
+    ) u_bursts (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .active_i        (active_i),
+      .cmd_valid_i     (client_req_i[c].cmd_valid),
+      .cmd_ready_o     (client_rsp_o[c].cmd_ready),
+      .cmd_i           (client_req_i[c].cmd),
+      .burst_valid_o   (burst_valid[c]),
+      .burst_grant_i   (burst_ready[c]),
+      .burst_addr_o    (burst_addr[c]),
+      .burst_len_o     (burst_len[c]),
+      .track_ready_o   (track_ready[c]),
+      .complete_i      (track_pop[c]),
+      .complete_valid_o(track_valid[c]),
+      .complete_last_o (track_head[c])
     );
 
     // Returned beats
@@ -139,7 +106,6 @@ module kul_dma_rd
       .count_o    ()
     );
 
-    assign client_rsp_o[c].cmd_ready = cmd_in_ready && active_i;
     assign client_rsp_o[c].data_valid = beat_valid;
     assign client_rsp_o[c].data = beat_out.data;
     assign client_rsp_o[c].data_last = beat_out.last;

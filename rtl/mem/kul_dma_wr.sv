@@ -50,7 +50,6 @@ module kul_dma_wr
   logic [NumClients-1:0] burst_valid;
   addr_t burst_addr [NumClients];
   logic [7:0] burst_len [NumClients];
-  logic [NumClients-1:0] burst_last;
   logic [NumClients-1:0] track_ready;
   logic [NumClients-1:0] track_head;
   logic [NumClients-1:0] track_pop;
@@ -84,44 +83,29 @@ module kul_dma_wr
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client
     localparam logic ClientId = c[0];
-    logic cmd_valid;
-    logic cmd_ready;
-    logic cmd_in_ready;
     logic data_in_ready;
     logic resp_valid;
     logic resp_err;
-    dma_cmd_t cmd;
     wr_beat_t beat_in;
     fill_t burst_beats;
 
-    // Command queue and splitter
-    kul_fifo #(
-      .data_t(dma_cmd_t),
-      .Depth (2)
-    ) u_cmd_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (client_req_i[c].cmd_valid && active_i),
-      .in_ready_o (cmd_in_ready),
-      .in_data_i  (client_req_i[c].cmd),
-      .out_valid_o(cmd_valid),
-      .out_ready_i(cmd_ready),
-      .out_data_o (cmd),
-      .count_o    ()
-    );
-
-    kul_dma_split u_split (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cmd_valid_i  (cmd_valid),
-      .cmd_ready_o  (cmd_ready),
-      .cmd_i        (cmd),
-      .burst_valid_o(burst_valid[c]),
-      .burst_ready_i(grant[c]),
-      .burst_addr_o (burst_addr[c]),
-      .burst_len_o  (burst_len[c]),
-      .burst_last_o (burst_last[c])
+    kul_dma_bursts #(
+      .Outstanding(Outstanding)
+    ) u_bursts (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .active_i        (active_i),
+      .cmd_valid_i     (client_req_i[c].cmd_valid),
+      .cmd_ready_o     (client_rsp_o[c].cmd_ready),
+      .cmd_i           (client_req_i[c].cmd),
+      .burst_valid_o   (burst_valid[c]),
+      .burst_grant_i   (grant[c]),
+      .burst_addr_o    (burst_addr[c]),
+      .burst_len_o     (burst_len[c]),
+      .track_ready_o   (track_ready[c]),
+      .complete_i      (track_pop[c]),
+      .complete_valid_o(track_valid[c]),
+      .complete_last_o (track_head[c])
     );
 
     // Beat buffer
@@ -157,23 +141,6 @@ module kul_dma_wr
 
     assign request[c] = burst_valid[c] && track_ready[c] && (level[c] - reserved_q[c] >= burst_beats);
 
-    // Issued bursts, one bit each: the burst ends its command
-    kul_fifo #(
-      .data_t(logic),
-      .Depth (Outstanding)
-    ) u_track_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (grant[c]),
-      .in_ready_o (track_ready[c]),
-      .in_data_i  (burst_last[c]),
-      .out_valid_o(track_valid[c]),
-      .out_ready_i(track_pop[c]),
-      .out_data_o (track_head[c]),
-      .count_o    ()
-    );
-
     // Command responses
     kul_fifo #(
       .data_t(logic),
@@ -191,7 +158,6 @@ module kul_dma_wr
       .count_o    ()
     );
 
-    assign client_rsp_o[c].cmd_ready = cmd_in_ready && active_i;
     assign client_rsp_o[c].data_ready = data_in_ready && active_i;
     assign client_rsp_o[c].resp_valid = resp_valid;
     assign client_rsp_o[c].resp_err = resp_err;

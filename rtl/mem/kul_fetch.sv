@@ -43,7 +43,6 @@ module kul_fetch
 
   localparam int NumBuffers = 2;
   localparam int unsigned TrackDepth = Cfg.rd_outstanding;
-  localparam int TrackCountWidth = $clog2(TrackDepth + 1);
   localparam int unsigned PendingWidth = 6;
 
   typedef logic [5:0] piece_t;
@@ -52,7 +51,6 @@ module kul_fetch
   typedef struct packed {
     logic buffer;
     logic [6:0] slot;
-    logic discard;
   } track_t;
 
   // Picture state
@@ -106,12 +104,9 @@ module kul_fetch
   logic [6:0] cmd_slot;
   logic cmd_discard;
   logic track_ready;
-  logic track_valid;
   track_t track_in;
   track_t track_head;
-  logic [TrackCountWidth-1:0] track_count;
-  logic [TrackCountWidth-1:0] stale_q;
-  logic [2:0] beat_q;
+  logic [2:0] beat;
   logic data_fire;
   logic data_end;
   logic data_drop;
@@ -295,45 +290,30 @@ module kul_fetch
   assign cmd_fire = cmd_valid && track_ready && dma_rsp_i.cmd_ready;
   assign track_in.buffer = cmd_buffer;
   assign track_in.slot = cmd_slot;
-  assign track_in.discard = cmd_discard;
 
-  kul_fifo #(
-    .data_t(track_t),
-    .Depth (TrackDepth)
-  ) u_track_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (1'b0),
-    .in_valid_i (cmd_fire),
-    .in_ready_o (track_ready),
-    .in_data_i  (track_in),
-    .out_valid_o(track_valid),
-    .out_ready_i(data_end),
-    .out_data_o (track_head),
-    .count_o    (track_count)
+  // Commands already tracked when the buffers are dropped are stale
+  kul_dma_rd_track #(
+    .tag_t    (track_t),
+    .Depth    (TrackDepth),
+    .BeatWidth(3)
+  ) u_track (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flush_i      (flush),
+    .cmd_fire_i   (cmd_fire),
+    .cmd_discard_i(cmd_discard),
+    .cmd_tag_i    (track_in),
+    .ready_o      (track_ready),
+    .data_valid_i (dma_rsp_i.data_valid),
+    .data_last_i  (dma_rsp_i.data_last),
+    .tag_o        (track_head),
+    .beat_o       (beat),
+    .end_o        (data_end),
+    .drop_o       (data_drop)
   );
 
   // Returned beats into the group buffers
   assign data_fire = dma_rsp_i.data_valid;
-  assign data_end = data_fire && dma_rsp_i.data_last;
-  assign data_drop = (stale_q != '0) || track_head.discard;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q <= '0;
-      stale_q <= '0;
-    end else begin
-      if (data_fire) begin
-        beat_q <= data_end ? '0 : beat_q + 3'd1;
-      end
-      // Commands already tracked when the buffers are dropped are stale
-      if (flush) begin
-        stale_q <= track_count + TrackCountWidth'(cmd_fire) - TrackCountWidth'(data_end);
-      end else if (data_end && (stale_q != '0)) begin
-        stale_q <= stale_q - TrackCountWidth'(1'b1);
-      end
-    end
-  end
 
   kul_ram_1r1w #(
     .Depth(NumBuffers * 128),
@@ -341,7 +321,7 @@ module kul_fetch
   ) u_buffer (
     .clk_i  (clk_i),
     .we_i   (data_fire && !data_drop),
-    .waddr_i({track_head.buffer, track_head.slot + 7'(beat_q)}),
+    .waddr_i({track_head.buffer, track_head.slot + 7'(beat)}),
     .wdata_i(dma_rsp_i.data),
     .re_i   (rd_en),
     .raddr_i(rd_addr),
@@ -370,14 +350,8 @@ module kul_fetch
   // Verible splits the $stable calls of these assertions, so they keep their own layout
   // verilog_format: off
 `ifndef SYNTHESIS
-  logic data_untracked;
-  assign data_untracked = data_fire && !track_valid;
-
-  data_tracked : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !data_untracked)
-    else $error("kul_fetch: source beat with no command in flight");
   beats_in_command : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      data_fire && !data_end |-> (beat_q < 3'd5))
+      data_fire && !data_end |-> (beat < 3'd5))
     else $error("kul_fetch: command longer than six beats");
   out_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && !out_ready_i && !pic_start_i |=> pic_start_i || (out_valid_o &&

@@ -37,7 +37,6 @@ module kul_refwin
   localparam int unsigned StripWidth = 16;
   localparam int unsigned Lookahead = 3;
   localparam int unsigned TrackDepth = 16;
-  localparam int TrackCountWidth = $clog2(TrackDepth + 1);
   localparam int LumaRows = 86;
   localparam int signed LumaAbove = 35;
   localparam int signed LumaBelow = 50;
@@ -54,7 +53,6 @@ module kul_refwin
     slot_t slot;
     logic [6:0] addr;
     logic chroma;
-    logic discard;
   } track_t;
 
   typedef enum logic [2:0] {
@@ -130,10 +128,7 @@ module kul_refwin
   track_t track_in;
   track_t track_head;
   logic track_ready;
-  logic track_valid;
-  logic [TrackCountWidth-1:0] track_count;
-  logic [TrackCountWidth-1:0] stale_q;
-  logic [6:0] beat_q;
+  logic [6:0] beat;
   logic data_fire;
   logic data_end;
   logic data_drop;
@@ -163,10 +158,11 @@ module kul_refwin
     end
   end
 
-  // A request behind a held lock marks that lock as left over from before a restart
+  // A client asking for a lock behind its own held lock is done with the held one. The
+  // other client's position says nothing about it, because after a restart the refine
+  // client still reads ahead while the search client has already gone back.
   assign search_held_stale = search_request_valid && (search_request_pos < search_held_pos);
-  assign refine_held_stale = (search_request_valid && (search_request_pos <= refine_held_pos)) ||
-      (refine_request_valid && (refine_request_pos < refine_held_pos));
+  assign refine_held_stale = refine_request_valid && (refine_request_pos < refine_held_pos);
 
   always_comb begin
     for (int i = 0; i < NumSlots; i++) begin
@@ -340,51 +336,36 @@ module kul_refwin
   assign track_in.slot = fill_slot_q;
   assign track_in.addr = (state_q == FetchChroma) ? chroma_start_q : luma_start_q;
   assign track_in.chroma = (state_q == FetchChroma);
-  assign track_in.discard = cmd_discard;
 
-  kul_fifo #(
-    .data_t(track_t),
-    .Depth (TrackDepth)
-  ) u_track_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (1'b0),
-    .in_valid_i (cmd_fire),
-    .in_ready_o (track_ready),
-    .in_data_i  (track_in),
-    .out_valid_o(track_valid),
-    .out_ready_i(data_end),
-    .out_data_o (track_head),
-    .count_o    (track_count)
+  // Commands in flight at a picture start belong to the old reference
+  kul_dma_rd_track #(
+    .tag_t    (track_t),
+    .Depth    (TrackDepth),
+    .BeatWidth(7)
+  ) u_track (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flush_i      (pic_start_i),
+    .cmd_fire_i   (cmd_fire),
+    .cmd_discard_i(cmd_discard),
+    .cmd_tag_i    (track_in),
+    .ready_o      (track_ready),
+    .data_valid_i (dma_rsp_i.data_valid),
+    .data_last_i  (dma_rsp_i.data_last),
+    .tag_o        (track_head),
+    .beat_o       (beat),
+    .end_o        (data_end),
+    .drop_o       (data_drop)
   );
 
   assign data_fire = dma_rsp_i.data_valid;
-  assign data_end = data_fire && dma_rsp_i.data_last;
-  assign data_drop = (stale_q != '0) || track_head.discard;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q <= '0;
-      stale_q <= '0;
-    end else begin
-      if (data_fire) begin
-        beat_q <= data_end ? '0 : beat_q + 7'd1;
-      end
-      // Commands in flight at a picture start belong to the old reference
-      if (pic_start_i) begin
-        stale_q <= track_count + TrackCountWidth'(cmd_fire) - TrackCountWidth'(data_end);
-      end else if (data_end && (stale_q != '0)) begin
-        stale_q <= stale_q - TrackCountWidth'(1'b1);
-      end
-    end
-  end
 
   // Client copies
   logic write;
   logic [6:0] write_addr;
 
   assign write = data_fire && !data_drop;
-  assign write_addr = track_head.addr + beat_q;
+  assign write_addr = track_head.addr + beat;
 
   kul_refwin_port #(
     .Cfg      (Cfg),
@@ -455,10 +436,7 @@ module kul_refwin
   // Verible splits the $stable calls of these assertions, so they keep their own layout
   // verilog_format: off
 `ifndef SYNTHESIS
-  logic data_untracked;
   logic [NumSlots-1:0] duplicate;
-
-  assign data_untracked = data_fire && !track_valid;
 
   always_comb begin
     duplicate = '0;
@@ -471,9 +449,6 @@ module kul_refwin
     end
   end
 
-  data_tracked : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !data_untracked)
-    else $error("kul_refwin: reference beat with no command in flight");
   cmd_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
       dma_req_o.cmd_valid && !dma_rsp_i.cmd_ready |=> dma_req_o.cmd_valid &&
       $stable(dma_req_o.cmd))

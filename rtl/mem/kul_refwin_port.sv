@@ -360,6 +360,19 @@ module kul_refwin_port
       ((14'(req_i.rd.row) < $signed({2'b00, held_y_q, 4'd0}) - 14'(LumaAbove)) ||
       (14'(req_i.rd.row) > $signed({2'b00, held_y_q, 4'd0}) + 14'sd50)));
 
+  // Every strip a read maps to must still be resident in its slot
+  logic [2:0] read_evicted;
+
+  always_comb begin
+    for (int j = 0; j < 3; j++) begin
+      read_evicted[j] = !slot_valid_i[read_slot[j]] || !slot_done_i[read_slot[j]] ||
+          (slot_strip_i[read_slot[j]] != held_pos_q - strip_t'(held_x_q) + strip_t'(column[j]));
+    end
+  end
+
+  read_resident : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(req_i.rd_valid && held_valid_q && pic_i.p_pic && !read_outside && (read_evicted != '0)))
+    else $error("kul_refwin_port: read of a strip that has left its slot");
   read_in_lock : assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(read_outside && pic_i.p_pic))
     else $error("kul_refwin_port: read outside the locked strips");

@@ -5,12 +5,6 @@ module tb_kul_fetch;
   localparam cfg_t Cfg = EncCfg;
   localparam int unsigned WatchdogCycles = 3_000_000;
 
-  typedef struct {
-    addr_t addr;
-    int unsigned beats;
-    longint unsigned due;
-  } pending_t;
-
   typedef enum int {
     CameraNewer,
     CameraGrowing,
@@ -77,10 +71,6 @@ module tb_kul_fetch;
   bit prev_valid = 1'b0;
 
   // Knobs
-  int unsigned latency_min = 1;
-  int unsigned latency_max = 80;
-  int unsigned cmd_ready_percent = 70;
-  int unsigned data_percent = 80;
   int unsigned out_ready_percent = 70;
   int unsigned issue_percent = 60;
   int unsigned restart_percent = 0;
@@ -126,30 +116,18 @@ module tb_kul_fetch;
     return 1'b0;
   endfunction
 
-  function automatic byte unsigned memory_byte(addr_t addr);
-    int offset;
-    if (addr >= luma_base && addr < luma_base + addr_t'(height * pitch_luma)) begin
-      offset = int'(addr - luma_base);
-      return luma[offset];
-    end
-    if (addr >= chroma_base && addr < chroma_base + addr_t'(height / 2 * pitch_chroma)) begin
-      offset = int'(addr - chroma_base);
-      return chroma[offset];
-    end
-    return 8'hEE;
-  endfunction
-
-  // DMA read client model
-  pending_t pending [$];
-  int unsigned beat_index = 0;
+  // Source memory, and every command checked against the rows available
   longint unsigned commands = 0;
 
+  kul_tb_rd_memory u_memory (
+    .clk_i (clk),
+    .rst_ni(rst_n),
+    .req_i (dma_req),
+    .rsp_o (dma_rsp)
+  );
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dma_rsp <= '0;
-      pending.delete();
-      beat_index = 0;
-    end else begin
+    if (rst_n) begin
       cycle++;
       if (dma_req.cmd_valid && dma_rsp.cmd_ready) begin
         automatic int unsigned bytes = 16 * (int'(dma_req.cmd.len) + 1);
@@ -167,32 +145,6 @@ module tb_kul_fetch;
         end
         if (dma_req.cmd.addr[3:0] != 0) fail("unaligned read");
         commands++;
-        pending.push_back('{dma_req.cmd.addr, int'(dma_req.cmd.len) + 1,
-                            cycle + longint'(latency_min + ($urandom % (latency_max - latency_min
-                            + 1)))});
-      end
-      dma_rsp.cmd_ready <= ($urandom % 100) < cmd_ready_percent;
-
-      if (dma_rsp.data_valid && dma_req.data_ready) begin
-        beat_index++;
-        if (beat_index == pending[0].beats) begin
-          void'(pending.pop_front());
-          beat_index = 0;
-        end
-      end
-      if (!dma_rsp.data_valid || dma_req.data_ready) begin
-        if (pending.size() != 0 && pending[0].due <= cycle &&
-            ($urandom % 100) < data_percent) begin
-          automatic addr_t addr = pending[0].addr + addr_t'(16 * beat_index);
-          automatic beat_t data;
-          for (int i = 0; i < 16; i++) data[8*i+:8] = memory_byte(addr + addr_t'(i));
-          dma_rsp.data_valid <= 1'b1;
-          dma_rsp.data <= data;
-          dma_rsp.data_last <= (beat_index + 1 == pending[0].beats);
-          dma_rsp.data_err <= 1'b0;
-        end else begin
-          dma_rsp.data_valid <= 1'b0;
-        end
       end
     end
   end
@@ -398,6 +350,9 @@ module tb_kul_fetch;
     tag = next_tag;
     luma = next_luma;
     chroma = next_chroma;
+    u_memory.image.delete();
+    foreach (luma[i]) u_memory.image[luma_base+addr_t'(i)] = luma[i];
+    foreach (chroma[i]) u_memory.image[chroma_base+addr_t'(i)] = chroma[i];
     pic_start <= 1'b0;
   endtask
 
@@ -602,10 +557,10 @@ module tb_kul_fetch;
 
     // Rate at 200 cycles of read latency with no backpressure
     base_failures = failures;
-    latency_min = 200;
-    latency_max = 200;
-    cmd_ready_percent = 100;
-    data_percent = 100;
+    u_memory.latency_min = 200;
+    u_memory.latency_max = 200;
+    u_memory.cmd_ready_percent = 100;
+    u_memory.data_percent = 100;
     out_ready_percent = 100;
     issue_percent = 100;
     begin

@@ -1,4 +1,6 @@
 -f rtl/common.f
+rtl/mem/kul_dma_rd_track.sv
 rtl/mem/kul_refwin_port.sv
 rtl/mem/kul_refwin.sv
+dv/unit/common_mem/kul_tb_rd_memory.sv
 dv/unit/kul_refwin/tb_kul_refwin.sv

@@ -1,5 +1,6 @@
 // kul_refwin against a reference picture in memory: lock and read sequences of both
-// clients along the rows, restarts, picture starts in mid-fetch and small widths
+// clients along the rows, restarts, reissued macroblocks, picture starts in mid-fetch and
+// small widths
 module tb_kul_refwin;
   import kul_pkg::*;
 
@@ -7,12 +8,6 @@ module tb_kul_refwin;
   localparam int unsigned WatchdogCycles = 6_000_000;
   localparam int unsigned NumClients = 2;
   localparam int unsigned MaxLag = 4;
-
-  typedef struct {
-    addr_t addr;
-    int unsigned beats;
-    longint unsigned due;
-  } pending_t;
 
   typedef struct {
     longint unsigned due;
@@ -60,10 +55,6 @@ module tb_kul_refwin;
   byte unsigned chroma [];
 
   // Knobs
-  int unsigned latency_min = 1;
-  int unsigned latency_max = 80;
-  int unsigned cmd_ready_percent = 70;
-  int unsigned data_percent = 80;
   int unsigned read_percent = 60;
   int unsigned reads_min = 8;
   int unsigned reads_max = 40;
@@ -125,17 +116,18 @@ module tb_kul_refwin;
     return 8'hEE;
   endfunction
 
-  // DMA read client model, also counting strips fetched
-  pending_t pending [$];
-  int unsigned beat_index = 0;
+  // Reference memory, and every command checked against the picture and counted
   int unsigned luma_commands = 0;
 
+  kul_tb_rd_memory u_memory (
+    .clk_i (clk),
+    .rst_ni(rst_n),
+    .req_i (dma_req),
+    .rsp_o (dma_rsp)
+  );
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dma_rsp <= '0;
-      pending.delete();
-      beat_index = 0;
-    end else begin
+    if (rst_n) begin
       cycle++;
       if (dma_req.cmd_valid && dma_rsp.cmd_ready) begin
         automatic longint unsigned offset = longint'(dma_req.cmd.addr - ref_base);
@@ -153,32 +145,6 @@ module tb_kul_refwin;
           if ((chroma_offset % (128 * mbs_h)) + bytes > 128 * mbs_h) begin
             fail("chroma read crosses a column");
           end
-        end
-        pending.push_back('{dma_req.cmd.addr, int'(dma_req.cmd.len) + 1,
-                            cycle + longint'(latency_min + ($urandom % (latency_max - latency_min
-                            + 1)))});
-      end
-      dma_rsp.cmd_ready <= ($urandom % 100) < cmd_ready_percent;
-
-      if (dma_rsp.data_valid && dma_req.data_ready) begin
-        beat_index++;
-        if (beat_index == pending[0].beats) begin
-          void'(pending.pop_front());
-          beat_index = 0;
-        end
-      end
-      if (!dma_rsp.data_valid || dma_req.data_ready) begin
-        if (pending.size() != 0 && pending[0].due <= cycle &&
-            ($urandom % 100) < data_percent) begin
-          automatic addr_t addr = pending[0].addr + addr_t'(16 * beat_index);
-          automatic beat_t data;
-          for (int i = 0; i < 16; i++) data[8*i+:8] = memory_byte(addr + addr_t'(i));
-          dma_rsp.data_valid <= 1'b1;
-          dma_rsp.data <= data;
-          dma_rsp.data_last <= (beat_index + 1 == pending[0].beats);
-          dma_rsp.data_err <= 1'b0;
-        end else begin
-          dma_rsp.data_valid <= 1'b0;
         end
       end
     end
@@ -200,10 +166,17 @@ module tb_kul_refwin;
     return data;
   endfunction
 
-  // Client pipeline: search runs at most MaxLag macroblocks ahead of refine
+  // Macroblocks in the order both clients see them. A slice restart reissues from an
+  // earlier macroblock after the later ones have gone through.
+  int unsigned mb_order [$];
+  int unsigned reissue_percent = 0;
+
+  // Client pipeline: search runs at most MaxLag macroblocks ahead of refine. Positions
+  // count entries of mb_order.
   client_state_e client_state [NumClients];
   int unsigned next_pos [NumClients];
   int unsigned current_pos [NumClients];
+  int unsigned current_mb [NumClients];
   int unsigned finished [NumClients];
   int unsigned reads_left [NumClients];
   int unsigned hold_left [NumClients];
@@ -216,8 +189,7 @@ module tb_kul_refwin;
   bit restart_request = 1'b0;
 
   function automatic bit may_lock(int c);
-    int unsigned total = mbs_w * mbs_h;
-    if (!running || next_pos[c] >= total) return 1'b0;
+    if (!running || next_pos[c] >= mb_order.size()) return 1'b0;
     if (c == 0) return (next_pos[0] <= finished[1] + MaxLag);
     return (finished[0] > next_pos[1]);
   endfunction
@@ -252,9 +224,10 @@ module tb_kul_refwin;
           ClientIdle: begin
             if (may_lock(c) && !pic_start) begin
               current_pos[c] = next_pos[c];
+              current_mb[c] = mb_order[current_pos[c]];
               win_req[c].lock_valid <= 1'b1;
-              win_req[c].lock_x <= mb_x_t'(current_pos[c] % mbs_w);
-              win_req[c].lock_y <= mb_y_t'(current_pos[c] / mbs_w);
+              win_req[c].lock_x <= mb_x_t'(current_mb[c] % mbs_w);
+              win_req[c].lock_y <= mb_y_t'(current_mb[c] / mbs_w);
               lock_start[c] = cycle;
               client_state[c] = ClientLocking;
             end
@@ -272,8 +245,8 @@ module tb_kul_refwin;
           default: begin
             if (hold_left[c] != 0) hold_left[c]--;
             if (reads_left[c] != 0 && ($urandom % 100) < read_percent) begin
-              automatic int x = int'(current_pos[c] % mbs_w);
-              automatic int y = int'(current_pos[c] / mbs_w);
+              automatic int x = int'(current_mb[c] % mbs_w);
+              automatic int y = int'(current_mb[c] / mbs_w);
               automatic int col = x - Reach + int'($urandom % (2 * Reach - 1));
               automatic bit chroma_read = (c == 1) && ($urandom % 3 == 0);
               automatic int row = chroma_read ? 8 * y - 17 + int'($urandom % 42) :
@@ -341,6 +314,10 @@ module tb_kul_refwin;
     chroma = new[128 * w * h];
     foreach (luma[i]) luma[i] = 8'($urandom);
     foreach (chroma[i]) chroma[i] = 8'($urandom);
+    u_memory.image.delete();
+    for (int i = 0; i < 384 * w * h; i++) begin
+      u_memory.image[ref_base+addr_t'(i)] = memory_byte(ref_base + addr_t'(i));
+    end
     pic <= '0;
     pic.cmd.frame.ref_base <= ref_base;
     pic.width_mbs <= 9'(w);
@@ -354,20 +331,38 @@ module tb_kul_refwin;
       next_pos[c] = 0;
       finished[c] = 0;
     end
+    build_order(w * h);
     luma_commands = 0;
     @(posedge clk);
     pic_start <= 1'b0;
     running = 1'b1;
   endtask
 
+  // Raster order, with up to six restarts going back as far as eight macroblocks
+  function automatic void build_order(int unsigned total);
+    int unsigned m = 0;
+    int unsigned restarts = 0;
+    mb_order.delete();
+    while (m < total) begin
+      mb_order.push_back(m);
+      if (restarts < 6 && ($urandom % 100) < reissue_percent) begin
+        m = m - $urandom % ((m < 7) ? m + 1 : 8);
+        restarts++;
+      end else begin
+        m++;
+      end
+    end
+  endfunction
+
   task automatic wait_picture(int unsigned limit);
     int unsigned waited = 0;
-    while (finished[1] < mbs_w * mbs_h && waited < limit) begin
+    while (finished[1] < mb_order.size() && waited < limit) begin
       @(posedge clk);
       waited++;
     end
-    if (finished[1] < mbs_w * mbs_h) begin
-      fail($sformatf("picture %0dx%0d stopped at macroblock %0d", mbs_w, mbs_h, finished[1]));
+    if (finished[1] < mb_order.size()) begin
+      fail($sformatf("picture %0dx%0d stopped at entry %0d of %0d", mbs_w, mbs_h, finished[1],
+                     mb_order.size()));
     end
     repeat (4) @(posedge clk);
   endtask
@@ -434,6 +429,25 @@ module tb_kul_refwin;
     end
     report("refwin_restart", base_failures);
 
+    // Reissued macroblocks: both clients finish the later macroblocks in order, then go
+    // back, so the search client goes back while the refine client still reads ahead
+    base_failures = failures;
+    reissue_percent = 6;
+    for (int i = 0; i < 10; i++) begin
+      start_picture(1 + $urandom % 14, 2 + $urandom % 3);
+      wait_picture(400_000);
+    end
+    u_memory.latency_min = 150;
+    u_memory.latency_max = 250;
+    for (int i = 0; i < 4; i++) begin
+      start_picture(3 + $urandom % 20, 2);
+      wait_picture(800_000);
+    end
+    u_memory.latency_min = 1;
+    u_memory.latency_max = 80;
+    reissue_percent = 0;
+    report("refwin_reissue", base_failures);
+
     // A new picture while strips are in flight
     base_failures = failures;
     for (int i = 0; i < 6; i++) begin
@@ -460,10 +474,10 @@ module tb_kul_refwin;
 
     // Lock wait at 200 cycles of read latency with 330 cycles a macroblock
     base_failures = failures;
-    latency_min = 200;
-    latency_max = 200;
-    cmd_ready_percent = 100;
-    data_percent = 100;
+    u_memory.latency_min = 200;
+    u_memory.latency_max = 200;
+    u_memory.cmd_ready_percent = 100;
+    u_memory.data_percent = 100;
     hold_cycles = 330;
     for (int c = 0; c < NumClients; c++) begin
       lock_wait[c] = 0;

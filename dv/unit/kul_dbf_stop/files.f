@@ -1,0 +1,4 @@
++incdir+dv/model
+-f rtl/common.f
+-f rtl/dbf.f
+dv/unit/kul_dbf_stop/tb_kul_dbf_stop.sv
