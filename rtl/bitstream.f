@@ -6,4 +6,5 @@ rtl/bitstream/kul_ec_pack.sv
 rtl/bitstream/kul_ec.sv
 rtl/bitstream/kul_nal_pack.sv
 rtl/bitstream/kul_nal_ring.sv
+rtl/bitstream/kul_nal_stream.sv
 rtl/bitstream/kul_nal.sv

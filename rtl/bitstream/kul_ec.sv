@@ -12,6 +12,7 @@ module kul_ec
   input  logic       rst_ni,
   input  pic_t       pic_i,
   input  logic       pic_start_i,
+  input  epoch_t     epoch_i,
   input  logic       rec_valid_i,
   output logic       rec_ready_o,
   input  mb_rec_t    rec_i,
@@ -642,7 +643,8 @@ module kul_ec
           SeqMbEnd: begin
             chunk_valid_q <= 1'b1;
             chunk_q <= marker_chunk(FieldMbEnd, {13'd0, mb_q.token.epoch, mb_q.token.addr});
-            seq_q <= mb_q.token.last ? SeqSliceEnd : SeqIdle;
+            seq_q <= (mb_q.token.last || ((Cfg.intra_only != 0) &&
+                (9'(mb_q.token.x) + 9'd1 == pic_i.width_mbs))) ? SeqSliceEnd : SeqIdle;
           end
 
           default: begin

@@ -8,12 +8,20 @@ module kul_nal
 #(
   parameter cfg_t Cfg = EncCfg,
   parameter type dma_wr_req_t = kul_pkg::dma_wr_req_t,
-  parameter type dma_wr_rsp_t = kul_pkg::dma_wr_rsp_t
+  parameter type dma_wr_rsp_t = kul_pkg::dma_wr_rsp_t,
+  parameter type axis_bs_req_t = kul_pkg::axis_bs_req_t,
+  parameter type axis_bs_rsp_t = kul_pkg::axis_bs_rsp_t
 ) (
   input  logic        clk_i,
   input  logic        rst_ni,
   input  pic_t        pic_i,
   input  logic        pic_start_i,
+  input  epoch_t      epoch_i,
+  input  logic        stop_i,
+  output logic        restart_valid_o,
+  output mb_addr_t    restart_addr_o,
+  output axis_bs_req_t bs_req_o,
+  input  axis_bs_rsp_t bs_rsp_i,
   input  logic        in_valid_i,
   output logic        in_ready_o,
   input  bit_field_t  in_i,
@@ -51,7 +59,10 @@ module kul_nal
     NalMarkWait,
     NalFillerWait,
     NalFiller,
+    NalFillerBody,
+    NalFillerTail,
     NalFlush,
+    NalSliceFlush,
     NalDoneWait
   } state_e;
 
@@ -78,6 +89,10 @@ module kul_nal
 
   logic mark;
   logic [31:0] mark_bytes;
+  logic pack_idle;
+  logic fill_valid;
+  logic fill_ready;
+  logic [4:0] fill_count;
   logic flush_done;
   logic [31:0] flush_bytes;
 
@@ -320,7 +335,8 @@ module kul_nal
                 if (32'(in_i.bits[15:0]) + 32'd1 == 32'(pic_i.num_mbs)) last_mb_q <= 1'b1;
               end
               default: begin
-                if (last_mb_q) state_q <= NalMark;
+                if (Cfg.intra_only != 0) state_q <= NalSliceFlush;
+                else if (last_mb_q) state_q <= NalMark;
               end
             endcase
           end
@@ -349,20 +365,31 @@ module kul_nal
         NalFiller: begin
           if (item_free) begin
             item_valid_q <= 1'b1;
-            if (step_q == '0) begin
-              item_q <= nal_item(8'h0c);
-              step_q <= 5'd1;
-            end else if (filler_left_q >= 32'd4) begin
-              item_q <= fixed_item(32'hffff_ffff, 32);
-              filler_left_q <= filler_left_q - 32'd4;
-            end else if (filler_left_q != '0) begin
-              item_q <= fixed_item(32'hffff_ffff >> (6'd32 - 6'(8 * filler_left_q[1:0])),
-                                   8 * filler_left_q[1:0]);
-              filler_left_q <= '0;
-            end else begin
-              item_q <= fixed_item(32'h80, 8);
-              state_q <= NalFlush;
-            end
+            item_q <= nal_item(8'h0c);
+            state_q <= (filler_left_q != '0) ? NalFillerBody : NalFillerTail;
+          end
+        end
+
+        NalFillerBody: begin
+          if (fill_valid && fill_ready) begin
+            filler_left_q <= filler_left_q - 32'(fill_count);
+            if (filler_left_q == 32'(fill_count)) state_q <= NalFillerTail;
+          end
+        end
+
+        NalFillerTail: begin
+          if (item_free) begin
+            item_valid_q <= 1'b1;
+            item_q <= fixed_item(32'h80, 8);
+            state_q <= NalFlush;
+          end
+        end
+
+        NalSliceFlush: begin
+          if (item_free) begin
+            item_valid_q <= 1'b1;
+            item_q <= '{used: 1'b1, ctl: CtlFlush, bits: '0, len: '0};
+            state_q <= last_mb_q ? NalMark : NalFields;
           end
         end
 
@@ -385,6 +412,10 @@ module kul_nal
     end
   end
 
+  // The filler body bypasses the packer once its header bytes have left it
+  assign fill_valid = (state_q == NalFillerBody) && !item_valid_q && pack_idle;
+  assign fill_count = (filler_left_q >= 32'd16) ? 5'd16 : 5'(filler_left_q);
+
   // Bytes
   logic bytes_valid;
   logic bytes_ready;
@@ -404,9 +435,42 @@ module kul_nal
     .out_ready_i(bytes_ready),
     .out_count_o(bytes_count),
     .out_bytes_o(bytes),
-    .out_ctl_o  (bytes_ctl)
+    .out_ctl_o  (bytes_ctl),
+    .idle_o     (pack_idle)
   );
 
+  assign restart_valid_o = 1'b0;
+  assign restart_addr_o = '0;
+
+  if (Cfg.intra_only != 0) begin : g_stream
+    kul_nal_stream #(
+      .Cfg          (Cfg),
+      .axis_bs_req_t(axis_bs_req_t),
+      .axis_bs_rsp_t(axis_bs_rsp_t)
+    ) u_stream (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pic_start_i  (pic_start_i),
+      .in_valid_i   (bytes_valid),
+      .in_ready_o   (bytes_ready),
+      .in_count_i   (bytes_count),
+      .in_bytes_i   (bytes),
+      .in_ctl_i     (bytes_ctl),
+      .fill_valid_i (fill_valid),
+      .fill_ready_o (fill_ready),
+      .fill_count_i (fill_count),
+      .stop_i       (stop_i),
+      .bs_req_o     (bs_req_o),
+      .bs_rsp_i     (bs_rsp_i),
+      .pic_offset_o (pic_offset_o),
+      .mark_o       (mark),
+      .mark_bytes_o (mark_bytes),
+      .flush_done_o (flush_done),
+      .flush_bytes_o(flush_bytes)
+    );
+    assign ring_wr_ptr_o = '0;
+    assign dma_req_o = '0;
+  end else begin : g_ring
   kul_nal_ring #(
     .Cfg         (Cfg),
     .dma_wr_req_t(dma_wr_req_t),
@@ -420,6 +484,9 @@ module kul_nal
     .in_count_i   (bytes_count),
     .in_bytes_i   (bytes),
     .in_ctl_i     (bytes_ctl),
+    .fill_valid_i (fill_valid),
+    .fill_ready_o (fill_ready),
+    .fill_count_i (fill_count),
     .ring_i       (ring_i),
     .ring_wr_ptr_o(ring_wr_ptr_o),
     .dma_req_o    (dma_req_o),
@@ -430,6 +497,9 @@ module kul_nal
     .flush_done_o (flush_done),
     .flush_bytes_o(flush_bytes)
   );
+    assign bs_req_o = '0;
+  end
+
 
   assign pic_bits_valid_o = mark;
   assign pic_bits_o = {mark_bytes[28:0], 3'd0};

@@ -14,7 +14,8 @@ module kul_nal_pack
   input  logic        out_ready_i,
   output logic [3:0]  out_count_o,
   output logic [7:0][7:0] out_bytes_o,
-  output logic [1:0]  out_ctl_o
+  output logic [1:0]  out_ctl_o,
+  output logic        idle_o
 );
 
   // Item controls, shared with kul_nal
@@ -121,6 +122,8 @@ module kul_nal_pack
       out_ctl_o <= (take_ctl && in_ctl_i != CtlNalStart) ? in_ctl_i : CtlData;
     end
   end
+
+  assign idle_o = !out_valid_o && (count_q == '0);
 
 `ifndef SYNTHESIS
   out_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)

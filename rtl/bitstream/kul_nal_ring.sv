@@ -1,7 +1,8 @@
 // Bitstream ring writer. Bytes land in a two-beat window at their ring offset, full
 // beats queue for the DMA once the ring has room for them, and consecutive beats are
-// grouped into commands of up to eight. A flush writes the partial beat with its strobes
-// and leaves it in the window, so the next picture continues in the same beat.
+// grouped into commands of up to eight. Filler bytes come in on their own port, up to a
+// beat a cycle. A flush writes the partial beat with its strobes and leaves it in the
+// window, so the next picture continues in the same beat.
 module kul_nal_ring
   import kul_pkg::*;
 #(
@@ -17,6 +18,9 @@ module kul_nal_ring
   input  logic [3:0]      in_count_i,
   input  logic [7:0][7:0] in_bytes_i,
   input  logic [1:0]      in_ctl_i,
+  input  logic            fill_valid_i,
+  output logic            fill_ready_o,
+  input  logic [4:0]      fill_count_i,
   input  ring_t           ring_i,
   output logic [31:0]     ring_wr_ptr_o,
   output dma_wr_req_t     dma_req_o,
@@ -28,6 +32,7 @@ module kul_nal_ring
   output logic [31:0]     flush_bytes_o
 );
 
+  localparam logic [1:0] CtlData = 2'd0;
   localparam logic [1:0] CtlMark = 2'd2;
   localparam logic [1:0] CtlFlush = 2'd3;
   localparam int unsigned MaxBurst = 8;
@@ -61,6 +66,10 @@ module kul_nal_ring
   logic cmd_in_ready;
   beat_entry_t beat_in;
   command_t cmd_in;
+  logic cur_valid;
+  logic [1:0] cur_ctl;
+  logic [4:0] cur_count;
+  logic [15:0][7:0] cur_bytes;
   logic [4:0] lane;
   logic [4:0] lane_end;
   logic is_flush;
@@ -82,10 +91,20 @@ module kul_nal_ring
     return (sum >= {1'b0, size}) ? 32'(sum - {1'b0, size}) : sum[31:0];
   endfunction
 
+  // Filler and packed bytes never arrive together
+  always_comb begin
+    cur_valid = in_valid_i || fill_valid_i;
+    cur_ctl = fill_valid_i ? CtlData : in_ctl_i;
+    cur_count = fill_valid_i ? fill_count_i : 5'(in_count_i);
+    for (int i = 0; i < 16; i++) begin
+      cur_bytes[i] = fill_valid_i ? 8'hff : (i < 8) ? in_bytes_i[i%8] : 8'h00;
+    end
+  end
+
   assign lane = {1'b0, pos_q[3:0]};
-  assign lane_end = lane + 5'(in_count_i);
-  assign is_flush = in_valid_i && (in_ctl_i == CtlFlush);
-  assign need_push = (in_valid_i && in_ctl_i != CtlFlush && lane_end >= 5'd16) ||
+  assign lane_end = lane + cur_count;
+  assign is_flush = cur_valid && (cur_ctl == CtlFlush);
+  assign need_push = (cur_valid && cur_ctl != CtlFlush && lane_end >= 5'd16) ||
       (is_flush && strobe_q[15:0] != '0);
   assign push_bytes = 5'($countones(beat_in.strb));
 
@@ -94,10 +113,11 @@ module kul_nal_ring
   assign can_push = beat_in_ready && cmd_in_ready && (free_bytes >= 32'(push_bytes));
   // A flush that finds the last beat already pushed still has to close the open command
   assign flush_close = is_flush && !need_push && open_q;
-  assign take = in_valid_i && (!need_push || can_push) && !(is_flush && flush_pending_q) &&
+  assign take = cur_valid && (!need_push || can_push) && !(is_flush && flush_pending_q) &&
       !(flush_close && !cmd_in_ready);
   assign push = take && need_push;
-  assign in_ready_o = take;
+  assign in_ready_o = take && !fill_valid_i;
+  assign fill_ready_o = take && fill_valid_i;
   assign next_beat_offset = ring_add(beat_offset_q, 32'd16, ring_i.size);
 
   // A command closes at eight beats, at the ring end and at a flush
@@ -109,9 +129,9 @@ module kul_nal_ring
     logic [31:0] merged_strobe;
     merged = window_q;
     merged_strobe = strobe_q;
-    for (int i = 0; i < 8; i++) begin
-      if (4'(i) < in_count_i && in_ctl_i != CtlFlush) begin
-        merged[lane+5'(i)] = in_bytes_i[i];
+    for (int i = 0; i < 16; i++) begin
+      if (5'(i) < cur_count && cur_ctl != CtlFlush) begin
+        merged[lane+5'(i)] = cur_bytes[i];
         merged_strobe[lane+5'(i)] = 1'b1;
       end
     end
@@ -136,15 +156,15 @@ module kul_nal_ring
       open_beats_q <= '0;
     end else begin
       if (pic_start_i) pic_bytes_q <= '0;
-      if (take && in_ctl_i != CtlFlush) begin
-        for (int i = 0; i < 8; i++) begin
-          if (4'(i) < in_count_i) begin
-            window_q[lane+5'(i)] <= in_bytes_i[i];
+      if (take && cur_ctl != CtlFlush) begin
+        for (int i = 0; i < 16; i++) begin
+          if (5'(i) < cur_count) begin
+            window_q[lane+5'(i)] <= cur_bytes[i];
             strobe_q[lane+5'(i)] <= 1'b1;
           end
         end
-        pos_q <= ring_add(pos_q, 32'(in_count_i), ring_i.size);
-        if (!pic_start_i) pic_bytes_q <= pic_bytes_q + 32'(in_count_i);
+        pos_q <= ring_add(pos_q, 32'(cur_count), ring_i.size);
+        if (!pic_start_i) pic_bytes_q <= pic_bytes_q + 32'(cur_count);
       end
       if (push) begin
         push_ptr_q <= ring_add(push_ptr_q, 32'(push_bytes), ring_i.size);
@@ -157,9 +177,9 @@ module kul_nal_ring
             strobe_q[i] <= 1'b0;
             strobe_q[i+16] <= 1'b0;
           end
-          for (int i = 0; i < 8; i++) begin
-            if (4'(i) < in_count_i && lane + 5'(i) >= 5'd16) begin
-              window_q[lane+5'(i)-5'd16] <= in_bytes_i[i];
+          for (int i = 0; i < 16; i++) begin
+            if (5'(i) < cur_count && lane + 5'(i) >= 5'd16) begin
+              window_q[lane+5'(i)-5'd16] <= cur_bytes[i];
               strobe_q[lane+5'(i)-5'd16] <= 1'b1;
             end
           end
@@ -299,7 +319,7 @@ module kul_nal_ring
   assign flush_done_o = flush_pending_q && !beat_valid && !cmd_valid && !track_valid &&
       !open_q && !close;
   assign flush_bytes_o = pic_bytes_q;
-  assign mark_o = take && (in_ctl_i == CtlMark);
+  assign mark_o = take && (cur_ctl == CtlMark);
   assign mark_bytes_o = pic_bytes_q;
 
 `ifndef SYNTHESIS
@@ -314,6 +334,12 @@ module kul_nal_ring
       dma_req_o.data_valid && !dma_rsp_i.data_ready |=> dma_req_o.data_valid &&
       $stable(dma_req_o.data) && $stable(dma_req_o.strb))
     else $error("kul_nal_ring: beat changed under backpressure");
+  fill_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(fill_valid_i && in_valid_i))
+    else $error("kul_nal_ring: filler and packed bytes at once");
+  fill_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_valid_i |-> fill_count_i != '0 && fill_count_i <= 5'd16)
+    else $error("kul_nal_ring: filler count out of range");
   ring_aligned : assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_i.size[3:0] == '0 && ring_i.base[3:0] == '0)
     else $error("kul_nal_ring: ring base and size must be multiples of 16");
