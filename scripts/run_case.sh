@@ -28,6 +28,151 @@ value() {
   sed -e 's/#.*//' "$case_file" | awk -v key="$1" '$1 == key { print $2; exit }'
 }
 
+# The intra-only build: AXI4-Stream in and out, every picture IDR with one slice a row, and no
+# reconstruction output, so the decoder is checked against the model's reconstruction
+run_intra_case() {
+  local model=$build/model/kul_model
+  local sim=$build/top_intra/Vtb_enc_intra_top
+  local checker=$build/tb/kul_stream_check
+  mkdir -p "$build/tb" "$build/top_intra"
+  (
+    flock 9
+    if [ ! -x "$checker" ] || [ "$root/dv/tb/kul_stream_check.c" -nt "$checker" ]; then
+      gcc -O2 -Wall -Wextra -std=gnu11 -o "$checker" "$root/dv/tb/kul_stream_check.c"
+    fi
+    [ -x "$model" ] || make -C "$root" model BUILD="$make_build"
+
+    if [ -z "${KUL_NO_BUILD:-}" ]; then
+      make -C "$root" top_intra BUILD="$make_build" || tail -40 "$build/top_intra/build.log"
+    fi
+  ) 9> "$build/.build.lock" >> "$log" 2>&1
+  if [ ! -x "$sim" ]; then
+    problem "intra testbench not built (see $build/top_intra/build.log)"
+    return
+  fi
+
+  local width height frames abort_picture pictures input
+  width=$(value width)
+  height=$(value height)
+  frames=$(value frames)
+  abort_picture=$(value abort_picture)
+  pictures=$frames
+  [ -n "$abort_picture" ] && pictures=$((frames - 1))
+  input=$dir/input.nv12
+  if ! "$root/scripts/gen_content.sh" "$case_file" "$input" >> "$log" 2>&1; then
+    problem "content generation failed"
+  fi
+
+  local model_pid=""
+  if [ -x "$model" ]; then
+    timeout 3600 "$model" "$case_file" "$input" "$dir/model" --intra > "$dir/model/model.log" 2>&1 &
+    model_pid=$!
+  fi
+
+  local status
+  timeout "${KUL_CASE_TIMEOUT:-3600}" "$sim" +case="$case_file" +input="$input" \
+    +outdir="$dir/rtl" +seed="$seed" +axis_seed="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 > "$dir/rtl/sim.log" 2>&1
+  status=$?
+  grep -h '^LATENCY' "$dir/rtl/tb.log" 2>/dev/null | sed "s/^/  $name: /"
+  if [ $status -ne 0 ] || ! grep -q '^TB PASS' "$dir/rtl/tb.log" 2>/dev/null; then
+    problem "testbench failed (status $status, see $dir/rtl/tb.log)"
+    grep -h -m 5 'ERROR' "$dir/rtl/tb.log" "$dir/rtl/sim.log" 2>/dev/null | sed "s/^/  $name: /"
+  fi
+  if [ -z "$model_pid" ]; then
+    problem "reference model not built"
+    return
+  elif ! wait "$model_pid"; then
+    problem "reference model failed (see $dir/model/model.log)"
+    return
+  fi
+
+  # The model's stream without the aborted picture, which the testbench keeps apart
+  local cpb=$dir/model/cpb.txt expected=$dir/expected.264
+  if [ -n "$abort_picture" ]; then
+    local before skipped
+    before=$(awk -v n="$abort_picture" '!/^#/ && $1 < n { s += $7 } END { print s + 0 }' "$cpb")
+    skipped=$(awk -v n="$abort_picture" '!/^#/ && $1 == n { print $7 }' "$cpb")
+    head -c "$before" "$dir/model/stream.264" > "$expected"
+    tail -c +$((before + skipped + 1)) "$dir/model/stream.264" >> "$expected"
+  else
+    cp "$dir/model/stream.264" "$expected"
+  fi
+  if [ ! -s "$dir/rtl/stream.264" ]; then
+    problem "no stream received"
+  elif ! cmp "$dir/rtl/stream.264" "$expected" >> "$log" 2>&1; then
+    problem "stream differs from the model ($(cmp "$dir/rtl/stream.264" "$expected" 2>&1 | head -1))"
+  fi
+
+  # Done records against the model's picture sizes and average QP, counted after the last reset
+  local records
+  awk '/^reset at cycle/ { n = 0 } $1 == "DONE" && $5 == 0 { line[n++] = $0 }
+       END { for (i = 0; i < n; i++) print line[i] }' "$dir/rtl/tb.log" > "$dir/records.txt" 2>/dev/null
+  records=$(wc -l < "$dir/records.txt")
+  if [ "$records" -ne "$pictures" ]; then
+    problem "$records pictures encoded, expected $pictures"
+  fi
+  awk 'NR == FNR { if ($1 !~ /^#/) { bytes[$1] = $7; qp[$1] = $5 } next }
+       $7 != bytes[$3] || $9 != qp[$3] {
+         print "record of picture " $3 ": " $7 " bytes, average QP " $9 "; model " bytes[$3] ", " qp[$3]
+       }' "$cpb" "$dir/records.txt" > "$dir/records.diff"
+  if [ -s "$dir/records.diff" ]; then
+    problem "done records differ from the model"
+    head -3 "$dir/records.diff" | sed "s/^/  $name: /"
+  fi
+
+  # Decoder output against the model's reconstruction, cropped, without the aborted picture
+  local coded_width=$(((width + 15) / 16 * 16)) coded_height=$(((height + 15) / 16 * 16))
+  local recon=$dir/model/recon.yuv
+  if [ -n "$abort_picture" ]; then
+    local frame_bytes=$((coded_width * coded_height * 3 / 2))
+    recon=$dir/model_recon.yuv
+    head -c $((abort_picture * frame_bytes)) "$dir/model/recon.yuv" > "$recon"
+    tail -c +$(((abort_picture + 1) * frame_bytes + 1)) "$dir/model/recon.yuv" >> "$recon"
+  fi
+  if [ -s "$dir/rtl/stream.264" ]; then
+    if ! ffmpeg -nostdin -v error -xerror -i "$dir/rtl/stream.264" -f rawvideo -pix_fmt yuv420p \
+      -y "$dir/decoded.yuv" >> "$log" 2>&1; then
+      problem "ffmpeg could not decode the stream"
+    elif ! ffmpeg -nostdin -v error -f rawvideo -pix_fmt yuv420p -s "${coded_width}x${coded_height}" \
+      -i "$recon" -vf "crop=$width:$height:0:0" -f rawvideo -pix_fmt yuv420p \
+      -y "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
+      problem "could not crop the model's reconstruction"
+    else
+      local decoded_bytes
+      decoded_bytes=$(stat -c %s "$dir/decoded.yuv")
+      if [ "$decoded_bytes" -ne $((width * height * 3 / 2 * pictures)) ]; then
+        problem "decoder gave $decoded_bytes bytes, expected $((width * height * 3 / 2 * pictures))"
+      elif ! cmp "$dir/decoded.yuv" "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
+        problem "decoder output differs from the model's reconstruction"
+      fi
+    fi
+  fi
+
+  # Framing, start code emulation, SPS and CPB, with every picture an IDR picture
+  if [ ! -x "$checker" ]; then
+    problem "stream checker not built"
+  elif [ -s "$dir/rtl/stream.264" ]; then
+    { cat "$case_file"; echo; echo "frames $pictures"; echo "idr_period 1"; } > "$dir/check.case"
+    "$checker" "$dir/check.case" "$dir/rtl/stream.264" > "$dir/stream_check.log" 2>&1
+    grep -E '^cpb:' "$dir/stream_check.log" | sed "s/^/  $name: /"
+    if ! grep -q '^PASS stream check' "$dir/stream_check.log"; then
+      problem "stream check failed"
+      grep -m 5 '^FAIL' "$dir/stream_check.log" | sed "s/^/  $name: /"
+    fi
+  fi
+}
+
+if [ "$(value build)" = intra ]; then
+  run_intra_case
+  if [ $failed -eq 0 ]; then
+    echo "TEST $name PASS"
+  else
+    echo "TEST $name FAIL"
+  fi
+  exit $failed
+fi
+
 # Tools, built once and shared by parallel cases
 model=$build/model/kul_model
 sim=$build/top/Vtb_enc_top

@@ -1,0 +1,50 @@
+// AXI4-Stream handshake and reset rules on one link
+module kul_axis_rules #(
+    parameter type req_t = kul_pkg::axis_pix_req_t,
+    parameter type rsp_t = kul_pkg::axis_pix_rsp_t,
+    parameter string Name = "stream",
+    // The device drives TVALID (an output stream) rather than TREADY (an input stream)
+    parameter bit DeviceSends = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input req_t req_i,
+    input rsp_t rsp_i
+);
+
+  int unsigned errors = 0;
+  longint unsigned transfers = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("kul_axis_rules %s: ERROR %s", Name, message);
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni && req_i.tvalid && rsp_i.tready) transfers++;
+  end
+
+  // Handshake
+  valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_i.tvalid && !rsp_i.tready |=> req_i.tvalid)
+  else fail("TVALID dropped before TREADY");
+
+  beat_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.tvalid && !rsp_i.tready |=> $stable(
+      req_i
+  ))
+  else fail("beat changed before TREADY");
+
+  // The device side stays quiet while rst_ni is low
+  if (DeviceSends) begin : gen_out
+    quiet_in_reset :
+    assert property (@(posedge clk_i) !rst_ni |-> !req_i.tvalid)
+    else fail("TVALID during reset");
+  end else begin : gen_in
+    quiet_in_reset :
+    assert property (@(posedge clk_i) !rst_ni |-> !rsp_i.tready)
+    else fail("TREADY during reset");
+  end
+
+endmodule

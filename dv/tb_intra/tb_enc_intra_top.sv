@@ -1,0 +1,778 @@
+// Top-level testbench of the intra-only build
+module tb_enc_intra_top;
+  import kul_pkg::*;
+
+  localparam int unsigned ClockPeriod = 10;
+  localparam int unsigned RowCyclesPerMb = 395;
+  localparam int unsigned CommandsAhead = 2;
+  localparam int unsigned AbortWait = 20000;
+
+  // Register map
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegStatus = 12'h008;
+  localparam logic [11:0] RegIrqStatus = 12'h00C;
+  localparam logic [11:0] RegIrqEnable = 12'h010;
+  localparam logic [11:0] RegError = 12'h014;
+  localparam logic [11:0] RegPicSize = 12'h020;
+  localparam logic [11:0] RegSrcPitch = 12'h024;
+  localparam logic [11:0] RegRcCtrl = 12'h028;
+  localparam logic [11:0] RegBitrate = 12'h02C;
+  localparam logic [11:0] RegCpbSize = 12'h030;
+  localparam logic [11:0] RegFrameRate = 12'h034;
+  localparam logic [11:0] RegSliceMax = 12'h038;
+  localparam logic [11:0] RegDeblock = 12'h03C;
+  localparam logic [11:0] RegFrameCtrl = 12'h060;
+  localparam logic [11:0] RegDoneBytes = 12'h090;
+  localparam logic [11:0] RegDoneInfo = 12'h098;
+  localparam logic [11:0] RegPerfMbs = 12'h0A4;
+
+  localparam logic [31:0] CtrlPush = 32'h1;
+  localparam logic [31:0] CtrlAbort = 32'h2;
+  localparam logic [31:0] CtrlResume = 32'h4;
+
+  // Case settings
+  typedef struct {
+    int width;
+    int height;
+    int frames;
+    int qp;
+    int rc;
+    longint bitrate;
+    longint cpb_size;
+    int fps_num;
+    int fps_den;
+    int qp_min;
+    int qp_max;
+    int qp_step;
+    int deblock_disable;
+    int alpha_div2;
+    int beta_div2;
+    int chroma_qp_offset;
+    int pix_gap;
+    int bs_ready;
+    int row_cycles;
+    int reset_at;
+    int abort_picture;
+    int abort_line;
+    int refusals;
+  } case_t;
+
+  case_t cfg;
+  string case_path;
+  string input_path;
+  string out_dir;
+  int log_fd = 0;
+  int stream_fd = 0;
+  int input_fd = 0;
+
+  int width_mbs;
+  int height_mbs;
+  int lines_per_picture;
+  int beats_per_line;
+  longint unsigned latency_target;
+  longint unsigned watchdog_cycles = 0;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  longint unsigned cycle = 0;
+  longint unsigned progress_cycle = 0;
+  always @(posedge clk) cycle++;
+
+  // Device and models
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  axis_pix_req_t pix_req;
+  axis_pix_rsp_t pix_rsp;
+  axis_bs_req_t bs_req;
+  axis_bs_rsp_t bs_rsp;
+  logic irq;
+
+  kul_enc_intra_top #(
+      .Cfg(IntraCfg)
+  ) u_dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(apb_rsp),
+      .pix_req_i(pix_req),
+      .pix_rsp_o(pix_rsp),
+      .bs_req_o (bs_req),
+      .bs_rsp_i (bs_rsp),
+      .irq_o    (irq)
+  );
+
+  kul_apb_master u_apb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_o(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
+  kul_apb_checker u_apb_checker (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
+  kul_axis_source #(
+      .req_t(axis_pix_req_t),
+      .rsp_t(axis_pix_rsp_t),
+      .Seed (3)
+  ) u_source (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (pix_req),
+      .rsp_i (pix_rsp)
+  );
+
+  kul_axis_sink #(
+      .req_t(axis_bs_req_t),
+      .rsp_t(axis_bs_rsp_t),
+      .Seed (5)
+  ) u_sink (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (bs_req),
+      .rsp_o (bs_rsp)
+  );
+
+  kul_axis_rules #(
+      .req_t(axis_pix_req_t),
+      .rsp_t(axis_pix_rsp_t),
+      .Name("pixels"),
+      .DeviceSends(1'b0)
+  ) u_pix_rules (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (pix_req),
+      .rsp_i (pix_rsp)
+  );
+
+  kul_axis_rules #(
+      .req_t(axis_bs_req_t),
+      .rsp_t(axis_bs_rsp_t),
+      .Name("bitstream"),
+      .DeviceSends(1'b1)
+  ) u_bs_rules (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (bs_req),
+      .rsp_i (bs_rsp)
+  );
+
+  kul_bs_monitor #(
+      .req_t(axis_bs_req_t),
+      .rsp_t(axis_bs_rsp_t)
+  ) u_monitor (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (bs_req),
+      .rsp_i (bs_rsp)
+  );
+
+  // Errors
+  int unsigned errors = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("tb_enc_intra_top: ERROR %s", message);
+    if (log_fd != 0) $fdisplay(log_fd, "ERROR %s", message);
+  endfunction
+
+  // Case file
+  function automatic int parse_int(string text);
+    int value = 0;
+    void'($sscanf(text, "%d", value));
+    return value;
+  endfunction
+
+  task automatic read_case(output bit ok);
+    int fd;
+    string line;
+    string key;
+    string value;
+    cfg = '{
+        width: 0,
+        height: 0,
+        frames: 0,
+        qp: 26,
+        rc: 0,
+        bitrate: 1000000,
+        cpb_size: 1000000,
+        fps_num: 30,
+        fps_den: 1,
+        qp_min: 0,
+        qp_max: 51,
+        qp_step: 4,
+        deblock_disable: 0,
+        alpha_div2: 0,
+        beta_div2: 0,
+        chroma_qp_offset: 0,
+        pix_gap: 20,
+        bs_ready: 70,
+        row_cycles: 0,
+        reset_at: 0,
+        abort_picture: -1,
+        abort_line: 0,
+        refusals: 0
+    };
+    ok = 1'b0;
+    fd = $fopen(case_path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot read case %s", case_path));
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      for (int i = 0; i < line.len(); i++) begin
+        if (line[i] == "#") begin
+          line = line.substr(0, i - 1);
+          break;
+        end
+      end
+      key   = "";
+      value = "";
+      if ($sscanf(line, "%s %s", key, value) != 2) continue;
+      case (key)
+        "width": cfg.width = parse_int(value);
+        "height": cfg.height = parse_int(value);
+        "frames": cfg.frames = parse_int(value);
+        "qp": cfg.qp = parse_int(value);
+        "rc": cfg.rc = parse_int(value);
+        "bitrate": cfg.bitrate = parse_int(value);
+        "cpb_size": cfg.cpb_size = parse_int(value);
+        "fps_num": cfg.fps_num = parse_int(value);
+        "fps_den": cfg.fps_den = parse_int(value);
+        "qp_min": cfg.qp_min = parse_int(value);
+        "qp_max": cfg.qp_max = parse_int(value);
+        "qp_step": cfg.qp_step = parse_int(value);
+        "deblock_disable": cfg.deblock_disable = parse_int(value);
+        "alpha_div2": cfg.alpha_div2 = parse_int(value);
+        "beta_div2": cfg.beta_div2 = parse_int(value);
+        "chroma_qp_offset": cfg.chroma_qp_offset = parse_int(value);
+        "pix_gap": cfg.pix_gap = parse_int(value);
+        "bs_ready": cfg.bs_ready = parse_int(value);
+        "row_cycles": cfg.row_cycles = parse_int(value);
+        "reset_at": cfg.reset_at = parse_int(value);
+        "abort_picture": cfg.abort_picture = parse_int(value);
+        "abort_line": cfg.abort_line = parse_int(value);
+        "refusals": cfg.refusals = parse_int(value);
+        default: ;
+      endcase
+    end
+    $fclose(fd);
+    if (cfg.width < 32 || cfg.height < 16 || cfg.frames < 1 || cfg.width % 4 != 0 ||
+        cfg.height % 2 != 0) begin
+      fail("case has no valid picture size for the intra build or no frame count");
+      return;
+    end
+    if (cfg.abort_picture >= 0 && (cfg.abort_picture + 1 >= cfg.frames || cfg.reset_at != 0)) begin
+      fail("abort_picture needs a later picture and no reset_at");
+      return;
+    end
+    ok = 1'b1;
+  endtask
+
+  // Register access
+  task automatic write_reg(logic [11:0] addr, logic [31:0] data);
+    logic slverr;
+    u_apb.write(addr, data, slverr);
+    if (slverr) fail($sformatf("write of %h to %h refused", data, addr));
+  endtask
+
+  task automatic read_reg(logic [11:0] addr, output logic [31:0] data);
+    logic slverr;
+    u_apb.read(addr, data, slverr);
+    if (slverr) fail($sformatf("read of %h refused", addr));
+  endtask
+
+  task automatic write_sequence(int width);
+    int pitch = (width + 63) / 64 * 64;
+    write_reg(RegPicSize, {4'h0, 12'(cfg.height), 3'h0, 13'(width)});
+    write_reg(RegSrcPitch, {16'(pitch), 16'(pitch)});
+    write_reg(RegRcCtrl, {
+              4'h0, 4'(cfg.qp_step), 2'h0, 6'(cfg.qp_max), 2'h0, 6'(cfg.qp_min), 7'h0, 1'(cfg.rc)});
+    write_reg(RegBitrate, 32'(cfg.bitrate));
+    write_reg(RegCpbSize, 32'(cfg.cpb_size));
+    write_reg(RegFrameRate, {16'(cfg.fps_den), 16'(cfg.fps_num)});
+    write_reg(RegSliceMax, 32'h0);
+    write_reg(RegDeblock, {
+              11'h0,
+              5'(cfg.chroma_qp_offset),
+              4'h0,
+              4'(cfg.beta_div2),
+              4'(cfg.alpha_div2),
+              3'h0,
+              1'(cfg.deblock_disable)
+              });
+  endtask
+
+  // A push that must be refused with INVALID_CMD or NOT_IDR, leaving no command queued
+  task automatic expect_refused(string what, logic [31:0] error_bit);
+    logic slverr;
+    logic [31:0] data;
+    u_apb.write(RegCtrl, CtrlPush, slverr);
+    if (!slverr) fail($sformatf("push with %s accepted", what));
+    read_reg(RegError, data);
+    if ((data & error_bit) == 0) fail($sformatf("ERROR %h after the push with %s", data, what));
+    read_reg(RegStatus, data);
+    if (data[6:4] != 0) fail($sformatf("STATUS %h after the refused push with %s", data, what));
+    write_reg(RegError, 32'hFFFF_FFFF);
+    write_reg(RegIrqStatus, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic check_refusals();
+    write_sequence(16);
+    write_reg(RegFrameCtrl, {12'h0, 4'h0, 2'b00, 6'(cfg.qp), 7'h0, 1'b1});
+    expect_refused("a width of one macroblock", 32'h4);
+    write_sequence(cfg.width);
+    write_reg(RegSliceMax, 32'd1500);
+    expect_refused("a nonzero SLICE_MAX", 32'h4);
+    write_reg(RegSliceMax, 32'h0);
+  endtask
+
+  // Pictures: commands pushed ahead of their pixels, records collected in order
+  int next_push = 0;
+  int accounted = 0;
+  int commands_queued = 0;
+  int feed_gate = 0;
+  bit abort_requested = 1'b0;
+  longint unsigned abort_deadline = 0;
+  bit abort_written = 1'b0;
+  bit abort_open = 1'b0;
+  int generation = 0;
+
+  task automatic push_picture(int pic);
+    write_sequence(cfg.width);
+    write_reg(RegFrameCtrl, {12'h0, 4'(pic % 16), 2'b00, 6'(cfg.qp), 7'h0, 1'b1});
+    write_reg(RegCtrl, CtrlPush);
+    commands_queued++;
+
+    // Pixels after an aborted picture wait for the recovery, so that none meets a halted encoder
+    if (!(abort_open && pic > cfg.abort_picture)) feed_gate = pic + 1;
+  endtask
+
+  // Input: luma lines with a chroma line after every second one
+  function automatic bit is_chroma_line(int index);
+    return index % 3 == 2;
+  endfunction
+
+  // Row whose input ends with this line, or -1
+  function automatic int row_ended_by(int index);
+    int chroma;
+    if (!is_chroma_line(index)) return -1;
+    chroma = index / 3;
+    if (chroma % 8 == 7 || chroma == cfg.height / 2 - 1) return chroma / 8;
+    return -1;
+  endfunction
+
+  task automatic queue_line(int pic, int index);
+    longint frame_bytes = longint'(cfg.width) * cfg.height * 3 / 2;
+    longint offset;
+    axis_pix_req_t beat;
+    if (is_chroma_line(index)) begin
+      offset = longint'(cfg.width) * cfg.height + longint'(index / 3) * cfg.width;
+    end else begin
+      offset = longint'(index - index / 3);
+      offset = offset * cfg.width;
+    end
+    if ($fseek(input_fd, longint'(pic) * frame_bytes + offset, 0) != 0) begin
+      fail($sformatf("cannot seek to line %0d of picture %0d", index, pic));
+      return;
+    end
+    for (int x = 0; x < beats_per_line; x++) begin
+      beat = '0;
+      for (int i = 0; i < 4; i++) beat.tdata[8*i+:8] = 8'($fgetc(input_fd));
+      beat.tuser = index == 0 && x == 0;
+      beat.tlast = x == beats_per_line - 1;
+      u_source.push(beat);
+    end
+  endtask
+
+  // The feeder keeps about two lines queued, so that a reset finds little to throw away
+  longint unsigned feed_origin = 0;
+  longint unsigned lines_fed = 0;
+
+  task automatic feed_pixels();
+    int gen;
+    forever begin
+      gen = generation;
+      for (int pic = 0; pic < cfg.frames && gen == generation; pic++) begin
+        while (feed_gate <= pic && gen == generation) @(posedge clk);
+        for (int index = 0; index < lines_per_picture && gen == generation; index++) begin
+          while (u_source.pending() > 2 * beats_per_line && gen == generation) @(posedge clk);
+          if (cfg.row_cycles > 0) begin
+            if (lines_fed == 0) feed_origin = cycle;
+            while (cycle < feed_origin + lines_fed * cfg.row_cycles / 24 && gen == generation)
+            @(posedge clk);
+          end
+          if (gen != generation) break;
+          queue_line(pic, index);
+          lines_fed++;
+        end
+      end
+      while (gen == generation) @(posedge clk);
+      lines_fed = 0;
+    end
+  endtask
+
+  // Input monitor: the time each row's last beat was taken, and the abort trigger
+  int in_picture = -1;
+  int in_line = 0;
+  longint unsigned row_in_time[int];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_picture <= -1;
+      in_line <= 0;
+    end else if (pix_req.tvalid && pix_rsp.tready) begin
+      automatic int picture = in_picture;
+      automatic int line = in_line;
+      if (pix_req.tuser) begin
+        picture = in_picture + 1;
+        line = 0;
+      end
+      if (pix_req.tlast) begin
+        if (picture >= 0 && row_ended_by(line) >= 0) begin
+          row_in_time[picture*1024+row_ended_by(line)] = $time;
+        end
+        line++;
+        if (picture == cfg.abort_picture && line == cfg.abort_line) abort_requested = 1'b1;
+      end
+      in_picture <= picture;
+      in_line <= line;
+    end
+  end
+
+  // Latency of every row of a finished picture against the target of two row times
+  longint unsigned worst_latency = 0;
+  string worst_where = "none";
+  int rows_measured = 0;
+
+  task automatic measure_rows(int pic, longint unsigned end_offset);
+    longint unsigned when;
+    longint unsigned latency;
+    int row = 0;
+    while (u_monitor.pop_slice_end(
+        end_offset, when
+    )) begin
+      if (row >= height_mbs) begin
+        fail($sformatf("picture %0d has more than %0d slices", pic, height_mbs));
+        row++;
+        continue;
+      end
+      if (!row_in_time.exists(pic * 1024 + row)) begin
+        fail($sformatf("slice %0d of picture %0d ended before its input rows", row, pic));
+      end else if (when <= row_in_time[pic*1024+row]) begin
+        fail($sformatf("slice %0d of picture %0d ended before its last input beat", row, pic));
+      end else begin
+        latency = (when - row_in_time[pic*1024+row]) / ClockPeriod;
+        rows_measured++;
+        if (latency > worst_latency) begin
+          worst_latency = latency;
+          worst_where   = $sformatf("picture %0d row %0d", pic, row);
+        end
+        if (latency > latency_target) begin
+          fail($sformatf(
+               "row %0d of picture %0d took %0d cycles from its last pixel, target %0d",
+               row,
+               pic,
+               latency,
+               latency_target
+               ));
+        end
+      end
+      row++;
+    end
+    if (row != height_mbs) begin
+      fail($sformatf("picture %0d has %0d slices, expected %0d", pic, row, height_mbs));
+    end
+  endtask
+
+  // Bytes of one access unit, from the monitor into the stream file or dropped
+  longint unsigned stream_bytes = 0;
+  longint unsigned record_bytes = 0;
+
+  task automatic take_access_unit(int pic, longint unsigned bytes, bit keep);
+    bit first;
+    byte unsigned value;
+    if (bytes > u_monitor.pending()) begin
+      fail($sformatf(
+           "record of picture %0d has %0d bytes, only %0d received", pic, bytes, u_monitor.pending()
+           ));
+      bytes = u_monitor.pending();
+    end
+    for (longint unsigned i = 0; i < bytes; i++) begin
+      value = u_monitor.pop_byte(first);
+      if (first != (i == 0)) begin
+        fail($sformatf("TUSER on byte %0d of the access unit of picture %0d", i, pic));
+      end
+      if (keep) $fwrite(stream_fd, "%c", value);
+    end
+    if (keep) stream_bytes += bytes;
+    record_bytes += bytes;
+  endtask
+
+  task automatic collect_done(output bit any);
+    logic [31:0] status;
+    logic [31:0] bytes;
+    logic [31:0] info;
+    any = 1'b0;
+    read_reg(RegStatus, status);
+    if (status[10:8] == 0) return;
+    any = 1'b1;
+    progress_cycle = cycle;
+    read_reg(RegDoneBytes, bytes);
+    read_reg(RegDoneInfo, info);
+    if (!info[31]) begin
+      fail("DONE_INFO not valid while DONE_COUNT is nonzero");
+      return;
+    end
+    commands_queued--;
+    if (info[2]) fail($sformatf("CPB underflow reported for picture %0d", accounted));
+    $fdisplay(log_fd, "DONE pic %0d status %0d bytes %0d avg_qp %0d", accounted, info[1:0], bytes,
+              info[13:8]);
+    case (info[1:0])
+      2'd0: begin
+        take_access_unit(accounted, longint'(bytes), 1'b1);
+        measure_rows(accounted, u_monitor.taken);
+        $display("tb_enc_intra_top: picture %0d, %0d bytes, average QP %0d", accounted, bytes,
+                 info[13:8]);
+      end
+      2'd2: begin
+        if (!abort_written || accounted != cfg.abort_picture) begin
+          fail($sformatf("picture %0d ended with status 2 without an abort", accounted));
+        end
+        if (u_monitor.packet_open()) fail("bitstream packet still open after the aborted record");
+        take_access_unit(accounted, longint'(bytes), 1'b0);
+        drop_slice_ends(u_monitor.taken);
+        recover_from_abort();
+      end
+      default: fail($sformatf("picture %0d ended with status %0d", accounted, info[1:0]));
+    endcase
+    accounted++;
+  endtask
+
+  // Slices of an aborted picture count for nothing
+  task automatic drop_slice_ends(longint unsigned end_offset);
+    longint unsigned when;
+    bit found;
+    do found = u_monitor.pop_slice_end(end_offset, when); while (found);
+  endtask
+
+  task automatic request_abort();
+    string packet = u_monitor.packet_open() ? "open" : "closed";
+    $fdisplay(log_fd, "abort at cycle %0d, %0d lines of picture %0d taken, packet %s", cycle,
+              in_line, in_picture, packet);
+    u_monitor.note_abort();
+    write_reg(RegCtrl, CtrlAbort);
+    abort_written = 1'b1;
+  endtask
+
+  // After the abort: discarded records, HALTED, a refused P command, RESUME
+  task automatic recover_from_abort();
+    logic [31:0] data;
+    logic [31:0] info;
+    int unsigned waited = 0;
+    do begin
+      read_reg(RegStatus, data);
+      waited++;
+    end while (!data[1] && waited < 10000);
+    if (!data[1] || !data[2]) begin
+      fail($sformatf("STATUS %h after the abort, expected HALTED and IDR_REQUIRED", data));
+    end
+    while (commands_queued > 0) begin
+      read_reg(RegDoneInfo, info);
+      if (!info[31] || info[1:0] != 2'd3) fail($sformatf("record %h for a queued command", info));
+      commands_queued--;
+    end
+    read_reg(RegStatus, data);
+    if (data[6:4] != 0 || data[10:8] != 0) begin
+      fail($sformatf("STATUS %h after the discarded records", data));
+    end
+    read_reg(RegIrqStatus, data);
+    if (!data[4]) fail($sformatf("IRQ_STATUS %h after the abort, ABORTED not set", data));
+
+    write_reg(RegFrameCtrl, {12'h0, 4'h0, 2'b00, 6'(cfg.qp), 7'h0, 1'b0});
+    expect_refused("IDR clear", 32'h14);
+    write_reg(RegCtrl, CtrlResume);
+    read_reg(RegStatus, data);
+    if (data[1]) fail("HALTED still set after RESUME");
+    next_push  = cfg.abort_picture + 1;
+    abort_open = 1'b0;
+    $fdisplay(log_fd, "abort recovered at cycle %0d, next picture %0d", cycle, next_push);
+  endtask
+
+  // Watchdogs on the whole run and on progress
+  initial begin
+    wait (watchdog_cycles != 0);
+    forever begin
+      @(posedge clk);
+      if (cycle >= watchdog_cycles) begin
+        fail($sformatf(
+             "watchdog after %0d cycles, %0d of %0d pictures done", cycle, accounted, cfg.frames));
+        finish_run();
+      end
+      if (cycle - progress_cycle > 200_000 + 4000 * longint'(width_mbs) * height_mbs) begin
+        fail($sformatf(
+             "no record for %0d cycles, %0d of %0d pictures done",
+             cycle - progress_cycle,
+             accounted,
+             cfg.frames
+             ));
+        finish_run();
+      end
+    end
+  end
+
+  task automatic finish_run();
+    errors += u_apb_checker.errors + u_apb.errors + u_pix_rules.errors + u_bs_rules.errors +
+        u_monitor.errors + u_sink.errors;
+    if (log_fd != 0) begin
+      $fdisplay(log_fd, "stream bytes %0d, done record bytes %0d, NAL units %0d, cut %0d",
+                stream_bytes, record_bytes, u_monitor.nal_units, u_monitor.cut_units);
+      $fdisplay(log_fd, "LATENCY worst %0d cycles (%s) over %0d rows, target %0d", worst_latency,
+                worst_where, rows_measured, latency_target);
+      $fdisplay(log_fd, "TB %s %0d errors", errors == 0 ? "PASS" : "FAIL", errors);
+      $fclose(log_fd);
+    end
+    if (stream_fd != 0) $fclose(stream_fd);
+    $display("tb_enc_intra_top: worst row latency %0d cycles (%s), target %0d", worst_latency,
+             worst_where, latency_target);
+    $display("tb_enc_intra_top: %s, %0d errors", errors == 0 ? "PASS" : "FAIL", errors);
+    if (errors != 0) $fatal(1, "tb_enc_intra_top: %0d errors", errors);
+    $finish;
+  endtask
+
+  // Reset, then the first access in the first cycle after the block leaves reset
+  task automatic reset_and_setup();
+    logic [31:0] data;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #1;
+    read_reg(RegId, data);
+    if (data != 32'h4B41_0180) fail($sformatf("ID reads %h", data));
+    read_reg(RegStatus, data);
+    if (data != 32'h4) fail($sformatf("STATUS reads %h after reset", data));
+    write_reg(RegIrqEnable, 32'h1F);
+    if (cfg.refusals != 0) check_refusals();
+  endtask
+
+  // Everything seen before a reset is dropped, and the sequence starts again
+  task automatic restart_outputs();
+    $fclose(stream_fd);
+    stream_fd = $fopen({out_dir, "/stream.264"}, "wb");
+    next_push = 0;
+    accounted = 0;
+    commands_queued = 0;
+    feed_gate = 0;
+    stream_bytes = 0;
+    record_bytes = 0;
+    row_in_time.delete();
+  endtask
+
+  // Main sequence
+  initial begin
+    bit ok;
+    bit any;
+    logic [31:0] data;
+    longint unsigned reset_cycle;
+    int seed;
+
+    seed = 1;
+    if (!$value$plusargs("case=%s", case_path)) case_path = "";
+    if (!$value$plusargs("input=%s", input_path)) input_path = "";
+    if (!$value$plusargs("outdir=%s", out_dir)) out_dir = ".";
+    void'($value$plusargs("seed=%d", seed));
+    log_fd = $fopen({out_dir, "/tb.log"}, "w");
+    stream_fd = $fopen({out_dir, "/stream.264"}, "wb");
+    input_fd = $fopen(input_path, "rb");
+    if (log_fd == 0 || stream_fd == 0) begin
+      fail($sformatf("cannot write into %s", out_dir));
+      finish_run();
+    end
+    if (input_fd == 0) begin
+      fail($sformatf("cannot read %s", input_path));
+      finish_run();
+    end
+    read_case(ok);
+    if (!ok) finish_run();
+
+    width_mbs = (cfg.width + 15) / 16;
+    height_mbs = (cfg.height + 15) / 16;
+    lines_per_picture = cfg.height * 3 / 2;
+    beats_per_line = cfg.width / 4;
+    latency_target = 2 * RowCyclesPerMb * longint'(width_mbs);
+    abort_open = cfg.abort_picture >= 0;
+    u_source.set_gap_percent(cfg.pix_gap);
+    u_sink.set_ready_percent(cfg.bs_ready);
+    watchdog_cycles = 1_000_000 + longint'(cfg.frames) * width_mbs * height_mbs * 4000;
+    if (cfg.row_cycles > 0) watchdog_cycles += longint'(cfg.frames) * height_mbs * cfg.row_cycles;
+    $fdisplay(log_fd, "case %s, %0dx%0d, %0d pictures, seed %0d, latency target %0d cycles",
+              case_path, cfg.width, cfg.height, cfg.frames, seed, latency_target);
+
+    #1;
+    reset_and_setup();
+    reset_cycle = cfg.reset_at > 0 ? cycle + longint'(cfg.reset_at) : 0;
+    progress_cycle = cycle;
+    fork
+      feed_pixels();
+    join_none
+
+    while (accounted < cfg.frames) begin
+      any = 1'b0;
+      if (reset_cycle != 0 && cycle >= reset_cycle) begin
+        $fdisplay(log_fd, "reset at cycle %0d with %0d pictures pushed, %0d done; starting over",
+                  cycle, next_push, accounted);
+        reset_cycle = 0;
+        generation++;
+        restart_outputs();
+        reset_and_setup();
+        progress_cycle = cycle;
+      end
+      // The abort waits a while for a slice on the way out, so that the cut is exercised
+      if (abort_requested && !abort_written) begin
+        if (abort_deadline == 0) abort_deadline = cycle + AbortWait;
+        if (u_monitor.packet_open() || cycle >= abort_deadline) request_abort();
+      end
+      if (next_push < cfg.frames && next_push - accounted < CommandsAhead &&
+          !(abort_written && abort_open)) begin
+        push_picture(next_push);
+        next_push++;
+        any = 1'b1;
+      end
+      collect_done(ok);
+      if (!ok && !any) repeat (8) @(posedge clk);
+    end
+
+    // Final state
+    repeat (20) @(posedge clk);
+    read_reg(RegIrqStatus, data);
+    if (!data[0]) fail("PIC_DONE never set");
+    if (data[1] || data[2] || data[3]) fail($sformatf("IRQ_STATUS %h at the end", data));
+    read_reg(RegError, data);
+    if (data != 0) fail($sformatf("ERROR %h at the end", data));
+    read_reg(RegStatus, data);
+    if (data[0] || data[1] || data[6:4] != 0 || data[10:8] != 0) begin
+      fail($sformatf("STATUS %h at the end", data));
+    end
+    if (!irq) fail("irq_o low with PIC_DONE enabled and set");
+    read_reg(RegPerfMbs, data);
+    $fdisplay(log_fd, "PERF_MBS %0d", data);
+    if (u_monitor.pending() != 0) begin
+      fail($sformatf("%0d bitstream bytes after the last record", u_monitor.pending()));
+    end
+    if (u_monitor.packet_open()) fail("bitstream packet open after the last record");
+    if (u_source.pending() != 0) fail($sformatf("%0d pixel beats not taken", u_source.pending()));
+    finish_run();
+  end
+
+endmodule

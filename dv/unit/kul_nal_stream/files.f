@@ -1,0 +1,3 @@
+-f rtl/common.f
+rtl/bitstream/kul_nal_stream.sv
+dv/unit/kul_nal_stream/tb_kul_nal_stream.sv
