@@ -11,3 +11,5 @@ lint_off -rule PINCONNECTEMPTY
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bitstream/*"
 // The packer's control codes are shared with the ring writer, which decodes them
 lint_off -rule UNUSEDPARAM -file "*kul_nal_pack.sv"
+// OnePort picks the macro family, which only the macro-mapped build (KUL_FAKERAM) has
+lint_off -rule UNUSEDPARAM -file "*kul_ram_1r1w.sv" -match "*OnePort*"

@@ -11,16 +11,20 @@ module kul_enc_top
   parameter type axi_req_t = kul_pkg::axi_req_t,
   parameter type axi_rsp_t = kul_pkg::axi_rsp_t
 ) (
-  input  logic     clk_i,
-  input  logic     rst_ni,
-  input  apb_req_t apb_req_i,
-  output apb_rsp_t apb_rsp_o,
-  output axi_req_t axi_req_o,
-  input  axi_rsp_t axi_rsp_i,
-  input  logic [11:0] src_rows_i,
-  input  logic [3:0] src_tag_i,
-  output logic     irq_o
+  input  logic            clk_i,
+  input  logic            rst_ni,
+  input  apb_req_t        apb_req_i,
+  output apb_rsp_t        apb_rsp_o,
+  output axi_req_t        axi_req_o,
+  input  axi_rsp_t        axi_rsp_i,
+  input  logic     [11:0] src_rows_i,
+  input  logic     [ 3:0] src_tag_i,
+  output logic            irq_o
 );
+
+  // kul_nal cannot end a stopped picture early yet, so the rest of it is still issued
+  // and deblocked
+  localparam bit DropOnStop = 1'b0;
 
   logic rst_n;
 
@@ -57,6 +61,7 @@ module kul_enc_top
   rc_qp_req_t qp_req;
   logic qp_valid;
   qp_t qp;
+  logic qp_forced;
   logic rc_pic_ready;
   logic rc_seq_ready;
   logic [23:0] init_cpb_delay;
@@ -106,6 +111,9 @@ module kul_enc_top
   bit_field_t field;
   logic commit_valid;
   commit_t commit;
+  epoch_t epoch;
+  logic restart_valid;
+  mb_addr_t restart_addr;
   logic pic_bits_valid;
   logic [31:0] pic_bits;
   logic filler_valid;
@@ -151,44 +159,53 @@ module kul_enc_top
     .halted_i     (halted),
     .busy_i       (busy),
     .dma_error_i  (dma_error),
+    .ring_reset_o (),
     .irq_o        (irq_o)
   );
 
   kul_mb_ctrl #(
-    .Cfg(Cfg)
+    .Cfg       (Cfg),
+    .DropOnStop(DropOnStop)
   ) u_mb_ctrl (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .cmd_valid_i      (cmd_valid),
-    .cmd_ready_o      (cmd_ready),
-    .cmd_i            (cmd),
-    .done_valid_o     (done_valid),
-    .done_ready_i     (done_ready),
-    .done_o           (done),
-    .pic_o            (pic),
-    .pic_start_o      (pic_start),
-    .busy_o           (busy),
-    .abort_i          (abort),
-    .resume_i         (resume),
-    .halted_o         (halted),
-    .stopped_o        (stopped),
-    .issue_valid_o    (issue_valid),
-    .issue_ready_i    (issue_ready),
-    .issue_o          (issue),
-    .qp_req_valid_o   (qp_req_valid),
-    .qp_req_ready_i   (qp_req_ready),
-    .qp_req_o         (qp_req),
-    .qp_valid_i       (qp_valid),
-    .qp_i             (qp),
-    .rc_pic_ready_i   (rc_pic_ready),
-    .avg_qp_i         (avg_qp),
-    .cpb_underflow_i  (cpb_underflow),
-    .final_valid_i    (final_valid),
-    .final_addr_i     (final_rec.token.addr),
-    .nal_pic_done_i   (nal_pic_done),
-    .nal_pic_bytes_i  (nal_pic_bytes),
-    .nal_pic_offset_i (nal_pic_offset),
-    .dbf_pic_done_i   (dbf_pic_done)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cmd_valid_i     (cmd_valid),
+    .cmd_ready_o     (cmd_ready),
+    .cmd_i           (cmd),
+    .done_valid_o    (done_valid),
+    .done_ready_i    (done_ready),
+    .done_o          (done),
+    .pic_o           (pic),
+    .pic_start_o     (pic_start),
+    .busy_o          (busy),
+    .abort_i         (abort),
+    .resume_i        (resume),
+    .halted_o        (halted),
+    .stopped_o       (stopped),
+    .epoch_o         (epoch),
+    .issue_valid_o   (issue_valid),
+    .issue_ready_i   (issue_ready),
+    .issue_o         (issue),
+    .qp_req_valid_o  (qp_req_valid),
+    .qp_req_ready_i  (qp_req_ready),
+    .qp_req_o        (qp_req),
+    .qp_valid_i      (qp_valid),
+    .qp_i            (qp),
+    .qp_forced_i     (qp_forced),
+    .rc_pic_ready_i  (rc_pic_ready),
+    .avg_qp_i        (avg_qp),
+    .cpb_underflow_i (cpb_underflow),
+    .final_valid_i   (final_valid),
+    .final_addr_i    (final_rec.token.addr),
+    .final_epoch_i   (final_rec.token.epoch),
+    .commit_valid_i  (commit_valid),
+    .commit_i        (commit),
+    .restart_valid_i (restart_valid),
+    .restart_addr_i  (restart_addr),
+    .nal_pic_done_i  (nal_pic_done),
+    .nal_pic_bytes_i (nal_pic_bytes),
+    .nal_pic_offset_i(nal_pic_offset),
+    .dbf_pic_done_i  (dbf_pic_done)
   );
 
   kul_rc #(
@@ -206,6 +223,7 @@ module kul_enc_top
     .qp_req_i        (qp_req),
     .qp_valid_o      (qp_valid),
     .qp_o            (qp),
+    .qp_forced_o     (qp_forced),
     .commit_valid_i  (commit_valid),
     .commit_i        (commit),
     .pic_bits_valid_i(pic_bits_valid),
@@ -358,6 +376,7 @@ module kul_enc_top
     .rst_ni     (rst_n),
     .pic_i      (pic),
     .pic_start_i(pic_start),
+    .epoch_i    (epoch),
     .rec_valid_i(ec_rec_valid),
     .rec_ready_o(ec_rec_ready),
     .rec_i      (ec_rec),
@@ -378,6 +397,12 @@ module kul_enc_top
     .rst_ni          (rst_n),
     .pic_i           (pic),
     .pic_start_i     (pic_start),
+    .epoch_i         (epoch),
+    .stop_i          (stopped && DropOnStop),
+    .restart_valid_o (restart_valid),
+    .restart_addr_o  (restart_addr),
+    .bs_req_o        (),
+    .bs_rsp_i        ('0),
     .in_valid_i      (field_valid),
     .in_ready_o      (field_ready),
     .in_i            (field),
@@ -411,6 +436,7 @@ module kul_enc_top
     .in_ready_o    (dbf_ready),
     .in_rec_i      (dbf_rec),
     .in_beat_i     (dbf_beat),
+    .stop_i        (stopped && DropOnStop),
     .commit_valid_i(commit_valid),
     .commit_i      (commit),
     .dma_req_o     (rec_dma_req),
