@@ -115,12 +115,60 @@ module kul_stage_monitor;
   int beat_count[NumChannels];
   bit carried_bad[NumChannels];
 
-  // Coefficient blocks of the macroblock in progress
+  // A macroblock of an epoch that a restart or a stop ends is dropped at kul_ec and kul_nal
+  // but still crosses the channels before them. Units on those channels are therefore held
+  // until kul_nal commits their address: a unit of the committing epoch is then counted and
+  // its mismatches reported, a unit of another epoch is counted as dropped.
+  typedef struct {
+    int id;
+    channel_e ch;
+    int epoch;
+    int addr;
+    longint unsigned cycle;
+    bit bad;
+    int fields;
+  } held_t;
+
+  typedef struct {
+    int id;
+    string text;
+  } held_text_t;
+
+  held_t held[$];
+  held_text_t held_texts[$];
+  int committed[int];
+  int next_hold;
+  bit holding[NumChannels];
+  int hold_id[NumChannels];
+  int hold_epoch[NumChannels];
+  int hold_addr[NumChannels];
+  longint unsigned hold_cycle[NumChannels];
+  int hold_fields[NumChannels];
+  int dropped[NumChannels];
+
+  // Coefficient blocks carry no address. Each group up to its last block belongs to the next
+  // record on the kul_ec record channel that has blocks, in order.
+  typedef struct {
+    int epoch;
+    int addr;
+  } blk_owner_t;
+
   coef_blk_t blocks[$];
-  int block_addr;
+  int group_sizes[$];
+  int group_count;
+  blk_owner_t blk_owners[$];
+
+  // FieldSliceStart is checked with the macroblock that follows it
+  bit slice_pending;
+  int slice_pending_addr;
+  int slice_pending_qp;
 
   // Bit fields from kul_ec, gathered per macroblock up to its FieldMbEnd
   bit field_bits[$];
+
+  // kul_nal, not kul_ec, writes the I_PCM alignment zeros, so the monitor inserts them where
+  // kul_ec asked for them before comparing with the trace, which counts them
+  int align_at;
 
   // Reconstruction write commands waiting for their beats
   typedef struct {
@@ -138,9 +186,21 @@ module kul_stage_monitor;
     pic_index = -1;
     width_mbs = 0;
     height_mbs = 0;
-    block_addr = 0;
     write_beat = 0;
+    align_at = -1;
+    next_hold = 0;
+    group_count = 0;
+    slice_pending = 1'b0;
+    slice_pending_addr = 0;
+    slice_pending_qp = 0;
     for (int ch = 0; ch < int'(NumChannels); ch++) begin
+      holding[ch] = 1'b0;
+      hold_id[ch] = 0;
+      hold_epoch[ch] = 0;
+      hold_addr[ch] = 0;
+      hold_cycle[ch] = 0;
+      hold_fields[ch] = 0;
+      dropped[ch] = 0;
       traffic[ch] = 0;
       units_seen[ch] = 0;
       units_expected[ch] = 0;
@@ -167,10 +227,27 @@ module kul_stage_monitor;
 
   // Mismatch bookkeeping
 
+  function automatic void report(channel_e ch, int addr, string text, longint unsigned seen_cycle);
+    mismatches[ch]++;
+    // The first divergence is printed at once, because a run that ends in $fatal skips
+    // the final block
+    if (first_pic[ch] < 0) begin
+      first_pic[ch]   = pic_index;
+      first_addr[ch]  = addr;
+      first_cycle[ch] = seen_cycle;
+      first_text[ch]  = text;
+      if (!diverged) $display("kul_stage_monitor: first divergence on %s", text);
+      diverged = 1'b1;
+    end
+    if (first_pic[ch] == pic_index && first_addr[ch] == addr && reports[ch] < MaxReports) begin
+      reports[ch]++;
+      $display("kul_stage_monitor: mismatch on %s", text);
+    end
+  endfunction
+
   function automatic void mismatch(channel_e ch, int addr, string name, string expected,
                                    string seen);
     string text;
-    mismatches[ch]++;
     unit_bad = 1'b1;
     text = $sformatf(
         "%s (%s): picture %0d, macroblock %0d, %s expected %s, seen %s",
@@ -182,19 +259,11 @@ module kul_stage_monitor;
         expected,
         seen
     );
-    // The first divergence is printed at once, because a run that ends in $fatal skips
-    // the final block
-    if (first_pic[ch] < 0) begin
-      first_pic[ch]   = pic_index;
-      first_addr[ch]  = addr;
-      first_cycle[ch] = cycle;
-      first_text[ch]  = text;
-      if (!diverged) $display("kul_stage_monitor: first divergence on %s", text);
-      diverged = 1'b1;
-    end
-    if (first_pic[ch] == pic_index && first_addr[ch] == addr && reports[ch] < MaxReports) begin
-      reports[ch]++;
-      $display("kul_stage_monitor: mismatch on %s", text);
+    if (!holding[ch]) begin
+      report(ch, addr, text, cycle);
+    end else begin
+      hold_fields[ch]++;
+      if (hold_fields[ch] <= MaxReports) held_texts.push_back('{hold_id[ch], text});
     end
   endfunction
 
@@ -202,10 +271,82 @@ module kul_stage_monitor;
     unit_bad = 1'b0;
   endfunction
 
-  function automatic void unit_end(channel_e ch);
+  // Open a held unit of a macroblock channel
+  function automatic void unit_hold(channel_e ch, int epoch, int addr);
+    holding[ch] = 1'b1;
+    hold_id[ch] = next_hold++;
+    hold_epoch[ch] = epoch;
+    hold_addr[ch] = addr;
+    hold_cycle[ch] = cycle;
+    hold_fields[ch] = 0;
+  endfunction
+
+  function automatic void count_unit(channel_e ch, bit bad);
     traffic[ch]++;
     units_seen[ch]++;
-    if (unit_bad) bad_units[ch]++;
+    if (bad) bad_units[ch]++;
+  endfunction
+
+  // Count a held unit and report its mismatches, or drop it with its texts. Only the first
+  // few texts of a unit are kept, the rest only count.
+  function automatic void resolve(held_t unit, bit keep);
+    held_text_t rest[$];
+    int kept = 0;
+    foreach (held_texts[k]) begin
+      if (held_texts[k].id != unit.id) begin
+        rest.push_back(held_texts[k]);
+      end else if (keep) begin
+        report(unit.ch, unit.addr, held_texts[k].text, unit.cycle);
+        kept++;
+      end
+    end
+    held_texts = rest;
+    if (keep) begin
+      mismatches[unit.ch] += unit.fields - kept;
+      count_unit(unit.ch, unit.bad);
+    end else begin
+      dropped[unit.ch]++;
+    end
+  endfunction
+
+  function automatic void unit_end(channel_e ch);
+    held_t unit;
+    if (!holding[ch]) begin
+      count_unit(ch, unit_bad);
+      return;
+    end
+    holding[ch] = 1'b0;
+    unit = '{
+        hold_id[ch],
+        ch,
+        hold_epoch[ch],
+        hold_addr[ch],
+        hold_cycle[ch],
+        unit_bad,
+        hold_fields[ch]
+    };
+    if (committed.exists(unit.addr)) resolve(unit, committed[unit.addr] == unit.epoch);
+    else held.push_back(unit);
+  endfunction
+
+  // A commit settles every held unit of its address
+  function automatic void settle(int addr, int epoch);
+    held_t rest[$];
+    committed[addr] = epoch;
+    foreach (held[k]) begin
+      if (held[k].addr == addr) resolve(held[k], held[k].epoch == epoch);
+      else rest.push_back(held[k]);
+    end
+    held = rest;
+  endfunction
+
+  // Units never committed belong to a stopped picture
+  function automatic void drop_held();
+    foreach (held[k]) resolve(held[k], 1'b0);
+    held.delete();
+    held_texts.delete();
+    committed.delete();
+    foreach (holding[ch]) holding[ch] = 1'b0;
   endfunction
 
   function automatic bit line_present(channel_e ch, string stage, int addr);
@@ -254,6 +395,7 @@ module kul_stage_monitor;
     check(ch, stage, addr, "y", int'(token.y));
     check(ch, stage, addr, "slice_first", int'(token.slice_first));
     check(ch, stage, addr, "qp", int'(token.qp));
+    check(ch, stage, addr, "forced", int'(token.forced));
   endfunction
 
   function automatic void check_vec(channel_e ch, string stage, int addr, string name, mv_t mv);
@@ -310,13 +452,17 @@ module kul_stage_monitor;
 
   function automatic void on_src(mb_token_t token, beat_t data, logic last);
     int addr = int'(token.addr);
-    if (first_beat(ChSrc) && line_present(ChSrc, "src", addr)) check_token(ChSrc, "src", token);
+    if (first_beat(ChSrc)) begin
+      unit_hold(ChSrc, int'(token.epoch), addr);
+      if (line_present(ChSrc, "src", addr)) check_token(ChSrc, "src", token);
+    end
     next_beat(ChSrc, "src", addr, data, last);
   endfunction
 
   function automatic void on_ime(ime_result_t r, beat_t data, logic last);
     int addr = int'(r.token.addr);
-    if (first_beat(ChIme) && line_present(ChIme, "ime", addr)) begin
+    if (first_beat(ChIme)) unit_hold(ChIme, int'(r.token.epoch), addr);
+    if (beat_count[ChIme] == 0 && line_present(ChIme, "ime", addr)) begin
       check_token(ChIme, "ime", r.token);
       check(ChIme, "ime", addr, "part", int'(r.part));
       for (int i = 0; i < 4; i++) check_vec(ChIme, "ime", addr, $sformatf("mv%0d", i), r.mv[i]);
@@ -327,7 +473,8 @@ module kul_stage_monitor;
 
   function automatic void on_fme(fme_result_t r, beat_t data, logic last);
     int addr = int'(r.token.addr);
-    if (first_beat(ChFme) && line_present(ChFme, "fme", addr)) begin
+    if (first_beat(ChFme)) unit_hold(ChFme, int'(r.token.epoch), addr);
+    if (beat_count[ChFme] == 0 && line_present(ChFme, "fme", addr)) begin
       check_token(ChFme, "fme", r.token);
       check(ChFme, "fme", addr, "part", int'(r.part));
       for (int i = 0; i < 4; i++) check_vec(ChFme, "fme", addr, $sformatf("mv%0d", i), r.mv[i]);
@@ -342,13 +489,17 @@ module kul_stage_monitor;
   // The record into kul_dbf is checked against the record trace, its beats against the
   // unfiltered reconstruction
   function automatic void on_dbf(mb_rec_t r, beat_t data, logic last);
-    if (first_beat(ChDbfIn)) check_rec(ChDbfIn, r);
+    if (first_beat(ChDbfIn)) begin
+      unit_hold(ChDbfIn, int'(r.token.epoch), int'(r.token.addr));
+      check_rec(ChDbfIn, r);
+    end
     next_beat(ChDbfIn, "recon", int'(r.token.addr), data, last);
   endfunction
 
   function automatic void on_ipe(ipe_result_t r);
     int addr = int'(r.token.addr);
     unit_start();
+    unit_hold(ChIpe, int'(r.token.epoch), addr);
     if (line_present(ChIpe, "ipe", addr)) begin
       check_token(ChIpe, "ipe", r.token);
       for (int k = 0; k < 16; k++) begin
@@ -366,32 +517,45 @@ module kul_stage_monitor;
     unit_end(ChIpe);
   endfunction
 
-  function automatic void on_rec(channel_e ch, mb_rec_t r);
-    unit_start();
-    check_rec(ch, r);
-    unit_end(ch);
+  // Blocks that the record announces, from its type and coded block pattern
+  function automatic int record_blocks(mb_rec_t r);
+    int luma = 0;
+    int chroma;
+    for (int b = 0; b < 4; b++) luma += r.cbp[b] ? 4 : 0;
+    chroma = (r.cbp[5:4] == 2'd0) ? 0 : (r.cbp[5:4] == 2'd1) ? 2 : 10;
+    case (r.mb_type)
+      MbPSkip:  return 0;
+      MbIPcm:   return 24;
+      MbI16x16: return 1 + (r.cbp[3:0] != 0 ? 16 : 0) + chroma;
+      default:  return luma + chroma;
+    endcase
   endfunction
 
-  // Coefficient blocks carry no address. They belong to the next macroblock of the trace
-  // that has blocks, because a macroblock without blocks sends none.
-  function automatic void on_block(coef_blk_t b);
-    int addr;
-    int count;
-    blocks.push_back(b);
-    if (!b.last) return;
-    addr = block_addr;
-    while (addr < width_mbs * height_mbs - 1 && expected_int("blk", addr, "blocks") == 0) addr++;
+  function automatic void on_rec(channel_e ch, mb_rec_t r);
     unit_start();
+    unit_hold(ch, int'(r.token.epoch), int'(r.token.addr));
+    check_rec(ch, r);
+    unit_end(ch);
+    if (ch == ChEcRec && record_blocks(r) != 0) begin
+      blk_owners.push_back('{int'(r.token.epoch), int'(r.token.addr)});
+      match_blocks();
+    end
+  endfunction
+
+  function automatic void check_blocks(blk_owner_t owner, int size);
+    int addr = owner.addr;
+    int count;
+    unit_start();
+    unit_hold(ChEcBlk, owner.epoch, addr);
     if (line_present(ChEcBlk, "blk", addr)) begin
       count = expected_int("blk", addr, "blocks");
-      if (count != blocks.size()) begin
-        mismatch(ChEcBlk, addr, "blocks", $sformatf("%0d", count), $sformatf("%0d", blocks.size()));
+      if (count != size) begin
+        mismatch(ChEcBlk, addr, "blocks", $sformatf("%0d", count), $sformatf("%0d", size));
       end
-      foreach (blocks[k]) begin
+      for (int k = 0; k < size && k < count; k++) begin
         int values[32];
         byte known[32];
         string key;
-        if (k >= count) break;
         key = $sformatf("blk%0d", k);
         void'(kul_trace_list("blk", pic_index, addr, key, values, known));
         if (int'(blocks[k].kind) != values[0] || int'(blocks[k].index) != values[1]) begin
@@ -408,8 +572,24 @@ module kul_stage_monitor;
       end
     end
     unit_end(ChEcBlk);
-    blocks.delete();
-    block_addr = addr + 1;
+  endfunction
+
+  // Pair whole block groups with the records that own them, whichever came first
+  function automatic void match_blocks();
+    while (blk_owners.size() != 0 && group_sizes.size() != 0) begin
+      int size = group_sizes.pop_front();
+      check_blocks(blk_owners.pop_front(), size);
+      repeat (size) void'(blocks.pop_front());
+    end
+  endfunction
+
+  function automatic void on_block(coef_blk_t b);
+    blocks.push_back(b);
+    group_count++;
+    if (!b.last) return;
+    group_sizes.push_back(group_count);
+    group_count = 0;
+    match_blocks();
   endfunction
 
   // Data bits are compared at the FieldMbEnd that closes the macroblock
@@ -417,25 +597,35 @@ module kul_stage_monitor;
     int addr;
     case (f.kind)
       FieldData: begin
+        if (f.len == 0 && f.bits[0]) align_at = field_bits.size();
         for (int i = int'(f.len) - 1; i >= 0; i--) field_bits.push_back(f.bits[i]);
       end
       FieldSliceStart: begin
-        addr = int'(f.bits[15:0]);
-        unit_start();
-        if (line_present(ChEcBits, "bits", addr)) begin
-          check(ChEcBits, "bits", addr, "slice_start", 1);
-          check(ChEcBits, "bits", addr, "slice_qp", int'(f.bits[21:16]));
-        end
-        if (unit_bad) bad_units[ChEcBits]++;
+        slice_pending = 1'b1;
+        slice_pending_addr = int'(f.bits[15:0]);
+        slice_pending_qp = int'(f.bits[21:16]);
         field_bits.delete();
+        align_at = -1;
       end
       FieldMbEnd: begin
         byte expected[512];
         byte known[512];
         int length;
+        int padding;
         addr = int'(f.bits[15:0]);
         unit_start();
+        unit_hold(ChEcBits, int'(f.bits[18:16]), addr);
+        if (slice_pending && slice_pending_addr != addr) begin
+          mismatch(ChEcBits, addr, "slice start", $sformatf("%0d", addr), $sformatf(
+                   "%0d", slice_pending_addr));
+        end
         if (line_present(ChEcBits, "bits", addr)) begin
+          check(ChEcBits, "bits", addr, "slice_start", int'(slice_pending));
+          if (slice_pending) check(ChEcBits, "bits", addr, "slice_qp", slice_pending_qp);
+          if (align_at >= 0) begin
+            padding = (8 - (expected_int("bits", addr, "phase") + align_at) % 8) % 8;
+            repeat (padding) field_bits.insert(align_at, 1'b0);
+          end
           length = expected_int("bits", addr, "len");
           void'(kul_trace_hex("bits", pic_index, addr, "bits", expected, known));
           if (length != field_bits.size()) begin
@@ -455,16 +645,28 @@ module kul_stage_monitor;
         end
         unit_end(ChEcBits);
         field_bits.delete();
+        align_at = -1;
+        slice_pending = 1'b0;
       end
-      FieldSliceEnd: field_bits.delete();
+      FieldSliceEnd: begin
+        field_bits.delete();
+        align_at = -1;
+      end
       default: ;
     endcase
   endfunction
 
+  // Older traces carry no commit field, and there the commit equals len
   function automatic void on_commit(commit_t c);
     int addr = int'(c.addr);
+    int value;
+    settle(addr, int'(c.epoch));
     unit_start();
-    if (line_present(ChCommit, "bits", addr)) check(ChCommit, "bits", addr, "len", int'(c.bits));
+    if (line_present(ChCommit, "bits", addr)) begin
+      if (kul_trace_int("bits", pic_index, addr, "commit", value) == 1)
+        check(ChCommit, "bits", addr, "commit", int'(c.bits));
+      else check(ChCommit, "bits", addr, "len", int'(c.bits));
+    end
     unit_end(ChCommit);
   endfunction
 
@@ -512,11 +714,20 @@ module kul_stage_monitor;
   endfunction
 
   // Picture context at its start
-  function automatic void on_pic_start(pic_t pic);
-    pic_index++;
-    block_addr = 0;
+  function automatic void clear_macroblocks();
+    drop_held();
     blocks.delete();
+    group_sizes.delete();
+    group_count = 0;
+    blk_owners.delete();
     field_bits.delete();
+    align_at = -1;
+    slice_pending = 1'b0;
+  endfunction
+
+  function automatic void on_pic_start(pic_t pic);
+    clear_macroblocks();
+    pic_index++;
     unit_start();
     if (line_present(ChPic, "pic", 0)) begin
       width_mbs  = expected_int("pic", 0, "width_mbs");
@@ -537,9 +748,8 @@ module kul_stage_monitor;
 
   // A reset starts the sequence again and drops partial macroblocks
   function automatic void on_reset();
+    clear_macroblocks();
     pic_index = -1;
-    blocks.delete();
-    field_bits.delete();
     write_cmds.delete();
     write_beat = 0;
     for (int ch = 0; ch < int'(NumChannels); ch++) begin
@@ -621,6 +831,10 @@ module kul_stage_monitor;
         $display(
             "kul_stage_monitor: %s (%s) %0d units, %0d with mismatches, %0d mismatching fields",
             channel_name[ch], channel_unit[ch], traffic[ch], bad_units[ch], mismatches[ch]);
+        if (dropped[ch] != 0) begin
+          $display("kul_stage_monitor: %s (%s) %0d units of dropped macroblocks not compared",
+                   channel_name[ch], channel_unit[ch], dropped[ch]);
+        end
         $display("TEST stage_%s %s", channel_name[ch],
                  (mismatches[ch] == 0 && missing == 0) ? "PASS" : "FAIL");
         if (first_pic[ch] >= 0 && (first < 0 || first_cycle[ch] < first_cycle[first])) first = ch;

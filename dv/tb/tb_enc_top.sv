@@ -9,7 +9,11 @@ module tb_enc_top;
   localparam longint unsigned ReconBase = 64'h34_0000_0000;
   localparam longint unsigned ReconStride = 64'h0100_0000;
   localparam longint unsigned RingBase = 64'h56_0000_0000;
-  localparam int unsigned ReconBuffers = 2;
+  localparam int unsigned ReconBuffers = 3;
+
+  // Abort timing: the wait before the abort and the bound from the abort write to the record
+  localparam longint unsigned AbortDelayPerMb = 1000;
+  localparam longint unsigned AbortRecordBound = 20_000;
 
   // Register map
   localparam logic [11:0] RegId = 12'h000;
@@ -74,6 +78,9 @@ module tb_enc_top;
     int recon_offset;
     int reset_at;
     int error_picture;
+    longint refuse_cpb_size;
+    int abort_picture;
+    int abort_rows;
   } case_t;
 
   case_t cfg;
@@ -202,7 +209,10 @@ module tb_enc_top;
         perf_target: 0,
         recon_offset: 0,
         reset_at: 0,
-        error_picture: 0
+        error_picture: 0,
+        refuse_cpb_size: 0,
+        abort_picture: -1,
+        abort_rows: 0
     };
     ok = 1'b0;
     fd = $fopen(case_path, "r");
@@ -252,6 +262,9 @@ module tb_enc_top;
         "recon_offset": cfg.recon_offset = parse_int(value);
         "reset_at": cfg.reset_at = parse_int(value);
         "error_picture": cfg.error_picture = parse_int(value);
+        "refuse_cpb_size": cfg.refuse_cpb_size = parse_int(value);
+        "abort_picture": cfg.abort_picture = parse_int(value);
+        "abort_rows": cfg.abort_rows = parse_int(value);
         default: ;
       endcase
     end
@@ -277,10 +290,11 @@ module tb_enc_top;
     return ReconBase + longint'(pic % ReconBuffers) * ReconStride + longint'(cfg.recon_offset);
   endfunction
 
-  // The picture after an AXI error is coded again as an IDR picture
+  // The picture stopped by an AXI error or an abort is coded again as an IDR picture
   function automatic bit is_idr(int pic);
     return pic == 0 || (cfg.idr_period > 0 && pic % cfg.idr_period == 0) ||
-        (cfg.error_picture > 0 && pic == cfg.error_picture);
+        (cfg.error_picture > 0 && pic == cfg.error_picture) ||
+        (cfg.abort_picture > 0 && pic == cfg.abort_picture);
   endfunction
 
   // Register access
@@ -338,6 +352,8 @@ module tb_enc_top;
   endtask
 
   // Pictures pushed, done records collected
+  bit abort_pending = 1'b0;
+  bit abort_sent = 1'b0;
   int pushed = 0;
   int collected = 0;
   longint unsigned push_cycle[int];
@@ -354,13 +370,23 @@ module tb_enc_top;
     write_address(RegSrcChromaLo, RegSrcChromaHi, src_chroma_base(pic));
     write_address(RegReconLo, RegReconHi, recon_base(pic));
     write_address(RegRefLo, RegRefHi, recon_base(pic + ReconBuffers - 1));
-    write_reg(RegFrameCtrl, {12'h0, 4'(pic % 16), 2'b00, 6'(cfg.qp), 7'h0, 1'(is_idr(pic))});
+    write_reg(RegFrameCtrl, {
+              12'h0,
+              4'(pic % 16),
+              2'b00,
+              6'(cfg.qp),
+              7'h0,
+              1'(is_idr(pic) && !(abort_pending && pic == cfg.abort_picture))
+              });
     write_reg(RegCtrl, 32'h1);
     push_cycle[pic] = cycle;
-    if (cfg.rows_paced == 0) begin
+
+    // Pictures queued behind the one to be aborted leave the camera on its tag, because a
+    // later tag would release every row of it
+    if (cfg.rows_paced == 0 && !(abort_pending && pic > cfg.abort_picture)) begin
       @(negedge clk);
       src_tag  = 4'(pic % 16);
-      src_rows = 12'(cfg.height);
+      src_rows = 12'(abort_pending && pic == cfg.abort_picture ? cfg.abort_rows : cfg.height);
     end
   endtask
 
@@ -443,8 +469,8 @@ module tb_enc_top;
     if (done_cycle.exists(collected - 1) && done_cycle[collected-1] > push_cycle[collected]) begin
       cycles = seen - done_cycle[collected-1];
     end
-    if (info[1:0] != 2'd0 && !(info[1:0] == 2'd1 && error_pending && collected == cfg.error_picture))
-    begin
+    if (info[1:0] != 2'd0 && !(info[1:0] == 2'd1 && error_pending && collected == cfg.error_picture)
+        && !(info[1:0] == 2'd2 && abort_sent && collected == cfg.abort_picture)) begin
       fail($sformatf("picture %0d ended with status %0d", collected, info[1:0]));
     end
     if (32'(expected_offset) != offset) begin
@@ -466,6 +492,9 @@ module tb_enc_top;
     for (longint unsigned i = 0; i < longint'(bytes) && ring_bytes.size() != 0; i++) begin
       byte unsigned value = ring_bytes.pop_front();
       if (info[1:0] == 2'd0) $fwrite(stream_fd, "%c", value);
+      if (info[1:0] == 2'd2 && i < 4 && value != (i == 3 ? 8'h01 : 8'h00)) begin
+        fail($sformatf("aborted picture %0d does not start with a start code", collected));
+      end
     end
     if (info[2]) $fdisplay(log_fd, "CPB underflow reported for picture %0d", collected);
     $fdisplay(
@@ -483,24 +512,30 @@ module tb_enc_top;
       dump_recon(collected);
       collected++;
     end else if (info[1:0] == 2'd1 && error_pending) begin
-      recover_from_error();
+      recover_from_stop(1'b0);
+    end else if (info[1:0] == 2'd2 && abort_sent) begin
+      recover_from_stop(1'b1);
     end else begin
       collected++;
     end
   endtask
 
-  // After the AXI error: discarded records, HALTED, a refused P command, RESUME
+  // After an AXI error or abort: discarded records, HALTED, a refused P command, RESUME
 
-  task automatic recover_from_error();
+  task automatic recover_from_stop(bit aborted);
     logic [31:0] data;
     logic [31:0] info;
     logic slverr;
     int unsigned waited = 0;
-    error_pending = 1'b0;
-    u_mem.set_error_range(0, 0);
-    $fdisplay(log_fd, "picture %0d stopped by the injected error as expected", collected);
-    read_reg(RegIrqStatus, data);
-    if (!data[2]) fail("DMA_ERROR not set after the error response");
+    string cause = aborted ? "abort" : "error";
+    if (aborted) begin
+      abort_sent = 1'b0;
+      $fdisplay(log_fd, "picture %0d stopped by the abort as expected", collected);
+    end else begin
+      error_pending = 1'b0;
+      u_mem.set_error_range(0, 0);
+      $fdisplay(log_fd, "picture %0d stopped by the injected error as expected", collected);
+    end
 
     // Every command queued behind the stopped picture comes back as discarded
     do begin
@@ -508,12 +543,18 @@ module tb_enc_top;
       waited++;
     end while (!data[1] && waited < 10000);
     if (!data[1] || !data[2])
-      fail($sformatf("STATUS %h after the error, expected HALTED and IDR_REQUIRED", data));
+      fail($sformatf("STATUS %h after the %s, expected HALTED and IDR_REQUIRED", data, cause));
+    read_reg(RegIrqStatus, data);
+    if (aborted && !data[4])
+      fail($sformatf("IRQ_STATUS %h, ABORTED not set after the abort", data));
+    if (aborted && data[2]) fail($sformatf("IRQ_STATUS %h, DMA_ERROR set by the abort", data));
+    if (!aborted && !data[2]) fail("DMA_ERROR not set after the error response");
     for (int pic = collected + 1; pic < pushed; pic++) begin
       read_reg(RegDoneInfo, info);
       if (!info[31] || info[1:0] != 2'd3)
         fail($sformatf("record %h for queued picture %0d", info, pic));
     end
+    $fdisplay(log_fd, "%0d queued commands discarded", pushed - collected - 1);
     read_reg(RegStatus, data);
     if (data[6:4] != 0 || data[10:8] != 0)
       fail($sformatf("STATUS %h after the discarded records", data));
@@ -524,6 +565,8 @@ module tb_enc_top;
     if (!slverr) fail("P command accepted after the error");
     read_reg(RegError, data);
     if (data != 32'h10) fail($sformatf("ERROR %h after the refused P command", data));
+    read_reg(RegStatus, data);
+    if (data[6:4] != 0) fail($sformatf("STATUS %h, the refused P command was queued", data));
     write_reg(RegError, 32'hFFFF_FFFF);
     write_reg(RegIrqStatus, 32'hFFFF_FFFF);
     write_reg(RegCtrl, 32'h4);
@@ -534,6 +577,143 @@ module tb_enc_top;
     done_cycle.delete(collected);
     pushed = collected;
     ring_bytes.delete();
+  endtask
+
+  // AXI transactions issued and completed, for the drain check of the abort
+  longint unsigned reads_issued = 0;
+  longint unsigned reads_done = 0;
+  longint unsigned writes_issued = 0;
+  longint unsigned writes_done = 0;
+  longint unsigned abort_cycle = 0;
+  longint unsigned abort_record_cycle = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_issued <= 0;
+      reads_done <= 0;
+      writes_issued <= 0;
+      writes_done <= 0;
+    end else begin
+      if (axi_req.ar_valid && axi_rsp.ar_ready) reads_issued <= reads_issued + 1;
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last) reads_done <= reads_done + 1;
+      if (axi_req.aw_valid && axi_rsp.aw_ready) writes_issued <= writes_issued + 1;
+      if (axi_rsp.b_valid && axi_req.b_ready) writes_done <= writes_done + 1;
+    end
+  end
+
+  // IRQ_STATUS is cleared before the abort, so irq_o next rises with the PIC_DONE of the
+  // stopped picture's record, one cycle after the record is pushed
+  always @(posedge clk) begin
+    if (abort_sent && abort_record_cycle == 0 && irq) begin
+      abort_record_cycle = cycle;
+      if (reads_issued != reads_done || writes_issued != writes_done) begin
+        fail($sformatf(
+             "abort record with %0d reads and %0d writes outstanding",
+             reads_issued - reads_done,
+             writes_issued - writes_done
+             ));
+      end
+    end
+  end
+
+  // Abort of a picture that waits on its source rows, with commands queued behind it
+  task automatic abort_mid_picture();
+    logic [31:0] data;
+    longint unsigned delay = AbortDelayPerMb * longint'(num_mbs);
+    repeat (delay) @(posedge clk);
+    drain_ring();
+    read_reg(RegStatus, data);
+    if (!data[0] || data[10:8] != 0) begin
+      fail(
+          $sformatf(
+          "STATUS %h before the abort, picture %0d should wait on its rows", data, cfg.abort_picture
+          ));
+    end
+    if (int'(data[6:4]) != pushed - collected - 1) begin
+      fail($sformatf(
+           "STATUS %h before the abort, expected %0d queued commands", data, pushed - collected - 1
+           ));
+    end
+    write_reg(RegIrqStatus, 32'hFFFF_FFFF);
+    @(posedge clk);
+    #1;
+    if (irq) fail("irq_o high after IRQ_STATUS was cleared");
+
+    abort_record_cycle = 0;
+    write_reg(RegCtrl, 32'h2);
+    abort_cycle = cycle;
+    abort_pending = 1'b0;
+    abort_sent = 1'b1;
+    $fdisplay(log_fd, "abort at cycle %0d, %0d cycles after picture %0d was pushed", abort_cycle,
+              abort_cycle - push_cycle[cfg.abort_picture], cfg.abort_picture);
+
+    // The stop waits on neither the held rows nor the ring
+    do begin
+      read_reg(RegStatus, data);
+    end while (data[10:8] == 0 && cycle - abort_cycle < 4 * AbortRecordBound);
+    if (data[10:8] == 0 || abort_record_cycle == 0) begin
+      fail($sformatf("no record within %0d cycles of the abort", 4 * AbortRecordBound));
+    end else begin
+      $fdisplay(log_fd, "abort record after %0d cycles", abort_record_cycle - abort_cycle);
+      if (abort_record_cycle - abort_cycle > AbortRecordBound) begin
+        fail($sformatf(
+             "abort record after %0d cycles, bound %0d",
+             abort_record_cycle - abort_cycle,
+             AbortRecordBound
+             ));
+      end
+    end
+  endtask
+
+  // An IDR push with rate control and a CPB below the underflow limit
+  task automatic push_refused_cpb(longint cpb);
+    logic [31:0] data;
+    logic slverr;
+    case_t saved = cfg;
+    cfg.cpb_size = cpb;
+    cfg.rc = 1;
+    write_sequence();
+    cfg = saved;
+    write_address(RegSrcLumaLo, RegSrcLumaHi, src_luma_base(0));
+    write_address(RegSrcChromaLo, RegSrcChromaHi, src_chroma_base(0));
+    write_address(RegReconLo, RegReconHi, recon_base(0));
+    write_address(RegRefLo, RegRefHi, recon_base(ReconBuffers - 1));
+    write_reg(RegFrameCtrl, {12'h0, 4'h0, 2'b00, 6'(cfg.qp), 7'h0, 1'b1});
+    u_apb.write(RegCtrl, 32'h1, slverr);
+    if (!slverr) begin
+      fail($sformatf("IDR push with CPB_SIZE %0d accepted", cpb));
+      finish_run();
+    end
+    read_reg(RegError, data);
+    if (data != 32'h4)
+      fail($sformatf("ERROR %h after CPB_SIZE %0d, expected INVALID_CMD", data, cpb));
+    read_reg(RegIrqStatus, data);
+    if (!data[3]) fail($sformatf("IRQ_STATUS %h, CMD_ERROR not set by the refused push", data));
+    read_reg(RegStatus, data);
+    if (data[6:4] != 0) fail($sformatf("STATUS %h after the refused push", data));
+
+    write_reg(RegError, 32'hFFFF_FFFF);
+    write_reg(RegIrqStatus, 32'hFFFF_FFFF);
+    read_reg(RegError, data);
+    if (data != 0) fail($sformatf("ERROR %h after write one to clear", data));
+    read_reg(RegIrqStatus, data);
+    if (data != 0) fail($sformatf("IRQ_STATUS %h after write one to clear", data));
+  endtask
+
+  // For an even CPB_SIZE the rule reduces to CPB_SIZE >= 3 * (16 * N + 1024), and the
+  // limit is that bound rounded up to the 16-bit granule of the register
+  task automatic check_cpb_limit();
+    longint bound = 3 * (16 * longint'(num_mbs) + 1024);
+    longint limit = (bound + 15) / 16 * 16;
+    if (3 * (16 * longint'(num_mbs) + 1024) <= 2 * (cfg.refuse_cpb_size >> 1)) begin
+      fail($sformatf("refuse_cpb_size %0d is not below the limit %0d", cfg.refuse_cpb_size, limit));
+      return;
+    end
+    push_refused_cpb(cfg.refuse_cpb_size);
+    if (limit - 16 != cfg.refuse_cpb_size) push_refused_cpb(limit - 16);
+    $fdisplay(log_fd, "CPB_SIZE %0d and %0d refused, limit %0d, case CPB_SIZE %0d%s",
+              cfg.refuse_cpb_size, limit - 16, limit, cfg.cpb_size,
+              cfg.cpb_size == limit ? " (the limit, accepted with picture 0)" : "");
   endtask
 
   // Source rows raised a few at a time, with the rows written just before they count
@@ -760,6 +940,14 @@ module tb_enc_top;
                             ) + 64);
       error_pending = 1'b1;
     end
+    if (cfg.abort_picture >= 0) begin
+      if (cfg.rows_paced != 0 || cfg.reset_at != 0 || cfg.error_picture > 0 ||
+          cfg.abort_picture < 1 || cfg.abort_picture >= cfg.frames || cfg.abort_rows < 0 ||
+          cfg.abort_rows % 16 != 0 || cfg.abort_rows + 16 > cfg.height) begin
+        fail("abort_picture needs a later picture, rows short of the height and no other stop");
+      end
+      abort_pending = 1'b1;
+    end
     if ($value$plusargs("err_addr=%h", error_address)) begin
       u_mem.set_error_range(error_address, error_address + 16);
       $fdisplay(log_fd, "error responses for %h", error_address);
@@ -768,6 +956,7 @@ module tb_enc_top;
     #1;
     reset_and_setup();
     reset_cycle = cfg.reset_at > 0 ? cycle + longint'(cfg.reset_at) : 0;
+    if (cfg.refuse_cpb_size > 0) check_cpb_limit();
     progress_cycle = cycle;
 
     if (cfg.rows_paced != 0) begin
@@ -790,6 +979,11 @@ module tb_enc_top;
         push_picture(pushed);
         pushed++;
         any = 1'b1;
+      end
+      if (abort_pending && collected == cfg.abort_picture &&
+          pushed == (cfg.frames < cfg.abort_picture + ReconBuffers ?
+                     cfg.frames : cfg.abort_picture + ReconBuffers)) begin
+        abort_mid_picture();
       end
       if (cycle - last_drain_cycle >= longint'(cfg.ring_drain_delay)) drain_ring();
       collect_done(ok);
