@@ -91,6 +91,12 @@ module tb_kul_fme;
   int skip_zero_seen[3];
   int wide_vector_seen;
 
+  // Cycle logs of input and output handshakes, and replay of the neighbour stimulus
+  bit logging;
+  bit replay;
+  int in_log[$];
+  int out_log[$];
+
   bit trace;
   initial trace = $test$plusargs("trace");
 
@@ -380,70 +386,84 @@ module tb_kul_fme;
     end
   endfunction
 
-  // Window responder for luma and chroma reads of the refine copy
+  // Refine copy of the reference window
 
-  int lock_x;
-  int lock_y;
-  int lock_held;
-  int lock_wait;
-  logic [WinRdLatency:0] rd_pipe_valid;
-  logic [WinRdLatency:0][WinPixels-1:0][7:0] rd_pipe_data;
+  int win_read_errors;
+
+  kul_win_responder #(
+    .Reach      (5),
+    .ChromaReads(1'b1),
+    .Rows       (16 * MaxH),
+    .Cols       (16 * MaxW)
+  ) u_win (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .req_i           (win_req),
+    .rsp_o           (win_rsp),
+    .width_mbs_i     (width_mbs),
+    .height_mbs_i    (height_mbs),
+    .lock_delay_max_i(lock_delay_max),
+    .read_errors_o   (win_read_errors)
+  );
+
+  always @(win_read_errors) if (win_read_errors != 0) errors++;
 
   function automatic int luma_at(int px, int py);
     return ref_luma[128*clampi(0, 16*height_mbs-1, py)+clampi(0, 16*width_mbs-1, px)];
   endfunction
 
-  function automatic int chroma_at(bit cr, int px, int py);
-    int i = 64 * clampi(0, 8 * height_mbs - 1, py) + clampi(0, 8 * width_mbs - 1, px);
-    return cr ? ref_cr[i] : ref_cb[i];
+  function automatic void load_window();
+    for (int y = 0; y < 16 * height_mbs; y++) begin
+      for (int x = 0; x < 16 * width_mbs; x++) u_win.luma[y][x] = ref_luma[128*y+x];
+    end
+    for (int y = 0; y < 8 * height_mbs; y++) begin
+      for (int x = 0; x < 8 * width_mbs; x++) begin
+        u_win.cb[y][x] = ref_cb[64*y+x];
+        u_win.cr[y][x] = ref_cr[64*y+x];
+      end
+    end
   endfunction
 
-  initial begin
-    lock_held = 0;
-    lock_wait = -1;
-    rd_pipe_valid = '0;
+  // Lane work per macroblock. Every partition scores its nine half-sample vectors and the
+  // eight new quarter-sample ones and then builds its final prediction, each vector one pair
+  // of 4x4 blocks a cycle over the partition, so a macroblock takes 18 * 8 pairs plus 8 for
+  // the skip prediction. Extra pairs are lane time lost against the stage budget.
+  int lane_pairs;
+  int mb_lane_pairs[MaxMbs];
+
+  function automatic int expected_lane_pairs(bit p, bit skip);
+    if (!p) return 0;
+    return 18 * 256 / 32 + (skip ? 256 / 32 : 0);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane_pairs = 0;
+    end else begin
+      if (dut.u_search.issue_fire) lane_pairs++;
+      if (dut.res_push) begin
+        mb_lane_pairs[int'(dut.res_q.token.addr)] = lane_pairs;
+        lane_pairs = 0;
+      end
+    end
   end
 
-  always @(negedge clk) begin
-    for (int s = WinRdLatency; s > 0; s--) begin
-      rd_pipe_valid[s] = rd_pipe_valid[s-1];
-      rd_pipe_data[s]  = rd_pipe_data[s-1];
-    end
-    rd_pipe_valid[0] = rst_n && win_req.rd_valid;
-    if (rd_pipe_valid[0]) begin
-      int col;
-      int row;
-      bit bad;
-      col = int'(win_req.rd.col);
-      row = int'(win_req.rd.row);
-      bad = !lock_held || col < lock_x - 5 || col + 2 > lock_x + 5;
-      if (win_req.rd.chroma) bad |= row < 8 * lock_y - 17 || row > 8 * lock_y + 24;
-      else bad |= row < 16 * lock_y - 35 || row > 16 * lock_y + 50;
-      if (bad) begin
-        $display("ERROR: window read col %0d row %0d chroma %0d outside lock (%0d, %0d)", col, row,
-                 win_req.rd.chroma, lock_x, lock_y);
-        errors++;
-      end
-      for (int i = 0; i < WinPixels; i++) begin
-        if (win_req.rd.chroma) rd_pipe_data[0][i] = 8'(chroma_at(i[0], 8 * col + i / 2, row));
-        else rd_pipe_data[0][i] = 8'(luma_at(16 * col + i, row));
-      end
-    end
-    win_rsp.rd_valid = rd_pipe_valid[WinRdLatency];
-    win_rsp.rd_data = rd_pipe_valid[WinRdLatency] ? rd_pipe_data[WinRdLatency] : 'x;
+  // A region load writes only the buffer it names. The corner pixel of the other buffer
+  // weighs 1/1024 in a diagonal half sample, so a stray write there seldom shows at the
+  // outputs and is caught here instead.
+  logic [21:0][21:0][7:0] other_region;
+  int other_buffer;
 
-    win_rsp.lock_ready = 1'b0;
-    if (rst_n && win_req.lock_valid) begin
-      if (lock_wait < 0) lock_wait = (lock_delay_max > 0) ? $urandom_range(lock_delay_max) : 0;
-      if (lock_wait == 0) begin
-        win_rsp.lock_ready = 1'b1;
-        lock_held = 1;
-        lock_x = int'(win_req.lock_x);
-        lock_y = int'(win_req.lock_y);
-        lock_wait = -1;
-      end else begin
-        lock_wait--;
-      end
+  always @(posedge clk) begin
+    if (other_buffer >= 0 && dut.region_q[other_buffer] != other_region) begin
+      $display("ERROR: a load into region buffer %0d changed buffer %0d", 1 - other_buffer,
+               other_buffer);
+      errors++;
+    end
+    other_buffer = -1;
+    if (rst_n && dut.ret_luma) begin
+      other_buffer = 1 - int'(dut.ret_buf_q[WinRdLatency-1]);
+      other_region = dut.region_q[other_buffer];
     end
   end
 
@@ -482,6 +502,7 @@ module tb_kul_fme;
       in_beat.data = mb_beats[drv_mb][drv_beat];
       in_beat.last = (drv_beat == SrcBeats - 1);
       drv_fire = in_ready;
+      if (logging && drv_fire) in_log.push_back(cycle);
     end
   end
 
@@ -573,6 +594,11 @@ module tb_kul_fme;
                exp.part, exp.cost, exp.mv[0].x, exp.mv[0].y, exp.mv[1].x, exp.mv[1].y,
                exp.skip_valid, exp.skip_mv.x, exp.skip_mv.y, exp.skip_cost);
     end
+    if (mb_lane_pairs[addr] != expected_lane_pairs(p_picture != 0, exp.skip_valid)) begin
+      $display("ERROR: MB %0d took %0d lane pairs, expected %0d", addr, mb_lane_pairs[addr],
+               expected_lane_pairs(p_picture != 0, exp.skip_valid));
+      bad = 1;
+    end
     for (int b = 0; b < count; b++) begin
       if (b >= 48 && !exp.skip_valid) continue;
       if (got_beats[b] != beats[b]) begin
@@ -610,6 +636,7 @@ module tb_kul_fme;
     if (out_valid && out_ready) begin
       int addr;
       int count;
+      if (logging) out_log.push_back(cycle);
       addr  = results_seen;
       count = p_picture ? OutBeats : SrcBeats;
       if (mon_beat == 0) begin
@@ -627,8 +654,10 @@ module tb_kul_fme;
       if (mon_beat == count - 1) begin
         check_mb(addr, mon_result, got_beats);
         if (trace) $display("%0d MB %0d checked", cycle, addr);
-        notices[addr] = make_notice(addr);
-        recs[addr] = make_record(addr);
+        if (!replay) begin
+          notices[addr] = make_notice(addr);
+          recs[addr] = make_record(addr);
+        end
         notice_queue.push_back(addr);
         results_seen++;
         mon_beat = 0;
@@ -694,17 +723,23 @@ module tb_kul_fme;
     p_picture = p;
     slice_start = slices;
     fill_picture(flat, qp_lo, qp_hi, part_mode);
+    load_window();
     pic = '0;
     pic.width_mbs = 9'(w);
     pic.height_mbs = 9'(h);
     pic.num_mbs = mb_addr_t'(num_mbs);
     pic.p_pic = p;
+    rewind_picture();
+  endtask
+
+  function automatic void rewind_picture();
     results_seen = 0;
     notices_sent = 0;
     drv_mb = 0;
     drv_beat = 0;
     mon_beat = 0;
-  endtask
+    for (int m = 0; m < MaxMbs; m++) mb_lane_pairs[m] = -1;
+  endfunction
 
   task automatic finish_picture(string name, int errors_before);
     while (results_seen < num_mbs || notice_queue.size() > 0) @(negedge clk);
@@ -749,9 +784,6 @@ module tb_kul_fme;
     end
     notice_queue.delete();
     notice_wait = 0;
-    lock_held = 0;
-    lock_wait = -1;
-    rd_pipe_valid = '0;
     drv_fire = 0;
     setup_picture(4, 3, 1, 0, 20, 40, -1, one_slice);
     rst_n = 1'b1;
@@ -760,6 +792,78 @@ module tb_kul_fme;
     @(negedge clk);
     pic_start = 1'b0;
     finish_picture(name, errors_before);
+  endtask
+
+  // A reset leaves no work behind, so a picture offered in the first cycle after a reset
+  // must move every beat in the same cycle, counted from its first input beat, as the same
+  // picture with the same neighbours offered to an idle unit
+  task automatic run_reset_timing(string name, int cycles_before);
+    int errors_before = errors;
+    int one_slice[$];
+    int reset_in[$];
+    int reset_out[$];
+    bit same;
+    one_slice = {0};
+    setup_picture(4, 3, 1, 0, 20, 40, -1, one_slice);
+    @(negedge clk);
+    pic_start = 1'b1;
+    @(negedge clk);
+    pic_start  = 1'b0;
+    drv_active = 1;
+    repeat (cycles_before) @(negedge clk);
+    rst_n = 1'b0;
+    drv_active = 0;
+    repeat (4) @(negedge clk);
+    notice_queue.delete();
+    notice_wait = 0;
+    drv_fire = 0;
+
+    // Sixteen-by-sixteen partitions keep every step the full length
+    setup_picture(4, 3, 1, 0, 20, 40, 0, one_slice);
+    in_log.delete();
+    out_log.delete();
+    logging = 1;
+    rst_n = 1'b1;
+    pic_start = 1'b1;
+    drv_active = 1;
+    @(negedge clk);
+    pic_start = 1'b0;
+    finish_picture({name, "_after_reset"}, errors_before);
+    reset_in  = in_log;
+    reset_out = out_log;
+
+    repeat (50) @(negedge clk);
+    rewind_picture();
+    in_log.delete();
+    out_log.delete();
+    replay = 1;
+    @(negedge clk);
+    pic_start = 1'b1;
+    @(negedge clk);
+    pic_start  = 1'b0;
+    drv_active = 1;
+    finish_picture({name, "_idle"}, errors);
+    logging = 0;
+    replay = 0;
+
+    same = (reset_in.size() == in_log.size()) && (reset_out.size() == out_log.size()) &&
+        (reset_in.size() > 0);
+    for (int i = 0; same && i < reset_in.size(); i++) begin
+      same = (reset_in[i] - reset_in[0]) == (in_log[i] - in_log[0]);
+    end
+    for (int i = 0; same && i < reset_out.size(); i++) begin
+      same = (reset_out[i] - reset_in[0]) == (out_log[i] - in_log[0]);
+      if (!same) begin
+        $display("ERROR: output beat %0d at +%0d after reset, +%0d when idle", i,
+                 reset_out[i] - reset_in[0], out_log[i] - in_log[0]);
+      end
+    end
+    if (same) begin
+      $display("TEST %s PASS", name);
+    end else begin
+      $display("TEST %s FAIL", name);
+      errors++;
+    end
   endtask
 
   int cycles_per_mb;
@@ -786,7 +890,9 @@ module tb_kul_fme;
     notice_wait = 0;
     sweep = 0;
     serial = 0;
-    win_rsp = '0;
+    logging = 0;
+    replay = 0;
+    other_buffer = -1;
     void'($urandom(32'h5EED));
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -834,6 +940,16 @@ module tb_kul_fme;
     // Reset under traffic
     run_reset("fme_reset_mid_refine", 600);
     run_reset("fme_reset_mid_output", 1250);
+
+    // First cycles after a reset against an idle unit, with no random stalls
+    lock_delay_max = 0;
+    out_stall_pct = 0;
+    in_gap_pct = 0;
+    notice_delay_max = 0;
+    run_reset_timing("fme_reset_timing", 700);
+    lock_delay_max = 5;
+    out_stall_pct = 25;
+    in_gap_pct = 20;
 
     // Skip vectors walking through every eighth-sample phase
     notice_delay_max = 3;

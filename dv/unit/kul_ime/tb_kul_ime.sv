@@ -327,61 +327,27 @@ module tb_kul_ime;
     endcase
   endtask
 
-  // Window responder: lock handshake, range checks, clamped reads after two cycles
+  // Search copy of the reference window
 
-  int lock_x;
-  int lock_y;
-  int lock_held;
-  int lock_wait;
-  logic [WinRdLatency:0] rd_pipe_valid;
-  logic [WinRdLatency:0][WinPixels-1:0][7:0] rd_pipe_data;
+  int win_read_errors;
 
-  initial begin
-    lock_held = 0;
-    lock_wait = -1;
-    rd_pipe_valid = '0;
-  end
+  kul_win_responder #(
+    .Reach      (4),
+    .ChromaReads(1'b0),
+    .Rows       (16 * MaxH),
+    .Cols       (16 * MaxW)
+  ) u_win (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .req_i           (win_req),
+    .rsp_o           (win_rsp),
+    .width_mbs_i     (width_mbs),
+    .height_mbs_i    (height_mbs),
+    .lock_delay_max_i(lock_delay_max),
+    .read_errors_o   (win_read_errors)
+  );
 
-  always @(negedge clk) begin
-    // read data: a read seen here is driven two negedges later
-    for (int s = WinRdLatency; s > 0; s--) begin
-      rd_pipe_valid[s] = rd_pipe_valid[s-1];
-      rd_pipe_data[s]  = rd_pipe_data[s-1];
-    end
-    rd_pipe_valid[0] = rst_n && win_req.rd_valid;
-    if (rd_pipe_valid[0]) begin
-      int col;
-      int row;
-      col = int'(win_req.rd.col);
-      row = int'(win_req.rd.row);
-      if (!lock_held || win_req.rd.chroma || col < lock_x - 4 || col + 2 > lock_x + 4 ||
-          row < 16 * lock_y - 35 || row > 16 * lock_y + 50) begin
-        $display("ERROR: window read col %0d row %0d outside lock (%0d, %0d)", col, row, lock_x,
-                 lock_y);
-        errors++;
-      end
-      for (int i = 0; i < WinPixels; i++) begin
-        rd_pipe_data[0][i] = 8'(ref_at(16 * col + i, row));
-      end
-    end
-    win_rsp.rd_valid = rd_pipe_valid[WinRdLatency];
-    win_rsp.rd_data = rd_pipe_valid[WinRdLatency] ? rd_pipe_data[WinRdLatency] : 'x;
-
-    // lock grant after a random wait, taken at the next edge
-    win_rsp.lock_ready = 1'b0;
-    if (rst_n && win_req.lock_valid) begin
-      if (lock_wait < 0) lock_wait = (lock_delay_max > 0) ? $urandom_range(lock_delay_max) : 0;
-      if (lock_wait == 0) begin
-        win_rsp.lock_ready = 1'b1;
-        lock_held = 1;
-        lock_x = int'(win_req.lock_x);
-        lock_y = int'(win_req.lock_y);
-        lock_wait = -1;
-      end else begin
-        lock_wait--;
-      end
-    end
-  end
+  always @(win_read_errors) if (win_read_errors != 0) errors++;
 
   // Source driver with the row interlock
 
@@ -609,6 +575,9 @@ module tb_kul_ime;
     p_picture = p;
     slice_start = slices;
     fill_reference(content);
+    for (int y = 0; y < 16 * h; y++) begin
+      for (int x = 0; x < 16 * w; x++) u_win.luma[y][x] = int'(ref_pix[y][x]);
+    end
     fill_source(content, qp_lo, qp_hi);
     for (int m = 0; m < num_mbs; m++) mb_serial[m] = ($urandom_range(99) < serial_pct);
     pic = '0;
@@ -668,9 +637,6 @@ module tb_kul_ime;
     end
     fin_queue.delete();
     fin_wait = 0;
-    lock_held = 0;
-    lock_wait = -1;
-    rd_pipe_valid = '0;
     drv_fire = 0;
     setup_picture(4, 3, 1, ContentRandom, 20, 40, one_slice, 30);
     rst_n = 1'b1;
@@ -700,7 +666,6 @@ module tb_kul_ime;
     out_ready = 1'b0;
     in_valid = 1'b0;
     fin_wait = 0;
-    win_rsp = '0;
     void'($urandom(32'h1A2B));
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
