@@ -4,11 +4,18 @@ BUILD ?= build
 SEED ?= 1
 
 VERILATOR ?= verilator
+
+# Compiler cache for the many testbench builds, when it is installed
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS "-O2" -j $(NPROC)
 MODEL_SRC := $(wildcard dv/model/*.c)
 
-.PHONY: all lint elab test unit top model mutants synth pnr formal clean ci
+.PHONY: all lint elab test unit top top_intra model mutants synth pnr formal clean ci
 
 all: lint elab test
 
@@ -35,6 +42,13 @@ top:
 	$(VERILATOR) $(VFLAGS) -f rtl/kul_enc.f -f dv/tb/files.f --top-module tb_enc_top \
 	  -Mdir $(BUILD)/top -o Vtb_enc_top $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/top/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top/build.log; exit 1)
+
+# Intra-only build's testbench binary
+top_intra:
+	@mkdir -p $(BUILD)/top_intra
+	$(VERILATOR) $(VFLAGS) -f dv/tb_intra/files.f --top-module tb_enc_intra_top \
+	  -Mdir $(BUILD)/top_intra -o Vtb_enc_intra_top $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/top_intra/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/top_intra/build.log; exit 1)
 
 # Reference model command-line encoder
 model:

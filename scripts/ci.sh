@@ -1,20 +1,31 @@
 #!/usr/bin/env bash
-# lint, elab, the test list, the proofs and the mutants of units whose own tests pass
+# CI: lint, elab, the test list, the proofs and the mutants in one job pool
 set -u
-build=${1:-build}
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+build=$(realpath -m "${1:-build}")
 mkdir -p "$build"
-log=$build/ci.log
+export CCACHE_DIR=$build/ccache
 # A case that hangs past 40 minutes fails rather than holding up the whole run
 export KUL_CASE_TIMEOUT=${KUL_CASE_TIMEOUT:-2400}
-: > "$log"
-scripts/lint.sh "$build/lint" 2>&1 | tee -a "$log"
-scripts/elab.sh "$build/elab" 2>&1 | tee -a "$log"
-scripts/run_tests.sh "$build" dv/tests/tests.list 2>&1 | tee -a "$log"
-scripts/formal.sh "$build/formal" 2>&1 | tee -a "$log"
-scripts/mutants.sh run "$build/mutants" 2>&1 | tee -a "$log"
-passed=$(grep -c '^TEST .* PASS' "$log")
-failed=$(grep -c '^TEST .* FAIL' "$log")
-known=$(grep -c '^KNOWN .* FAIL' "$log")
-echo "known issues failing (not counted): $known"
-echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+
+# Longest jobs first, so that the pool finishes together. A unit's mutants run after
+# its own testbench has passed.
+list=$build/ci.list
+{
+  echo "top"
+  echo "elab"
+  grep -E '^(known )?case ' dv/tests/tests.list | grep -E 'p720|rc_|_1mbps|_mbps'
+  grep -E '^(known )?unit ' dv/tests/tests.list
+  scripts/formal.sh --list | sed 's/^/formal /'
+  grep -E '^(known )?case ' dv/tests/tests.list | grep -v -E 'p720|rc_|_1mbps|_mbps'
+  grep -E '^(known )?model ' dv/tests/tests.list
+  echo "lint"
+  tail -n +2 dv/mutants/table.tsv | while IFS=$'\t' read -r id unit rest; do
+    grep -qx "$unit" dv/mutants/units.txt && echo "mutant $id"
+  done
+} > "$list"
+
+scripts/run_tests.sh "$build" "$list" 2>&1 | tee "$build/ci.log"
+status=${PIPESTATUS[0]}
+exit "$status"

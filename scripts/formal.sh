@@ -2,8 +2,9 @@
 # SymbiYosys proofs at small sizes: formal.sh OUTDIR
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
-out=$(realpath -m "${1:-build/formal}")
-mkdir -p "$out"
+# formal.sh OUTDIR [NAME] runs every proof or one, formal.sh --list names them
+out=$(realpath -m -- "${1:-build/formal}")
+only=${2:-}
 cd "$root/formal"
 status=0
 
@@ -26,6 +27,7 @@ proofs=(
   "dma_read_bmc12 kul_dma.sby read"
   "dma_write_bmc12 kul_dma.sby write"
   "dma_cover16 kul_dma.sby cover"
+  "mutant_m29_prove kul_mutant_equiv.sby m29"
 )
 
 run_proof() {
@@ -49,7 +51,7 @@ run_sim() {
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -O2 -CFLAGS -O2 \
       ../rtl/common/kul_pkg.sv ../rtl/common/kul_ram_1r1w.sv ../rtl/common/kul_fifo.sv \
-      ../rtl/mem/kul_dma_split.sv ../rtl/mem/kul_dma_rd.sv ../rtl/mem/kul_dma_wr.sv \
+      ../rtl/mem/kul_dma_split.sv ../rtl/mem/kul_dma_bursts.sv ../rtl/mem/kul_dma_rd.sv ../rtl/mem/kul_dma_wr.sv \
       ../rtl/mem/kul_dma.sv kul_dma_split_checker.sv kul_dma_props.sv tb_kul_dma_props.sv \
       --top-module tb_kul_dma_props -Mdir "$dir" -o Vtb_kul_dma_props > "$dir/build.log" 2>&1; then
     tail -20 "$dir/build.log"
@@ -65,6 +67,30 @@ run_sim() {
     return 1
   fi
 }
+
+if [ "${1:-}" = --list ]; then
+  echo sim_dma
+  for proof in "${proofs[@]}"; do
+    echo "${proof%% *}"
+  done
+  exit 0
+fi
+mkdir -p "$out"
+
+if [ -n "$only" ]; then
+  if [ "$only" = sim_dma ]; then
+    run_sim
+    exit $?
+  fi
+  for proof in "${proofs[@]}"; do
+    if [ "${proof%% *}" = "$only" ]; then
+      run_proof $proof
+      exit $?
+    fi
+  done
+  echo "TEST formal_$only FAIL (no such proof)"
+  exit 1
+fi
 
 run_sim > "$out/sim_dma.result" &
 pids=($!)

@@ -26,4 +26,5 @@ lint_build() {
 }
 
 lint_build enc rtl/kul_enc.f kul_enc_top
+lint_build intra rtl/kul_enc_intra.f kul_enc_intra_top
 exit $status

@@ -2,6 +2,7 @@
 # Planted one-line RTL faults. These are deliberate test bugs, applied to copies only.
 #   scripts/mutants.sh draw SEED COUNT   append COUNT rows (half control, half data) to the table
 #   scripts/mutants.sh run OUTDIR        run every row of a unit listed in dv/mutants/units.txt
+#   scripts/mutants.sh one OUTDIR ID     run one row
 set -u
 table=dv/mutants/table.tsv
 units=dv/mutants/units.txt
@@ -101,8 +102,15 @@ PY
 )
   if [ "$at" = 0 ]; then
     echo "TEST mutant_$id FAIL (line $file:$line not found)" > "$result"
-  elif (cd "$copy" && timeout 1800 make unit U="${test#unit }" BUILD=build NPROC=2 > "$out/$id.log" 2>&1); then
-    echo "TEST mutant_$id FAIL (survived: $file:$at)" > "$result"
+  elif (cd "$copy" && timeout 1800 make unit U="${test#unit }" BUILD=build NPROC=1 > "$out/$id.log" 2>&1); then
+    # A waived survivor is reported with its reason and counts as neither pass nor fail
+    local reason
+    reason=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' dv/mutants/waivers.tsv 2>/dev/null)
+    if [ -n "$reason" ]; then
+      echo "NOTE mutant_$id survived at $file:$at, waived: $reason" > "$result"
+    else
+      echo "TEST mutant_$id FAIL (survived: $file:$at)" > "$result"
+    fi
   elif grep -q '^TEST .* FAIL\|Assertion failed\|watchdog' "$out/$id.log"; then
     echo "TEST mutant_$id PASS (killed by ${test#unit })" > "$result"
   else
@@ -129,8 +137,27 @@ run() {
   return $status
 }
 
+one() {
+  local out id=$2 row
+  out=$(realpath -m "$1")
+  mkdir -p "$out"
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  if [ -z "$row" ]; then
+    echo "TEST mutant_$id FAIL (no such row)"
+    return 1
+  fi
+  IFS=$'\t' read -r id unit file line class old new test <<< "$row"
+  run_one "$out" "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+  cat "$out/$id.result"
+  ! grep -q FAIL "$out/$id.result"
+}
+
+# Mutant copies share the compiler cache of the tree they are copied from
+export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m build/ccache)}
+
 case ${1:-} in
   draw) draw "$2" "$3" ;;
   run) run "${2:-build/mutants}" ;;
-  *) echo "usage: $0 draw SEED COUNT | run OUTDIR" >&2; exit 2 ;;
+  one) one "${2:-build/mutants}" "$3" ;;
+  *) echo "usage: $0 draw SEED COUNT | run OUTDIR | one OUTDIR ID" >&2; exit 2 ;;
 esac

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Every line of a test list, nproc at a time: run_tests.sh BUILD LIST
+# Every line of a test list, nproc at a time, started in list order: run_tests.sh BUILD LIST
 set -u
 if [ $# -ne 2 ]; then
   echo "usage: $0 BUILD LIST" >&2
@@ -21,54 +21,113 @@ while read -r first second third; do
   [ -z "$first" ] && continue
   [[ $first == \#* ]] && continue
   if [ "$first" = known ]; then
-    entries+=("1 $second $third")
+    entries+=("1 $second ${third:--}")
   else
-    entries+=("0 $first $second")
+    entries+=("0 $first ${second:--}")
   fi
 done < "$list"
 
-# Shared tools are built once, before the cases run in parallel
-if printf '%s\n' "${entries[@]}" | grep -q ' case '; then
+# The model and the top-level testbench are shared by every case. Without a "top" entry
+# they are built here, before the pool starts.
+if printf '%s\n' "${entries[@]}" | grep -q ' case ' && ! printf '%s\n' "${entries[@]}" | grep -q ' top '; then
   make model BUILD="$make_build" > "$out/model_build.log" 2>&1 || tail -20 "$out/model_build.log"
-  if ! make top BUILD="$make_build" > "$out/top_build.log" 2>&1; then
-    echo "top-level testbench did not build:"
-    tail -20 "$out/top_build.log"
-  fi
+  make top BUILD="$make_build" NPROC="$jobs" > "$out/top_build.log" 2>&1 || tail -20 "$out/top_build.log"
+  make top_intra BUILD="$make_build" NPROC="$jobs" > "$out/top_intra_build.log" 2>&1 ||
+    tail -20 "$out/top_intra_build.log"
+  touch "$out/top.done"
 fi
+
+wait_for_top() {
+  while [ ! -f "$out/top.done" ]; do
+    sleep 5
+  done
+}
 
 run_entry() {
   local index=$1 kind=$2 argument=$3 status
   local result=$out/$index.out
   case $kind in
+    top)
+      make --no-print-directory model BUILD="$make_build" > "$out/model_build.log" 2>&1 &&
+        make --no-print-directory top BUILD="$make_build" NPROC="$jobs" > "$out/top_build.log" 2>&1
+      make --no-print-directory top_intra BUILD="$make_build" NPROC="$jobs" \
+        > "$out/top_intra_build.log" 2>&1
+      touch "$out/top.done"
+      if [ -x "$build/top/Vtb_enc_top" ] && [ -x "$build/top_intra/Vtb_enc_intra_top" ] &&
+          [ -x "$build/model/kul_model" ]; then
+        echo "TEST build_top PASS" > "$result"
+      else
+        tail -20 "$out/top_build.log" "$out/model_build.log" 2>/dev/null | sed 's/^/  /' > "$result"
+        echo "TEST build_top FAIL" >> "$result"
+      fi
+      ;;
     unit)
-      make --no-print-directory unit U="$argument" BUILD="$make_build" NPROC=2 > "$result.raw" 2>&1
+      timeout 3600 make --no-print-directory unit U="$argument" BUILD="$make_build" NPROC=1 > "$result.raw" 2>&1
       status=$?
       grep -E '^TEST ' "$result.raw" > "$result"
       if [ $status -ne 0 ] || ! grep -q '^TEST ' "$result"; then
         tail -20 "$result.raw" | grep -v '^TEST ' | sed 's/^/  /' >> "$result"
         grep -q '^TEST .* FAIL' "$result" || echo "TEST unit_$argument FAIL" >> "$result"
       fi
+      if grep -q '^TEST .* FAIL' "$result"; then
+        echo FAIL > "$out/unit_$argument.status"
+      else
+        echo PASS > "$out/unit_$argument.status"
+      fi
       ;;
     case)
+      wait_for_top
       KUL_NO_BUILD=1 scripts/run_case.sh "$argument" "$build" > "$result" 2>&1
-      status=$?
       if ! grep -q '^TEST ' "$result"; then
         echo "TEST $(basename "$argument" .case) FAIL" >> "$result"
       fi
       ;;
     model)
+      wait_for_top
       make --no-print-directory model BUILD="$make_build" > "$result.raw" 2>&1 &&
         dv/model/selfcheck.sh "$make_build" >> "$result.raw" 2>&1
       grep -E '^TEST ' "$result.raw" > "$result"
       grep -q '^TEST ' "$result" || echo "TEST model_$argument FAIL" >> "$result"
       ;;
+    lint)
+      scripts/lint.sh "$build/lint" > "$result.raw" 2>&1
+      cp "$result.raw" "$result"
+      grep -q '^TEST ' "$result" || echo "TEST lint FAIL" >> "$result"
+      ;;
+    elab)
+      scripts/elab.sh "$build/elab" > "$result.raw" 2>&1
+      cp "$result.raw" "$result"
+      grep -q '^TEST ' "$result" || echo "TEST elab FAIL" >> "$result"
+      ;;
+    formal)
+      scripts/formal.sh "$build/formal" "$argument" > "$result" 2>&1
+      grep -q '^TEST ' "$result" || echo "TEST formal_$argument FAIL" >> "$result"
+      ;;
+    mutant)
+      # A unit's mutants run once its own testbench has passed
+      local unit
+      unit=$(awk -F'\t' -v id="$argument" '$1 == id {print $2}' dv/mutants/table.tsv)
+      if ! grep -qE "^(known )?unit $unit\$" "$list"; then
+        echo "TEST mutant_$argument FAIL (the list has no testbench of ${unit:-its unit})" > "$result"
+        return
+      fi
+      while [ ! -f "$out/unit_$unit.status" ]; do
+        sleep 5
+      done
+      if [ "$(cat "$out/unit_$unit.status")" = PASS ]; then
+        scripts/mutants.sh one "$build/mutants" "$argument" > "$result" 2>&1
+        grep -q '^TEST ' "$result" || echo "TEST mutant_$argument FAIL" >> "$result"
+      else
+        echo "NOTE mutant_$argument not run, because the testbench of $unit failed" > "$result"
+      fi
+      ;;
     *)
-      echo "TEST list_entry_$index FAIL" > "$result"
+      echo "TEST list_entry_$index FAIL (unknown kind $kind)" > "$result"
       ;;
   esac
 }
-export -f run_entry
-export out build make_build
+export -f run_entry wait_for_top
+export out build make_build jobs list
 
 for index in "${!entries[@]}"; do
   read -r known kind argument <<< "${entries[$index]}"
@@ -82,6 +141,9 @@ known_lines=()
 for index in "${!entries[@]}"; do
   read -r known kind argument <<< "${entries[$index]}"
   result=$out/$index.out
+  if [ ! -f "$result" ]; then
+    echo "TEST list_entry_${index}_$kind FAIL (no result)" > "$result"
+  fi
   if [ "$known" = 1 ]; then
     sed -e 's/^TEST \(.*\) FAIL/KNOWN \1 FAIL/' "$result"
     while read -r line; do
@@ -95,7 +157,7 @@ for index in "${!entries[@]}"; do
 done
 
 if [ ${#known_lines[@]} -gt 0 ]; then
-  echo "known issues failing: ${#known_lines[@]} (${known_lines[*]})"
+  echo "known issues failing (not counted): ${#known_lines[@]} (${known_lines[*]})"
 fi
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
