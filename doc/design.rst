@@ -41,6 +41,25 @@ unit clears its per-picture state on ``pic_start``. The next picture starts only
 the bitstream and every reconstruction write of this one have their write responses, so
 the reference read of a picture never races the write-back of the one before.
 
+Restart and stop
+~~~~~~~~~~~~~~~~
+
+Every token carries an epoch, and ``kul_mb_ctrl`` broadcasts the current one. A slice
+restart or a stop (abort or AXI error) increments it. We do not flush the stages in
+front of the coder. Macroblocks already issued drain through fetch, search, refine and
+reconstruction in order and are processed as normal, so every row store, line store and
+left-neighbour state is written again in the same order before a macroblock of the new
+epoch reads it. ``kul_ec`` and ``kul_nal`` drop every input of an older epoch, so nothing
+of a dropped macroblock is committed, and ``kul_rc``, ``kul_dbf`` and the done record
+never see it. The interlock ignores finish notices of older epochs.
+
+After a restart at macroblock ``n``, issue resumes at ``n`` with ``slice_first = n``. The
+fetch and the reference window accept a token stream that goes back, and fetch again
+what they no longer hold. A restart costs the time of the macroblocks in flight, about
+2,500 cycles. After a stop, issue ends, ``kul_nal`` closes the open slice after the last
+committed macroblock and ends the picture, and the record is written once every issued
+AXI transaction has completed.
+
 Channels
 --------
 
@@ -153,6 +172,27 @@ in command order for each client with ``data_last`` on the final beat of a comma
 command and then its beats in order, and receives one response for each command after
 every burst of it has its write response. ``kul_dma`` splits commands into INCR bursts of
 at most 16 beats that never cross a 4 KB boundary.
+
+Intra-only build
+----------------
+
+``kul_enc_intra_top`` reuses ``kul_regs``, ``kul_mb_ctrl``, ``kul_rc``, ``kul_ipe``,
+``kul_rec``, ``kul_ec`` and ``kul_nal`` with ``IntraCfg``, whose ``intra_only`` field
+changes three things. ``kul_mb_ctrl`` starts a slice at every row and never waits on the
+interlock, because upper neighbours always lie in an earlier slice. ``kul_ec`` closes a
+row's slice as soon as its last macroblock is coded, and ``kul_nal`` flushes the slice's
+last bytes at once, so a slice never waits for the next row to arrive. ``kul_nal``
+instantiates ``kul_nal_stream`` in place of the ring writer.
+
+``kul_stream_in`` writes the pixel lines into two macroblock rows of one
+``kul_ram_1r1w`` (192 KB at 4096 wide), so row ``r`` is coded while row ``r + 1``
+arrives, and answers every issued token with the 28 beats that ``kul_fetch`` would give,
+with the last column and line replicated. Its upper-row beats are zero. ``tready`` comes
+from flops and a one-beat skid register. ``kul_stream_pass`` stands in for ``kul_fme`` on
+I pictures: it buffers two macroblocks and hands ``kul_rec`` the source beats and a
+result without an inter candidate. ``kul_nal_stream`` cuts the byte stream into NAL
+units at each start code and at every flush, four bytes a beat.
+
 
 Budgets
 -------

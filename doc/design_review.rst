@@ -31,16 +31,16 @@ First review
                dense P macroblocks at 720p and 100 Mbit/s.                     in ``kul_nal``.                                                 ``p720_perf``
 7    Medium    At 200 cycles of read latency, 16 reads in flight and one       32 read bursts in flight, 64-byte source pieces, three strips   unit ``kul_dma``, ``p720_perf``
                strip of lookahead could not keep up.                           of window lookahead.
-8    Medium    About 298 slices a 720p picture, each ended by a restart,       New slices start at issue from the committed size at lag D,     open (slice limit not built)
-               cost about 107 cycles a macroblock.                             with the restart as the fallback.
-9    Medium    An abort with the next P picture queued predicted from a        Abort and AXI errors drop macroblocks by epoch, complete the    ``axi_error`` (the drop by epoch
-               half-written reference, and an abort hung on a full ring or     issued transactions, write a record and require IDR next.       and the full-ring case are open)
-               a stuck row count.
+8    Medium    About 298 slices a 720p picture, each ended by a restart,       New slices start at issue from the committed size at lag D,     unit ``kul_mb_ctrl`` (early close),
+               cost about 107 cycles a macroblock.                             with the restart as the fallback.                               restart open (``slice_*``)
+9    Medium    An abort with the next P picture queued predicted from a        Abort and AXI errors drop macroblocks by epoch, complete the    ``axi_error``, ``abort_mid``, unit
+               half-written reference, and an abort hung on a full ring or     issued transactions, write a record and require IDR next.       ``kul_mb_ctrl`` (the drop by epoch
+               a stuck row count.                                                                                                              is off at the top level)
 10   Medium    Truncating the frame period's bits lost 10 bits a second at     The remainder accumulates from picture to picture.              ``static_1mbps``, unit
                1 Mbit/s and overflowed the real buffer after 24 pictures.                                                                      ``kul_rc``
 11   Low       720p pictures take minutes in simulation.                       The per-landing run has one I and two P 720p pictures, and      CI run time
                                                                                the 60-picture rate run at 176x144.
-12   Low       At width 1 the intra-only target of two rows is 790 cycles      The intra-only build needs at least two macroblocks of width.   open (intra build not built)
+12   Low       At width 1 the intra-only target of two rows is 790 cycles      The intra-only build needs at least two macroblocks of width.   ``intra_width2``, unit ``kul_regs``
                against about 1,000 of pipeline.
 ===  ========  ==============================================================  ==============================================================  ================================
 
@@ -60,10 +60,12 @@ Second review
 14   High      The source row count did not say which picture it counted, so   A tag port beside the row count. An older tag means no rows,    unit ``kul_fetch``, ``rows_paced``
                a count left at the full height let the next picture read       a newer one all rows.
                stale rows.
-15   High      At 1 Mbit/s a scene cut in a 4K P picture needs more bits       Open. The rule (reserve bits for the remaining macroblocks      open
-               than the CPB holds even at QP 51, and QP is the only control.   and force P_Skip at the reserve) is not yet in the design.
-16   Medium    A slice closed at the size limit dropped a pending              The pending run is part of the checkpointed slice state and     open (slice limit not built)
+15   High      At 1 Mbit/s a scene cut in a 4K P picture needs more bits       Bits are reserved for the rest of the picture, and from the     ``cpb_underflow``, ``cpb_refused``,
+               than the CPB holds even at QP 51, and QP is the only control.   reserve on every macroblock is forced to P_Skip or a zero       unit ``kul_rc``, unit ``kul_rec``
+                                                                               Intra16x16. An IDR with a CPB too small for a forced picture
+                                                                               is refused.
+16   Medium    A slice closed at the size limit dropped a pending              The pending run is part of the checkpointed slice state and     open (exact check not built)
                mb_skip_run, or wrote it without counting its bits.             its code is counted in every size check.
-17   Medium    An abort in the intra-only build left both streams in the       The open output packet ends with ``tlast``, the line buffer     open (intra build not built)
-               middle of a packet and kept stale input lines.                  is dropped, and input is discarded up to the next ``tuser``.
+17   Medium    An abort in the intra-only build left both streams in the       The open output packet ends with ``tlast``, the line buffer     unit ``kul_stream_in``, unit
+               middle of a packet and kept stale input lines.                  is dropped, and input is discarded up to the next ``tuser``.    ``kul_nal_stream``, ``intra_abort``
 ===  ========  ==============================================================  ==============================================================  ================================

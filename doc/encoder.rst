@@ -450,6 +450,30 @@ top. Content that needs fewer bits than the rate then still spends the rate in e
 window of pictures, and the CPB can never overflow. The done record reports ``avgQP``
 with rate control on or off.
 
+QP alone cannot keep a hard picture inside the buffer, because even QP 51 leaves a few
+bits in every macroblock. We therefore reserve bits for the rest of the picture and force
+the cheapest coding once the reserve is reached. Before macroblock ``n`` is issued,
+``kul_rc`` computes::
+
+   need(n) = C + min(n, D - 1) * 3300 + (N - n) * 16 + 1024
+
+where ``C`` is the committed bits of macroblocks 0 to ``n - D`` (0 when ``n < D``) and
+``F`` is the fullness the picture's target was computed from. Macroblock ``n`` is forced
+when ``3 * need(n) > 2 * F``, and every later macroblock of the picture is forced too.
+The constants are bounds: 3300 bits for a macroblock already in flight with its skip run,
+16 bits for a forced macroblock, 1024 bits for the parameter sets, SEI, slice headers,
+the final skip run and the trailing bits, and the factor 3/2 for emulation-prevention
+bytes.
+
+A forced macroblock keeps ``QP(n)`` for ``avgQP``. In a P picture it is coded as P_Skip
+when the refine stage has a skip candidate for it and the candidate's vector equals the
+P_Skip vector from final neighbours. The two differ only when the left macroblock became
+I_PCM after its mode decision, and its mode decision notice still names the candidate.
+Otherwise, and in every I picture, it is coded as Intra16x16 with DC prediction, chroma DC prediction, ``mb_qp_delta`` 0 and
+no coefficients (the luma DC block is sent with TotalCoeff 0), and its reconstruction is
+the prediction. A forced macroblock is never I_PCM. ``avgQP`` sums ``QP(n)`` of the
+committed macroblocks, so a macroblock that a slice restart codes again counts once.
+
 Deblocking
 ----------
 
@@ -466,8 +490,9 @@ emulation-prevention bytes). Before macroblock ``m`` is issued, ``kul_mb_ctrl`` 
 new slice at ``m`` when ``m - D`` is in the current slice and ``S * (k + D) > 8 *
 SLICE_MAX * k``, where ``k`` macroblocks of the slice through ``m - D`` are committed
 with ``S`` bits. This is the committed size plus ``D`` times its average.
-When a macroblock would still make the slice too long, ``kul_nal`` ends the slice before
-it and the macroblock is coded again as the first of a new slice. The size of the slice
+With SLICE_MAX set, issue of ``m`` waits for the commit of ``m - D`` also when rate
+control is off. When a macroblock would still make the slice too long, ``kul_nal`` ends
+the slice before it and the macroblock is coded again as the first of a new slice. The size of the slice
 NAL unit counts its header byte to its trailing bits with emulation-prevention bytes and
 without the start code, as if the slice were closed right after the macroblock (with a
 final ``mb_skip_run`` when that macroblock is skipped). The first macroblock of a slice

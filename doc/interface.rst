@@ -112,7 +112,7 @@ Address     Name             Access  Reset        Fields
 0x098       DONE_INFO        RO      0            31 VALID, 1:0 STATUS, 2 CPB_UNDERFLOW,
                                                   13:8 AVG_QP. A read pops the head.
 0x0A0       PERF_CYCLES      RO      0            Cycles with BUSY set, wrapping
-0x0A4       PERF_MBS         RO      0            Macroblocks finished, wrapping
+0x0A4       PERF_MBS         RO      0            Macroblocks of pictures ended with status 0 to 2, wrapping
 ==========  ===============  ======  ===========  ===============================================
 
 Registers 0x020 to 0x03C are the sequence registers, and 0x040 to 0x060 the picture
@@ -148,8 +148,16 @@ BITRATE, CPB_SIZE          With ENABLE set: nonzero, multiples of 64 and 16
 FPS_NUM, FPS_DEN           Nonzero
 ALPHA_DIV2, BETA_DIV2      -6 to 6
 CHROMA_QP_OFFSET           -12 to 12
-SLICE_MAX                  0 (a nonzero limit is refused in this release)
+SLICE_MAX                  0, or 640 to 65535 (0 only in the intra build)
+CPB_SIZE with ENABLE, IDR  3 * (16 * N + 1024) <= 2 * (CPB_SIZE >> 1), N macroblocks a picture
+WIDTH (intra build)        A multiple of 4, at least 32
+FRAME_CTRL.IDR (intra)     1 in every command
 =========================  ==================================================================
+
+The smallest slice limit leaves room for the largest macroblock with its
+emulation-prevention bytes and a slice header. The CPB bound makes sure that an IDR
+picture coded entirely in the forced form of rate control (doc/encoder.rst, Rate control)
+cannot underflow the buffer.
 
 Every refused push also sets IRQ_STATUS.CMD_ERROR.
 

@@ -34,6 +34,16 @@ With ``KUL_STAGES=1`` the stage monitor (``kul_stage_monitor``) compares every c
 between the units with the model's stage traces and names the first unit that
 diverges, with the picture, the macroblock and the field.
 
+The intra-only build has its own testbench, ``tb_enc_intra_top`` in ``dv/tb_intra``, with
+the same APB master, an AXI4-Stream pixel source that sends the NV12 lines in stream
+order with random gaps, and a bitstream sink with random backpressure. The sink checks
+the stream rules (``tkeep`` only on a final beat, ``tlast`` at every NAL unit end, a start
+code after every ``tlast``, ``tuser`` on the first beat of each access unit) and measures,
+for every row, the cycles from its last input beat to its slice's ``tlast``, which must
+stay within two row times. A case with the key ``build intra`` runs this testbench, and
+``run_case.sh`` compares the received bytes with the model's (``kul_model --intra``) and
+the decoder's output with the model's reconstruction.
+
 Unit testbenches
 ----------------
 
@@ -44,10 +54,13 @@ standard inside the testbench. Each prints one ``TEST`` line per case.
 Checks that run in CI
 ---------------------
 
-``make ci`` runs lint, elaboration, every entry of ``dv/tests/tests.list`` and the mutants
-of the units whose own tests pass. A test that cannot run is a failure. Entries marked
-``known`` stand in the known-issues list of the README; they run and are reported, and
-are not counted.
+``make ci`` runs lint and elaboration of both builds, every entry of
+``dv/tests/tests.list``, the SymbiYosys proofs of ``scripts/formal.sh`` and the mutants
+of the units whose own tests pass, as one pool of ``nproc`` jobs started longest first.
+A unit's mutants start only after its own testbench has passed. A test that cannot run
+is a failure. Entries marked ``known`` stand in the known-issues list of the README; they
+run and are reported, and are not counted. Testbench builds go through ``ccache`` when it
+is installed, which the many mutant copies share.
 
 Mutants
 -------
@@ -60,8 +73,16 @@ as no kill. The rows were drawn once with ``shuf`` over the RTL lines of all uni
 contain an operator of the fixed list in the script, half on control lines and half on
 data lines, and later draws only add rows.
 
+Of the mutants that survived their unit test, M21 and M22 are now killed by the
+``kul_fme`` lane-count and reset-timing tests and M23 by the ``kul_rec`` macroblock runs.
+M29 is proved equivalent by ``mutant_m29_prove`` (SymbiYosys, unbounded): the register is
+overwritten before every read. Two are waived. M16 (the reset value of ``pair_y_q`` in
+``kul_fme_search``) is cleared by every start before it is read, and its miter proof in
+``formal/kul_mutant_equiv.sby`` did not finish within 30 minutes. M17 (the reset value of
+``up_q`` in ``kul_rec``) is loaded in the state that precedes every read, and no proof
+was run.
+
 Not yet run
 -----------
 
-Line and branch coverage, the SymbiYosys proofs of the formal target and the layout
-target are not part of the per-landing run yet.
+Line and branch coverage and the layout target are not part of the per-landing run.

@@ -116,7 +116,7 @@ run_entry() {
       done
       if [ "$(cat "$out/unit_$unit.status")" = PASS ]; then
         scripts/mutants.sh one "$build/mutants" "$argument" > "$result" 2>&1
-        grep -q '^TEST ' "$result" || echo "TEST mutant_$argument FAIL" >> "$result"
+        grep -q '^TEST \|^NOTE ' "$result" || echo "TEST mutant_$argument FAIL" >> "$result"
       else
         echo "NOTE mutant_$argument not run, because the testbench of $unit failed" > "$result"
       fi

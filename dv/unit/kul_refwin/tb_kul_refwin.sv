@@ -150,6 +150,91 @@ module tb_kul_refwin;
     end
   end
 
+  // Fetch distance at the ports. The window may fetch three strips past the search lock
+  // and anything inside the refine lock. Strips count in raster order, so near the end of a
+  // row the lookahead runs into the first strips of the next row, and before the first lock
+  // the search is taken to be at macroblock (0,0).
+  bit held_valid [NumClients];
+  mb_x_t held_x [NumClients];
+  mb_y_t held_y [NumClients];
+  int fetch_limit [4];
+  bit command_waiting = 1'b0;
+
+  function automatic int lock_edge(int c, int x, int y);
+    int high = x + ((c == 0) ? 4 : 5);
+    if (high > int'(mbs_w) - 1) high = int'(mbs_w) - 1;
+    return y * int'(mbs_w) + high + ((c == 0) ? 3 : 0);
+  endfunction
+
+  function automatic int current_limit();
+    int limit = lock_edge(0, 0, 0);
+    int edge_now;
+    for (int c = 0; c < NumClients; c++) begin
+      if (held_valid[c]) begin
+        edge_now = lock_edge(c, int'(held_x[c]), int'(held_y[c]));
+        if (edge_now > limit) limit = edge_now;
+      end
+      if (win_req[c].lock_valid) begin
+        edge_now = lock_edge(c, int'(win_req[c].lock_x), int'(win_req[c].lock_y));
+        if (edge_now > limit) limit = edge_now;
+      end
+    end
+    return limit;
+  endfunction
+
+  // Strip of a luma command from its first row and length, or -1 when none matches
+  function automatic int luma_strip(longint unsigned offset, int unsigned len);
+    int column = int'(offset / (256 * mbs_h));
+    int row = int'((offset % (256 * mbs_h)) / 16);
+    int last = 16 * int'(mbs_h) - 1;
+    for (int y = 0; y < int'(mbs_h); y++) begin
+      automatic int top = (16 * y - 35 < 0) ? 0 : 16 * y - 35;
+      automatic int bottom = (16 * y + 50 > last) ? last : 16 * y + 50;
+      if (row == top && int'(len) == bottom - top) return y * int'(mbs_w) + column;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_waiting <= 1'b0;
+      foreach (fetch_limit[i]) fetch_limit[i] = 0;
+      for (int c = 0; c < NumClients; c++) held_valid[c] = 1'b0;
+    end else begin
+      for (int i = 3; i > 0; i--) fetch_limit[i] = fetch_limit[i-1];
+      fetch_limit[0] = current_limit();
+
+      // Each luma command is checked when first presented. The fetch decides on a strip
+      // three cycles earlier, so the limit is the largest of the last four cycles.
+      if (dma_req.cmd_valid && !command_waiting && !pic_start &&
+          cycle > pic_start_cycle + 8 && dma_req.cmd.addr >= ref_base &&
+          longint'(dma_req.cmd.addr - ref_base) < 256 * mbs_w * mbs_h) begin
+        automatic int strip = luma_strip(longint'(dma_req.cmd.addr - ref_base),
+                                         int'(dma_req.cmd.len));
+        automatic int limit = fetch_limit[0];
+        foreach (fetch_limit[i]) if (fetch_limit[i] > limit) limit = fetch_limit[i];
+        if (strip < 0) begin
+          fail($sformatf("luma read at %h len %0d is no strip", dma_req.cmd.addr,
+                         dma_req.cmd.len));
+        end else if (strip > limit) begin
+          fail($sformatf("strip %0d fetched with the locks allowing up to %0d", strip, limit));
+        end
+      end
+      command_waiting <= dma_req.cmd_valid && !dma_rsp.cmd_ready;
+
+      // Held locks
+      for (int c = 0; c < NumClients; c++) begin
+        if (pic_start) begin
+          held_valid[c] = 1'b0;
+        end else if (win_req[c].lock_valid && win_rsp[c].lock_ready) begin
+          held_valid[c] = 1'b1;
+          held_x[c] = win_req[c].lock_x;
+          held_y[c] = win_req[c].lock_y;
+        end
+      end
+    end
+  end
+
   // Expected read
   function automatic logic [WinPixels-1:0][7:0] expected_read(int col, int row, bit chroma_read);
     logic [WinPixels-1:0][7:0] data;

@@ -5,7 +5,9 @@ SystemVerilog. The frame encoder `kul_enc_top` codes I and P pictures from NV12 
 memory into an Annex B byte stream, with full-search quarter-sample motion estimation over
 ±64 by ±32, the 4x4 and 8x8 transforms, the deblocking filter and CBR rate control. It is
 one macroblock pipeline on a single clock, with a 128-bit AXI4 master for memory and APB
-for control.
+for control. The intra-only build `kul_enc_intra_top` takes pixels on AXI4-Stream, codes
+every picture as an IDR picture with one slice per macroblock row and sends the byte
+stream on AXI4-Stream, with no frame memory.
 
 ```
             APB                                                    AXI4 (128-bit)
@@ -27,33 +29,39 @@ channels and budgets), `design_review.rst` (review findings and their tests) and
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | RTL, one module per file, with `kul_enc.f` listing the frame encoder |
+| `rtl/` | RTL, one module per file, with `kul_enc.f` listing the frame encoder and `kul_enc_intra.f` the intra-only build |
 | `dv/model/` | C reference model, command-line encoder and DPI-C functions |
-| `dv/tb/` | Top-level testbench and bus-functional models |
+| `dv/tb/` | Frame encoder testbench and bus-functional models |
+| `dv/tb_intra/` | Intra-only build testbench |
 | `dv/unit/` | Unit testbenches |
 | `dv/tests/` | Test list and test cases |
+| `dv/mutants/` | Planted-fault table (deliberate test bugs), its waivers and the files it draws from |
+| `formal/` | SymbiYosys proofs |
 | `doc/` | Specification and design documents |
 | `syn/` | Synthesis and layout configuration for ASAP7 |
 | `sw/` | Register header |
-| `scripts/` | Lint, elaboration, test, mutant and synthesis scripts |
+| `scripts/` | Lint, elaboration, test, proof, mutant and synthesis scripts |
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, gcc and ffmpeg (Debian's
-`ffmpeg` package for the decoder and the lavfi test sources).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, gcc and ffmpeg
+(Debian's `ffmpeg` package for the decoder and the lavfi test sources). `ccache` is used
+for the testbench builds when it is installed.
 
-The test command is `make ci`. It runs `make lint`, `make elab`, `make test` and the
-mutants of the units whose own tests pass, and ends with a line `N passed, N failed`.
-Single targets:
+The test command is `make ci`. It runs the work of `make lint`, `make elab`, `make test`,
+`make formal` and the mutants of the units whose own tests pass as one pool of `nproc`
+jobs, and ends with a line `N passed, N failed`. Single targets:
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the frame encoder |
-| `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make elab` | Yosys reads each build and checks for latches, loops and driver faults |
 | `make test` | Every test of `dv/tests/tests.list`, in parallel |
 | `make unit U=kul_dma` | One unit testbench |
+| `make top`, `make top_intra` | The testbench binaries of the two builds |
 | `make model` | The reference model's command-line encoder |
-| `make mutants` | The planted-fault table (deliberate test bugs on copies of the RTL) |
+| `make formal` | The SymbiYosys proofs |
+| `make mutants` | The planted-fault table on copies of the RTL |
 | `make synth` | Synthesis and timing on ASAP7 |
 
 ## Features
@@ -61,21 +69,26 @@ Single targets:
 These work and are tested at the top level against the reference model and ffmpeg's
 decoder (see "Measured results" for the runs):
 
-- I (IDR) and P pictures, one slice a picture, 16 to 4096 by 16 to 2304 pixels, with
-  cropping of sizes that are not multiples of 16
+- I (IDR) and P pictures, 16 to 4096 by 16 to 2304 pixels, with cropping of sizes that
+  are not multiples of 16
 - Full integer search over -64..+63 by -32..+31 with 32 candidates a cycle, partitions
   16x16, 16x8, 8x16 and 8x8, half- and quarter-sample refinement with SATD costs, the
   P_Skip candidate and the P_Skip conversion against final neighbours
 - Intra4x4, Intra8x8 and Intra16x16 with the four chroma modes, estimated on source pixels
 - The 4x4 and 8x8 transforms, the DC transforms, dead-zone quantization and reconstruction
-  exact to the standard at every QP from 0 to 51
+  exact to the standard at every QP from 0 to 51, and the I_PCM fallback
 - The deblocking filter with its offsets, or disabled
 - CAVLC with the High-profile level escapes, Exp-Golomb macroblock syntax, SPS, PPS,
   slice headers, emulation prevention and the Annex B byte stream into a ring buffer
-- Rate control with the CPB model, buffering-period and picture-timing SEI, and filler
+- Rate control with the CPB model, buffering-period and picture-timing SEI, filler at
+  sixteen bytes a cycle, and the underflow guard, which forces the cheapest coding of the
+  rest of a picture once its bit reserve is reached, with IDR commands refused when the
+  CPB is too small for a forced picture
 - APB registers with the command and done queues, interrupts and the ring pointers
 - An AXI4 master with 32 read and 8 write bursts in flight, and the source row count with
   its picture tag
+- The intra-only build, with row slices, the stream input with its two-row line buffer
+  and the stream output with `tlast` on every NAL unit
 
 ## Measured results
 
@@ -84,18 +97,20 @@ Each figure names the make target that measured it, on the fixed seeds of the te
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Average cycles per macroblock, 1280x720 P pictures, full search, 200-cycle read latency | at most 370 | 331.2 (`p720_fixed_qp`, two P pictures, fixed QP 26) | `make test` |
-| Average cycles per macroblock, 176x144 P pictures | | 367 to 371 | `make test` (each 176x144 case) |
+| Average cycles per macroblock, 176x144 P pictures with rate control | | 368.2 (`rc_1mbps`), 370.7 (`static_1mbps`), 439.2 (`rc_20mbps`, filler included) | `make test` |
 | Integer search, cycles per macroblock | 330 | 321 | `make unit U=kul_ime` |
 | Refinement, cycles per macroblock (16x16 to 8x8) | 330 | 243 to 318 | `make unit U=kul_fme` |
-| Reconstruction, cycles per macroblock (worst, average) | 330 | 254, 138 | `make unit U=kul_rec` |
+| Reconstruction, cycles per macroblock (worst) | 330 | 254 | `make unit U=kul_rec` |
 | Intra estimation, cycles per macroblock | 330 | 236 to 246 | `make unit U=kul_ipe` |
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` |
 | CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.88% and -0.17% (`rc_1mbps`), 0.00% and 0.00% (`static_1mbps`); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`) | `make test` |
+| Intra-only build, worst cycles from a row's last input beat to its slice's last byte, 176x144 | at most two row times (8,690) | 5,463 (`intra_rc_low`), 5,376 (`intra_rc_high`) | `make test` |
 
 Post-synthesis worst setup slack at the slow corner, 2604 ps clock, ideal clock and no
-wire load, measured by `make synth U=<unit>` (the flow's synthesis and OpenSTA):
+wire load, measured by `make synth U=<unit>` (the flow's synthesis and OpenSTA) on earlier
+RTL of these units:
 
 | Unit | Cells | Worst slack (ps) |
 | --- | --- | --- |
@@ -108,38 +123,45 @@ wire load, measured by `make synth U=<unit>` (the flow's synthesis and OpenSTA):
 | kul_ec | 25,082 | +780 |
 | kul_dbf | 64,518 | +166 |
 
-These were measured on the RTL before the last changes to `kul_regs`, `kul_fetch`,
-`kul_dbf`, `kul_nal` and `kul_rec`, and they have not been repeated.
+All eight units have changed since, and the figures have not been repeated.
 
 ## Known issues
 
-- The slice size limit and the slice restart are not built. A nonzero SLICE_MAX is
-  refused as an invalid command.
-- The intra-only build (`kul_enc_intra_top`, `kul_stream_in`) is not built. Its ports
-  are specified, and lint covers only the frame encoder.
-- An abort or AXI error does not drop the macroblocks in flight. The stopped picture is
-  coded to its end through the pipeline (the fetch no longer waits for source rows), its
-  record carries status 1 or 2, the queued commands are discarded and IDR is required
-  next. The stop still waits for ring space, so an abort with a full ring waits for
-  software. Only the AXI-error path has a top-level case (`axi_error`).
-- The rate-control case at 100 Mbit/s (`rc_100mbps`) has not completed a run yet, and
-  `p720_perf` (720p at 100 Mbit/s with rate control) stops after its first picture: the
-  testbench sees no further ring data. Both stay in the list as known issues.
-- Rate control cannot prevent a CPB underflow on a picture that needs more bits than the
-  buffer holds even at QP 51, because QP is its only control.
-- Filler and parameter sets are written four bytes a cycle, not at the full beat rate.
-- `kul_fme`, `kul_ime`, `kul_ipe`, `kul_rec` and `kul_nal` have not been synthesized, so
-  their timing at 384 MHz is a design intent, not a measurement. No layout (`make pnr`)
-  has completed, and the gate-level reset check has not run.
+- The slice size limit is only partly built. `kul_mb_ctrl` starts a new slice at issue by
+  the early-close rule, but the exact size check of every macroblock and the slice
+  restart in `kul_nal` are not built, so a slice can exceed SLICE_MAX. The six `slice_*`
+  cases fail on that and stay in the list as known issues.
+- An abort or AXI error still codes the stopped picture to its end. Dropping the
+  macroblocks in flight by epoch is built in `kul_mb_ctrl` (unit tests) and `kul_dbf`
+  (unit `kul_dbf_stop`), but it is switched off in `kul_enc_top` because `kul_nal` cannot
+  yet close a slice at a stop, so a stop still waits for ring space.
+- In the intra-only build an abort ends the open output packet (unit `kul_nal_stream`),
+  but `kul_nal` ignores the stop, so the stopped picture does not end.
+- `p720_perf` (720p with rate control at 100 Mbit/s) stops in its first P picture on the
+  assertion `row_in_strip` of `kul_refwin_port`: the refine stage reads a window row
+  outside the locked strips. That picture had also run for about 16 million cycles by
+  then, far beyond its budget. The cause is not found. `rc_100mbps` has not completed a
+  run.
+- A write to RING_BASE or RING_SIZE resets the read pointer but not the encoder's write
+  pointer. `kul_regs` gives the pulse (`ring_reset_o`), and `kul_nal` does not take it yet.
+- Parameter sets and SEI are written four bytes a cycle.
+- The underflow guard allows 1024 bits for every header of a picture. With a small
+  SLICE_MAX a picture has many slice headers, and the allowance is then not a bound.
+- In the intra-only build every command is an IDR command, and every IDR restarts the
+  rate control's sequence state, so the CPB model does not carry from picture to picture.
+- `kul_rec`'s exact bit count of a forced Intra16x16 macroblock in a P picture leaves out
+  the P-slice offset of mb_type. Such a macroblock is never I_PCM, so only the count is
+  inexact.
+- `kul_fme`, `kul_ime`, `kul_ipe`, `kul_rec`, `kul_nal` and the intra build's units have
+  not been synthesized, so their timing at 384 MHz is a design intent, not a measurement.
+  No layout (`make pnr`) has completed, and the gate-level reset check has not run.
 - The line and branch coverage target is not built.
+- Two mutants are waived, with the reasons in `dv/mutants/waivers.tsv`: M16 and M17 are
+  reset values that are overwritten before they are read, and their proofs have not
+  completed.
 - The unit testbenches were written by the units' designers with expected values from
   the reference model over DPI-C or from the standard, except those of `kul_regs` and
   `kul_fifo`. The top-level cases and the model were written without the RTL.
-- `kul_rec.sv` (about 1,100 lines), `kul_dbf_core.sv` and `kul_fme.sv` are past the
-  600-line split guide.
-- PERF_MBS counts the macroblocks of pictures with status 0 only.
-- With `KUL_STAGES=1` the stage monitor flags the `ec_bits` channel on I_PCM macroblocks,
-  because `kul_nal`, not `kul_ec`, inserts the PCM alignment bits that the model's trace
-  includes.
-- A write to RING_BASE or RING_SIZE resets the read pointer but not the encoder's write
-  pointer.
+- `kul_dbf_core.sv` and `kul_fme.sv` are past the 600-line split guide.
+- With `KUL_STAGES=1` the stage monitor's picture numbers run one ahead of the model's
+  traces after an error or an abort, so it cannot be used on `axi_error` or `abort_mid`.
