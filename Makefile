@@ -11,8 +11,13 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
-VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O2 -CFLAGS "-O2" -j $(NPROC)
+VBASE := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O2 -j $(NPROC)
+VFLAGS := $(VBASE) -CFLAGS "-O2"
+# Unit testbenches run for seconds, while optimizing their generated C++ takes many
+# minutes, so they compile without optimization
+UNIT_VFLAGS := $(VBASE) -CFLAGS "-O0" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
+  -MAKEFLAGS OPT_GLOBAL=-O0
 MODEL_SRC := $(wildcard dv/model/*.c)
 
 .PHONY: all lint elab test unit top top_intra model mutants synth pnr formal clean ci
@@ -31,7 +36,7 @@ test:
 # One unit testbench: make unit U=kul_dma
 unit:
 	@mkdir -p $(BUILD)/unit/$(U)
-	$(VERILATOR) $(VFLAGS) -f dv/unit/$(U)/files.f --top-module tb_$(U) \
+	$(VERILATOR) $(UNIT_VFLAGS) -f dv/unit/$(U)/files.f --top-module tb_$(U) \
 	  -Mdir $(BUILD)/unit/$(U) -o Vtb_$(U) $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/unit/$(U)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit/$(U)/build.log; exit 1)
 	$(BUILD)/unit/$(U)/Vtb_$(U) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(ARGS)

@@ -105,7 +105,7 @@ Each figure names the make target that measured it, on the fixed seeds of the te
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` |
-| CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.88% and -0.17% (`rc_1mbps`), 0.00% and 0.00% (`static_1mbps`); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`) | `make test` |
+| CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.88% and -0.17% (`rc_1mbps`), 0.00% and 0.00% (`static_1mbps`); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`); 100 Mbit/s: 0.00% and 0.00% (`rc_100mbps`) | `make test` |
 | Intra-only build, worst cycles from a row's last input beat to its slice's last byte, 176x144 | at most two row times (8,690) | 5,463 (`intra_rc_low`), 5,376 (`intra_rc_high`) | `make test` |
 
 Post-synthesis worst setup slack at the slow corner, 2604 ps clock, ideal clock and no
@@ -140,8 +140,10 @@ All eight units have changed since, and the figures have not been repeated.
 - `p720_perf` (720p with rate control at 100 Mbit/s) stops in its first P picture on the
   assertion `row_in_strip` of `kul_refwin_port`: the refine stage reads a window row
   outside the locked strips. That picture had also run for about 16 million cycles by
-  then, far beyond its budget. The cause is not found. `rc_100mbps` has not completed a
-  run.
+  then, far beyond its budget. The same assertion stops `abort_mid` (an abort while the
+  fetch waits for source rows, 176x144) in the stopped picture, where the read row is far
+  outside any strip. The cause is not found. Both cases stay in the list as known issues.
+- `intra_abort` fails because the stopped picture of the intra-only build does not end.
 - A write to RING_BASE or RING_SIZE resets the read pointer but not the encoder's write
   pointer. `kul_regs` gives the pulse (`ring_reset_o`), and `kul_nal` does not take it yet.
 - Parameter sets and SEI are written four bytes a cycle.
