@@ -74,9 +74,14 @@ contain an operator of the fixed list in the script, half on control lines and h
 data lines, and later draws only add rows.
 
 Of the mutants that survived their unit test, M21 and M22 are now killed by the
-``kul_fme`` lane-count and reset-timing tests and M23 by the ``kul_rec`` macroblock runs.
-M29 is proved equivalent by ``mutant_m29_prove`` (SymbiYosys, unbounded): the register is
-overwritten before every read. Two are waived. M16 (the reset value of ``pair_y_q`` in
+``kul_fme`` lane-count and reset-timing tests, M23 by the ``kul_rec`` macroblock runs and
+M09 by the fetch bound of the ``kul_refwin`` testbench. Two are proved equivalent, as
+``dv/mutants/equivalent.tsv`` records: M29 by ``mutant_m29_prove`` (SymbiYosys,
+unbounded), because the register is overwritten before every read, and M03 by
+``mutant_m03_same_netlist``, because its extra loop step writes past the end of the array,
+which the language ignores, and Yosys elaborates it to the original's netlist. A survivor
+with a proof or a waiver is reported as a note, neither passed nor failed. Two are waived
+(``dv/mutants/waivers.tsv``). M16 (the reset value of ``pair_y_q`` in
 ``kul_fme_search``) is cleared by every start before it is read, and its miter proof in
 ``formal/kul_mutant_equiv.sby`` did not finish within 30 minutes. M17 (the reset value of
 ``up_q`` in ``kul_rec``) is loaded in the state that precedes every read, and no proof

@@ -44,6 +44,37 @@ run_proof() {
   fi
 }
 
+# A mutant whose netlist Yosys elaborates identical to the original's cannot change any
+# output: same_netlist ID TOP DEPENDENCIES...
+same_netlist() {
+  local id=$1 top=$2 dir=$out/same_netlist_$1 row file line old new
+  shift 2
+  mkdir -p "$dir"
+  row=$(awk -F'\t' -v id="$id" '$1 == id' ../dv/mutants/table.tsv)
+  IFS=$'\t' read -r _ _ file line _ old new _ <<< "$row"
+  python3 - "../$file" "$line" "$old" "$new" "$dir/mutant.sv" <<'PY'
+import sys
+path, line, old, new, dest = sys.argv[1:]
+lines = open(path).read().split('\n')
+assert lines[int(line) - 1].strip() == old
+lines[int(line) - 1] = lines[int(line) - 1].replace(old, new, 1)
+open(dest, 'w').write('\n'.join(lines))
+PY
+  local version source
+  for version in original mutant; do
+    source="../$file"
+    [ $version = mutant ] && source="$dir/mutant.sv"
+    timeout 600 yosys -q -p "read_slang -D SYNTHESIS $* $source --top $top; prep -top $top;
+      opt -full; opt_clean -purge; write_verilog -noattr $dir/$version.v" > "$dir/$version.log" 2>&1
+  done
+  if [ -s "$dir/original.v" ] && cmp -s "$dir/original.v" "$dir/mutant.v"; then
+    echo "TEST formal_mutant_${id,,}_same_netlist PASS"
+  else
+    echo "TEST formal_mutant_${id,,}_same_netlist FAIL"
+    return 1
+  fi
+}
+
 # The DMA properties also run as concurrent assertions under random legal inputs
 run_sim() {
   local dir=$out/sim_dma
@@ -70,6 +101,7 @@ run_sim() {
 
 if [ "${1:-}" = --list ]; then
   echo sim_dma
+  echo mutant_m03_same_netlist
   for proof in "${proofs[@]}"; do
     echo "${proof%% *}"
   done
@@ -80,6 +112,10 @@ mkdir -p "$out"
 if [ -n "$only" ]; then
   if [ "$only" = sim_dma ]; then
     run_sim
+    exit $?
+  fi
+  if [ "$only" = mutant_m03_same_netlist ]; then
+    same_netlist M03 kul_rec_issue ../rtl/common/kul_pkg.sv ../rtl/rec/kul_rec_pkg.sv
     exit $?
   fi
   for proof in "${proofs[@]}"; do
@@ -94,6 +130,9 @@ fi
 
 run_sim > "$out/sim_dma.result" &
 pids=($!)
+same_netlist M03 kul_rec_issue ../rtl/common/kul_pkg.sv ../rtl/rec/kul_rec_pkg.sv \
+  > "$out/same_netlist_m03.result" &
+pids+=($!)
 for proof in "${proofs[@]}"; do
   run_proof $proof > "$out/$(echo $proof | cut -d' ' -f1).result" &
   pids+=($!)
@@ -101,8 +140,8 @@ done
 for pid in "${pids[@]}"; do
   wait "$pid" || status=1
 done
+cat "$out/sim_dma.result" "$out/same_netlist_m03.result"
 for proof in "${proofs[@]}"; do
   cat "$out/$(echo $proof | cut -d' ' -f1).result"
 done
-cat "$out/sim_dma.result"
 exit $status

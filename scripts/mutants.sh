@@ -103,10 +103,14 @@ PY
   if [ "$at" = 0 ]; then
     echo "TEST mutant_$id FAIL (line $file:$line not found)" > "$result"
   elif (cd "$copy" && timeout 1800 make unit U="${test#unit }" BUILD=build NPROC=1 > "$out/$id.log" 2>&1); then
-    # A waived survivor is reported with its reason and counts as neither pass nor fail
-    local reason
+    # A survivor proved equivalent or waived is reported with its proof or reason and
+    # counts as neither pass nor fail
+    local reason proof
+    proof=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' dv/mutants/equivalent.tsv 2>/dev/null)
     reason=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' dv/mutants/waivers.tsv 2>/dev/null)
-    if [ -n "$reason" ]; then
+    if [ -n "$proof" ]; then
+      echo "NOTE mutant_$id survived at $file:$at, proved equivalent by $proof" > "$result"
+    elif [ -n "$reason" ]; then
       echo "NOTE mutant_$id survived at $file:$at, waived: $reason" > "$result"
     else
       echo "TEST mutant_$id FAIL (survived: $file:$at)" > "$result"

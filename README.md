@@ -160,7 +160,8 @@ All eight units have changed since, and the figures have not been repeated.
 - The line and branch coverage target is not built.
 - Two mutants are waived, with the reasons in `dv/mutants/waivers.tsv`: M16 and M17 are
   reset values that are overwritten before they are read, and their proofs have not
-  completed.
+  completed. M03 and M29 survive their tests and are proved equivalent
+  (`dv/mutants/equivalent.tsv`).
 - The unit testbenches were written by the units' designers with expected values from
   the reference model over DPI-C or from the standard, except those of `kul_regs` and
   `kul_fifo`. The top-level cases and the model were written without the RTL.
