@@ -1,7 +1,7 @@
 // kul_rec unit testbench
 module tb_kul_rec;
 
-  localparam int unsigned WatchdogCycles = 4_000_000;
+  localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned BudgetCycles = 330;
   localparam int unsigned Runs = 4;
 
