@@ -168,3 +168,7 @@ All eight units have changed since, and the figures have not been repeated.
 - `kul_dbf_core.sv` and `kul_fme.sv` are past the 600-line split guide.
 - With `KUL_STAGES=1` the stage monitor's picture numbers run one ahead of the model's
   traces after an error or an abort, so it cannot be used on `axi_error` or `abort_mid`.
+- `make ci` takes about 60 minutes on an 8-core machine (290 CPU-minutes), against the
+  half-hour aim, and would take about four hours on 2 cores. Most of it is the 60-picture
+  rate-control cases and the 720p cases, whose P pictures simulate at about 3,000 cycles a
+  second, and the mutant builds.
