@@ -15,10 +15,10 @@ list=$build/ci.list
 {
   echo "top"
   echo "elab"
-  grep -E '^(known )?case ' dv/tests/tests.list | grep -E 'p720|rc_|_1mbps|_mbps'
+  grep -E '^(known )?case ' dv/tests/tests.list | grep -E 'p720|rc_|_1mbps'
   grep -E '^(known )?unit ' dv/tests/tests.list
   scripts/formal.sh --list | sed 's/^/formal /'
-  grep -E '^(known )?case ' dv/tests/tests.list | grep -v -E 'p720|rc_|_1mbps|_mbps'
+  grep -E '^(known )?case ' dv/tests/tests.list | grep -v -E 'p720|rc_|_1mbps'
   grep -E '^(known )?model ' dv/tests/tests.list
   echo "lint"
   tail -n +2 dv/mutants/table.tsv | while IFS=$'\t' read -r id unit rest; do

@@ -471,35 +471,34 @@ module kul_nal
     assign ring_wr_ptr_o = '0;
     assign dma_req_o = '0;
   end else begin : g_ring
-  kul_nal_ring #(
-    .Cfg         (Cfg),
-    .dma_wr_req_t(dma_wr_req_t),
-    .dma_wr_rsp_t(dma_wr_rsp_t)
-  ) u_ring (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .pic_start_i  (pic_start_i),
-    .in_valid_i   (bytes_valid),
-    .in_ready_o   (bytes_ready),
-    .in_count_i   (bytes_count),
-    .in_bytes_i   (bytes),
-    .in_ctl_i     (bytes_ctl),
-    .fill_valid_i (fill_valid),
-    .fill_ready_o (fill_ready),
-    .fill_count_i (fill_count),
-    .ring_i       (ring_i),
-    .ring_wr_ptr_o(ring_wr_ptr_o),
-    .dma_req_o    (dma_req_o),
-    .dma_rsp_i    (dma_rsp_i),
-    .pic_offset_o (pic_offset_o),
-    .mark_o       (mark),
-    .mark_bytes_o (mark_bytes),
-    .flush_done_o (flush_done),
-    .flush_bytes_o(flush_bytes)
-  );
+    kul_nal_ring #(
+      .Cfg         (Cfg),
+      .dma_wr_req_t(dma_wr_req_t),
+      .dma_wr_rsp_t(dma_wr_rsp_t)
+    ) u_ring (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pic_start_i  (pic_start_i),
+      .in_valid_i   (bytes_valid),
+      .in_ready_o   (bytes_ready),
+      .in_count_i   (bytes_count),
+      .in_bytes_i   (bytes),
+      .in_ctl_i     (bytes_ctl),
+      .fill_valid_i (fill_valid),
+      .fill_ready_o (fill_ready),
+      .fill_count_i (fill_count),
+      .ring_i       (ring_i),
+      .ring_wr_ptr_o(ring_wr_ptr_o),
+      .dma_req_o    (dma_req_o),
+      .dma_rsp_i    (dma_rsp_i),
+      .pic_offset_o (pic_offset_o),
+      .mark_o       (mark),
+      .mark_bytes_o (mark_bytes),
+      .flush_done_o (flush_done),
+      .flush_bytes_o(flush_bytes)
+    );
     assign bs_req_o = '0;
   end
-
 
   assign pic_bits_valid_o = mark;
   assign pic_bits_o = {mark_bytes[28:0], 3'd0};
