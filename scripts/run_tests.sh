@@ -126,13 +126,18 @@ run_entry() {
       ;;
   esac
 }
-export -f run_entry wait_for_top
+# Wall and CPU seconds of each entry, children included
+run_timed() {
+  /usr/bin/time -f '%e %U %S' -o "$out/$1.time" bash -c 'run_entry "$@"' run_entry "$@"
+}
+export -f run_entry run_timed wait_for_top
 export out build make_build jobs list
 
+start=$(date +%s)
 for index in "${!entries[@]}"; do
   read -r known kind argument <<< "${entries[$index]}"
   echo "$index $kind $argument"
-done | xargs -P "$jobs" -L 1 bash -c 'run_entry "$0" "$1" "$2"'
+done | xargs -P "$jobs" -L 1 bash -c 'run_timed "$0" "$1" "$2"'
 
 # Results in list order; failures of known issues are reported apart
 passed=0
@@ -155,6 +160,20 @@ for index in "${!entries[@]}"; do
   fi
   passed=$((passed + $(grep -c '^TEST .* PASS' "$result")))
 done
+
+# Time table, most CPU first
+echo "entry times (seconds): wall, CPU"
+for index in "${!entries[@]}"; do
+  read -r known kind argument <<< "${entries[$index]}"
+  if [ -f "$out/$index.time" ]; then
+    awk -v name="$kind $argument" 'END { printf "TIME %-40s %8.0f %8.0f\n", name, $1, $2 + $3 }' \
+      "$out/$index.time"
+  else
+    echo "TIME $kind $argument no time recorded"
+  fi
+done | sort -k5,5nr
+awk '{ cpu += $2 + $3 } END { printf "total CPU %.0f s, ", cpu }' "$out"/*.time 2>/dev/null
+echo "wall $(($(date +%s) - start)) s on $jobs jobs"
 
 if [ ${#known_lines[@]} -gt 0 ]; then
   echo "known issues failing (not counted): ${#known_lines[@]} (${known_lines[*]})"
