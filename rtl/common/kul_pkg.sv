@@ -261,6 +261,8 @@ package kul_pkg;
     addr_t recon_base;
     addr_t ref_base;
     logic idr;
+    // First command of a sequence: after reset or a stop, or with changed sequence registers
+    logic seq_start;
     qp_t qp;
     logic [3:0] src_tag;
   } frame_params_t;
