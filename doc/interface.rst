@@ -79,7 +79,8 @@ Address     Name             Access  Reset        Fields
 0x008       STATUS           RO      0x00000004   0 BUSY, 1 HALTED, 2 IDR_REQUIRED,
                                                   6:4 CMD_COUNT, 10:8 DONE_COUNT
 0x00C       IRQ_STATUS       W1C     0            0 PIC_DONE, 1 CPB_UNDERFLOW, 2 DMA_ERROR,
-                                                  3 CMD_ERROR, 4 ABORTED
+                                                  3 CMD_ERROR, 4 ABORTED, 5 SLICE_DONE,
+                                                  6 RING_LEVEL
 0x010       IRQ_ENABLE       RW      0            Same bits as IRQ_STATUS
 0x014       ERROR            W1C     0            0 UNMAPPED, 1 QUEUE_FULL, 2 INVALID_CMD,
                                                   3 SEQ_CHANGE, 4 NOT_IDR, 5 RING_BUSY
@@ -113,10 +114,43 @@ Address     Name             Access  Reset        Fields
                                                   13:8 AVG_QP. A read pops the head.
 0x0A0       PERF_CYCLES      RO      0            Cycles with BUSY set, wrapping
 0x0A4       PERF_MBS         RO      0            Macroblocks of pictures ended with status 0 to 2, wrapping
+0x0AC       PERF_SRC_STALL   WC      0            Cycles waiting for source rows, wrapping
+0x0B0       PERF_RING_STALL  WC      0            Cycles waiting for ring space, wrapping
+0x0B4       PERF_WIN_STALL   WC      0            Cycles waiting for the reference window, wrapping
+0x0C0       RING_THRESHOLD   RW      0            Ring level in bytes that sets RING_LEVEL, 0 for never
+0x0C4       SLICE_END_PTR    RO      0            Ring offset after the last byte of the latest slice
+0x0C8       SLICE_COUNT      RO      0            15:0 Slices finished in the current picture
 ==========  ===============  ======  ===========  ===============================================
 
 Registers 0x020 to 0x03C are the sequence registers, and 0x040 to 0x060 the picture
-registers. Reserved bits read as 0 and are ignored on write.
+registers. Reserved bits read as 0 and are ignored on write. A write of any value to a
+WC register sets it to 0.
+
+The intra build has no ring, fetch or window, so it keeps none of the registers from
+0x0AC to 0x0C8. They read as 0 and a write changes nothing, with the same access rules
+as in the frame encoder (SLICE_END_PTR and SLICE_COUNT refuse writes). SLICE_DONE and
+RING_LEVEL are never set there, but their IRQ_ENABLE bits can be written.
+
+Stall counters
+~~~~~~~~~~~~~~
+
+The stall counters show where macroblock issue waits. Each one counts the clock cycles in
+which its unit reports the condition below, whether BUSY is set or not.
+
+===============  ==========================================================================
+Counter          A cycle is counted when
+===============  ==========================================================================
+PERF_SRC_STALL   ``kul_fetch`` holds an issued macroblock that is not in its buffers and
+                 whose source rows are not available (see the source row count)
+PERF_RING_STALL  The ring writer has bytes ready to write and the ring has no free space
+PERF_WIN_STALL   A window lock request of the search or the refine client is pending
+                 (``lock_valid`` high and ``lock_ready`` low)
+===============  ==========================================================================
+
+The conditions are registered before they are counted. A read therefore returns the
+cycles up to two cycles before its setup phase. A write clears the counter and counting
+starts again with the write's access phase, so a stall in that cycle is counted and one
+in the cycle before it is not.
 
 Commands
 --------
@@ -161,6 +195,11 @@ cannot underflow the buffer.
 
 Every refused push also sets IRQ_STATUS.CMD_ERROR.
 
+An accepted command starts a new sequence when it is the first accepted after reset or
+after a stop (IDR_REQUIRED was set), or when a sequence register differs from the last
+accepted command's. The encoder marks such a command (``seq_start`` in its frame
+parameters) and the rate control starts its buffer model again for it.
+
 Done queue
 ----------
 
@@ -196,6 +235,8 @@ CPB_UNDERFLOW    A picture made the CPB model underflow (also in its done record
 DMA_ERROR        An AXI read or write response was SLVERR or DECERR
 CMD_ERROR        An APB access completed with ``pslverr``
 ABORTED          An abort finished
+SLICE_DONE       The last byte of a slice has its write response
+RING_LEVEL       The ring level reached RING_THRESHOLD (see the bitstream ring)
 ===============  ================================================================
 
 Bitstream ring
@@ -210,10 +251,38 @@ full the encoder stalls and resumes as soon as a RING_RD_PTR write frees space. 
 picture that ends inside a 16-byte beat is written with byte strobes, and the next
 picture continues in the same beat.
 
-A write to RING_BASE_LO, RING_BASE_HI or RING_SIZE sets both pointers to 0. Such a
-write, while BUSY is set or a command is queued, is refused with ``pslverr`` and
-RING_BUSY. A RING_RD_PTR write of a value not below RING_SIZE is refused with
+A write to RING_BASE_LO, RING_BASE_HI or RING_SIZE sets both pointers and SLICE_END_PTR
+to 0. Such a write, while BUSY is set or a command is queued, is refused with ``pslverr``
+and RING_BUSY. A RING_RD_PTR write of a value not below RING_SIZE is refused with
 ``pslverr`` and INVALID_CMD.
+
+When the last byte of a slice has its write response, SLICE_END_PTR takes the ring
+offset after that byte, SLICE_COUNT counts the slice and SLICE_DONE is set, all at the
+same clock edge. SLICE_COUNT goes back to 0 when the encoder pops the next command, so
+it counts the slices of the picture in progress (or of the last picture, until the next
+one starts). A transmitter that sends whole slices should use SLICE_END_PTR, because
+every byte before it belongs to complete NAL units. RING_WR_PTR suits a transmitter
+that streams bytes as they arrive. It is at or past SLICE_END_PTR by the time software
+reads both after SLICE_DONE, and it can be ahead, because bytes of the next slice may
+already have their responses. Filler data that ends a picture lies after the picture's
+last slice end, so the done record (DONE_OFFSET plus DONE_BYTES) marks the end of the
+access unit.
+
+The ring level is ``(RING_WR_PTR - RING_RD_PTR) mod RING_SIZE``, the bytes written and
+not yet read. RING_LEVEL is set when the level goes from below RING_THRESHOLD to at or
+above it, so a transmitter can sleep until enough bytes are waiting rather than wake
+for every slice. The bit is set once per crossing. If software clears it while the
+level stays at or above the threshold, it is set again only after the level has gone
+below the threshold and back, or after a RING_THRESHOLD write. The comparison follows
+the pointers three cycles late, so RING_LEVEL is set at the third clock edge after the
+one at which a pointer change brings the level to the threshold.
+
+A RING_THRESHOLD write re-arms the comparison as if the level had been below the
+threshold. When the level is already at or above the new value, RING_LEVEL is set one
+clock edge after the edge that completes the write. For example, with 5,000 bytes in the
+ring, a write of 4,096 sets RING_LEVEL at once, and a later write of 6,000 waits for
+1,000 more bytes. A threshold of 0 turns the interrupt off, and a threshold of
+RING_SIZE or more is never reached because a full ring holds RING_SIZE - 1 bytes.
 
 Memory formats
 --------------
@@ -260,7 +329,15 @@ Requests that meet
 ==========================================================  ==========================================================
 Case                                                        Outcome
 ==========================================================  ==========================================================
-An event and its write-one-to-clear in the same cycle       The bit stays set
+An event and its write-one-to-clear in the same cycle       The bit stays set (every IRQ_STATUS and ERROR bit,
+                                                            SLICE_DONE and RING_LEVEL included)
+A slice end in the cycle the encoder pops a command         SLICE_COUNT restarts and counts the slice, so it reads 1
+A RING_THRESHOLD write while the level is at or above the   RING_LEVEL is set one clock edge after the edge that
+new threshold                                               completes the write
+A level crossing in the access phase of a RING_THRESHOLD    RING_LEVEL is set, and the comparison is re-armed with
+write                                                       the new threshold
+A stall counter write in a stall cycle                      The counter restarts at 0 and counts the stall of the
+                                                            access phase, not of the cycle before it
 A push into a full command queue                            Refused with ``pslverr``, the queue is unchanged
 A push in the cycle the encoder pops a command               Both happen
 A register write after a push                               Affects only later pushes
