@@ -397,19 +397,41 @@ With rate control off, every macroblock has the QP of the command, and there is 
 SEI or filler. With it on, ``kul_rc`` runs the model below in integers. ``N`` is the
 number of macroblocks of a picture and ``D`` is 8.
 
-At every IDR command the sequence state is set::
+Sequence state
+~~~~~~~~~~~~~~
+
+A sequence starts with the first command after reset, the first command after an error or
+an abort, and every command whose sequence registers differ from those of the last
+accepted command. Such a command has ``seq_start`` set, and it is always an IDR command.
+At that command the sequence state is set::
 
    fb_q, fb_r = divmod(BITRATE * FPS_DEN, FPS_NUM)
    recip      = ceil(2^24 / N)
    F          = CPB_SIZE >> 1
    acc        = 0
-   initial_cpb_removal_delay = min(2^24 - 1, floor(90000 * (CPB_SIZE >> 1) / BITRATE))
+
+Every other picture, IDR or P, continues the sequence. The CPB model runs on across IDR
+pictures, so ``F``, ``acc`` and the QP history of the pictures below are carried, in the
+frame encoder and the intra-only build alike. An IDR picture inside a sequence only
+resets the picture counters of the stream (``frame_num``, ``cpb_removal_delay``).
 
 Before every picture except the first of the sequence, the fullness rises::
 
    F   = F + fb_q
    acc = acc + fb_r
    if acc >= FPS_NUM: F = F + 1, acc = acc - FPS_NUM
+
+Every IDR picture writes a buffering period whose delay is the time the CPB took to fill
+to the fullness that the picture's target is computed from::
+
+   initial_cpb_removal_delay = min(2^24 - 1, floor(90000 * max(F, 0) / BITRATE))
+
+At the first picture of a sequence ``F`` is half the CPB. For example, at 1 Mbit/s with
+a CPB_SIZE of 500,000 bits the first IDR picture carries 22,500 (a quarter second), and
+a later IDR picture whose ``F`` has risen to 250,033 carries 22,502.
+
+Picture target and QP
+~~~~~~~~~~~~~~~~~~~~~
 
 The picture target and QP are::
 
@@ -421,9 +443,14 @@ The picture target and QP are::
            clip3(QP_MIN, QP_MAX, avgQP_prev + clip3(-2, 2, (b_prev - T_prev) >>> s_prev))
            with s_prev = max(0, bitlen(T_prev) - 3)
 
-where ``b_prev``, ``T_prev`` and ``avgQP_prev`` belong to the previous picture. The QP of
-macroblock ``n`` is ``QPpic`` for ``n < D``. For ``n >= D`` it waits for the commit of
-macroblock ``n - D`` and is::
+where ``b_prev``, ``T_prev`` and ``avgQP_prev`` belong to the previous picture for a P
+picture, and to the previous IDR picture of the sequence for an IDR picture. An IDR picture
+costs several P pictures at the same QP, so we start it from how the last IDR picture
+went rather than from the P picture just before it. In the intra-only build the two are
+the same picture.
+
+The QP of macroblock ``n`` is ``QPpic`` for ``n < D``. For ``n >= D`` it waits for the
+commit of macroblock ``n - D`` and is::
 
    C    = bits committed for macroblocks 0 to n - D of this picture
    diff = C - (n - D + 1) * t_mb
@@ -433,7 +460,9 @@ The bits committed for a macroblock are the bits of its syntax in the slice data
 including the ``mb_skip_run`` written before it and the I_PCM alignment bits. A skipped
 macroblock commits 0 bits, except the last one of a slice, which commits the final
 ``mb_skip_run``.
-Every IDR picture starts a new sequence and so takes the command QP.
+
+After the picture
+~~~~~~~~~~~~~~~~~
 
 After the picture's slices, ``b`` is eight times the bytes of all its NAL units with
 their start codes, without filler. Then::
@@ -450,29 +479,69 @@ top. Content that needs fewer bits than the rate then still spends the rate in e
 window of pictures, and the CPB can never overflow. The done record reports ``avgQP``
 with rate control on or off.
 
+Underflow guard
+~~~~~~~~~~~~~~~
+
 QP alone cannot keep a hard picture inside the buffer, because even QP 51 leaves a few
 bits in every macroblock. We therefore reserve bits for the rest of the picture and force
 the cheapest coding once the reserve is reached. Before macroblock ``n`` is issued,
-``kul_rc`` computes::
+``kul_rc`` computes the bits the picture can still reach when ``n`` is coded normally and
+every later macroblock is forced::
 
-   need(n) = C + min(n, D - 1) * 3300 + (N - n) * 16 + 1024
+   B(n)    = C + min(n + 1, D) * 3300 + (N - n - 1) * 16
+   need(n) = B(n) + 1024 + 256 * X(n)
 
 where ``C`` is the committed bits of macroblocks 0 to ``n - D`` (0 when ``n < D``) and
-``F`` is the fullness the picture's target was computed from. Macroblock ``n`` is forced
-when ``3 * need(n) > 2 * F``, and every later macroblock of the picture is forced too.
-The constants are bounds: 3300 bits for a macroblock already in flight with its skip run,
-16 bits for a forced macroblock, 1024 bits for the parameter sets, SEI, slice headers,
-the final skip run and the trailing bits, and the factor 3/2 for emulation-prevention
-bytes.
+``X(n)`` bounds the slices of the picture beyond the first:
+
+=========================================  ==================================================
+Slices                                     ``X(n)``
+=========================================  ==================================================
+SLICE_MAX 0 (frame encoder)                0
+One slice a macroblock row (intra build)   ``H - 1``, with ``H`` macroblock rows
+SLICE_MAX nonzero                          ``R(n) + 2 + ((N - n - 1) >> 7) + ((9 * B(n)) >> (bitlen(SLICE_MAX) + 2))``
+=========================================  ==================================================
+
+``R(n)`` is the number of slice restarts of this picture at macroblocks below ``n``.
+Macroblock ``n`` is forced when ``3 * need(n) > 2 * F``, with ``F`` the fullness the
+picture's target was computed from, and every later macroblock of the picture is forced
+too.
+
+The constants are bounds. 3300 bits cover a macroblock in flight or the macroblock
+``n`` itself with its skip run, and 16 bits a forced macroblock. 1024 bits cover the
+parameter sets, the SEI and the first slice's start code, header byte, slice header,
+final skip run and trailing bits. 256 bits cover the same for each further slice, whose
+largest case is 181 bits (a 31-bit ``first_mb_in_slice``, a 33-bit ``idr_pic_id`` and a
+31-bit final skip run). The factor 3/2 covers emulation-prevention bytes.
+
+The slice count with a nonzero SLICE_MAX is derived like this, and it needs no divide. A
+slice closed early at ``m`` holds ``k >= 1`` committed macroblocks with
+``S * (k + D) > 8 * SLICE_MAX * k``, so more than ``8 * SLICE_MAX / 9`` bits, and those
+closes are at most ``9 * B(n) / (8 * SLICE_MAX)``. Since ``SLICE_MAX >= 2^(bitlen - 1)``,
+the shift gives a bound of that. Restarts below ``n`` are counted as they happen. One
+more restart can come at ``n`` and one can close the slice that is open when forcing
+starts. A slice that starts at a forced macroblock holds at most 16 bits a macroblock,
+and with SLICE_MAX at least 640 it can only be closed after more than 190 macroblocks,
+so such slices add at most ``(N - n - 1) >> 7``. Note that the early-close term is
+pessimistic by about a factor of two for typical content, which only moves the forcing
+point of a picture that is already close to underflow.
+
+A picture forced from its first macroblock costs at most ``16 * N + 1024 + 256 * X0``
+bits before emulation prevention, with ``X0`` 0 for SLICE_MAX 0 in the frame encoder,
+``H - 1`` in the intra build and ``N >> 7`` with a nonzero SLICE_MAX. The IDR command
+check of the CPB size (interface, "Commands") uses this figure, so the first picture of
+a sequence cannot underflow. Later pictures, IDR or P, start from the carried fullness,
+and after a run of expensive pictures they can still underflow, which is reported.
 
 A forced macroblock keeps ``QP(n)`` for ``avgQP``. In a P picture it is coded as P_Skip
 when the refine stage has a skip candidate for it and the candidate's vector equals the
 P_Skip vector from final neighbours. The two differ only when the left macroblock became
 I_PCM after its mode decision, and its mode decision notice still names the candidate.
-Otherwise, and in every I picture, it is coded as Intra16x16 with DC prediction, chroma DC prediction, ``mb_qp_delta`` 0 and
-no coefficients (the luma DC block is sent with TotalCoeff 0), and its reconstruction is
-the prediction. A forced macroblock is never I_PCM. ``avgQP`` sums ``QP(n)`` of the
-committed macroblocks, so a macroblock that a slice restart codes again counts once.
+Otherwise, and in every I picture, it is coded as Intra16x16 with DC prediction, chroma
+DC prediction, ``mb_qp_delta`` 0 and no coefficients (the luma DC block is sent with
+TotalCoeff 0), and its reconstruction is the prediction. A forced macroblock is never
+I_PCM. ``avgQP`` sums ``QP(n)`` of the committed macroblocks, so a macroblock that a
+slice restart codes again counts once.
 
 Deblocking
 ----------
@@ -503,4 +572,9 @@ checkpoint of every macroblock boundary, and the size check of every macroblock,
 skipped one included, counts the bits of the pending run's code and of the trailing
 bits. A slice that ends at the limit therefore still holds its skipped macroblocks, and
 the next slice starts at the macroblock that did not fit.
+
+The final ``mb_skip_run`` of a slice that a restart ends is committed with the last
+skipped macroblock, as at any other slice end, so its bits count for rate control and
+for the early close. For example, with macroblocks 40 to 42 skipped and macroblock 43
+restarted, macroblock 42 commits ``ue_len(3) = 5`` bits, and 40 and 41 commit none.
 

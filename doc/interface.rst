@@ -183,7 +183,7 @@ FPS_NUM, FPS_DEN           Nonzero
 ALPHA_DIV2, BETA_DIV2      -6 to 6
 CHROMA_QP_OFFSET           -12 to 12
 SLICE_MAX                  0, or 640 to 65535 (0 only in the intra build)
-CPB_SIZE with ENABLE, IDR  3 * (16 * N + 1024) <= 2 * (CPB_SIZE >> 1), N macroblocks a picture
+CPB_SIZE with ENABLE, IDR  3 * (16 * N + 1024 + 256 * X0) <= 2 * (CPB_SIZE >> 1) (below)
 WIDTH (intra build)        A multiple of 4, at least 32
 FRAME_CTRL.IDR (intra)     1 in every command
 =========================  ==================================================================
@@ -191,7 +191,11 @@ FRAME_CTRL.IDR (intra)     1 in every command
 The smallest slice limit leaves room for the largest macroblock with its
 emulation-prevention bytes and a slice header. The CPB bound makes sure that an IDR
 picture coded entirely in the forced form of rate control (doc/encoder.rst, Rate control)
-cannot underflow the buffer.
+cannot underflow the buffer. ``N`` is the number of macroblocks of a picture, and ``X0``
+bounds the slices beyond the first: 0 with SLICE_MAX 0 in the frame encoder, the number
+of macroblock rows minus one in the intra build, and ``N >> 7`` with a nonzero SLICE_MAX.
+For example, 176x144 with SLICE_MAX 0 needs a CPB_SIZE of at least 7,824 bits, and the
+intra build at that size needs 13,968.
 
 Every refused push also sets IRQ_STATUS.CMD_ERROR.
 
