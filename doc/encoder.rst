@@ -400,10 +400,8 @@ number of macroblocks of a picture and ``D`` is 8.
 Sequence state
 ~~~~~~~~~~~~~~
 
-A sequence starts with the first command after reset, the first command after an error or
-an abort, and every command whose sequence registers differ from those of the last
-accepted command. Such a command has ``seq_start`` set, and it is always an IDR command.
-At that command the sequence state is set::
+A command that starts a sequence (``seq_start``, see the interface's "Commands") is
+always an IDR command, and at it the sequence state is set::
 
    fb_q, fb_r = divmod(BITRATE * FPS_DEN, FPS_NUM)
    recip      = ceil(2^24 / N)
