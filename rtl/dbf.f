@@ -3,5 +3,6 @@ rtl/dbf/kul_dbf_luma_filter.sv
 rtl/dbf/kul_dbf_chroma_filter.sv
 rtl/dbf/kul_dbf_params.sv
 rtl/dbf/kul_dbf_wb.sv
+rtl/dbf/kul_dbf_chain.sv
 rtl/dbf/kul_dbf_core.sv
 rtl/dbf/kul_dbf.sv

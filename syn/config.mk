@@ -8,6 +8,8 @@ export SDC_FILE = $(KUL_SYN_DIR)/constraint.sdc
 # Front end
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# The SAD tree's nested loops pass slang's default limit of 4000 unrolled iterations
+export SYNTH_SLANG_ARGS = --unroll-limit=65536
 export VERILOG_DEFINES = -D KUL_FAKERAM
 export ADDER_MAP_FILE =
 

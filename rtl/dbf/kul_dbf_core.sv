@@ -1,8 +1,8 @@
-// Deblocking engine for one committed macroblock at a time. Rows go through a four-edge
-// filter chain for the vertical edges, then the columns of the same working array go
-// through it for the horizontal edges. Finished rows are then sent to the write-back queue,
-// the line store and the left buffer, which holds the previous macroblock until its right
-// columns are final.
+// Deblocking engine for one committed macroblock at a time. Rows go through the four-edge
+// filter chain (kul_dbf_chain) for the vertical edges, then the columns of the same working
+// array go through it for the horizontal edges. Finished rows are then sent to the write-back
+// queue, the line store and the left buffer, which holds the previous macroblock until its
+// right columns are final.
 module kul_dbf_core
   import kul_pkg::*;
   import kul_dbf_pkg::*;
@@ -36,9 +36,6 @@ module kul_dbf_core
   localparam int unsigned MaxWidth = Cfg.max_width_mbs;
   localparam int unsigned ColWidth = $clog2(MaxWidth);
   localparam int unsigned TileWidth = 17;
-  localparam int unsigned CtxInternal = 0;
-  localparam int unsigned CtxLeft = 1;
-  localparam int unsigned CtxTop = 2;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -49,16 +46,7 @@ module kul_dbf_core
     StDrain
   } state_e;
 
-  typedef logic [LumaLines-1:0][7:0] luma_vec_t;
-  typedef logic [ChromaLines-1:0][7:0] chroma_vec_t;
   typedef logic [15:0][7:0] row_t;
-
-  typedef struct packed {
-    logic valid;
-    logic horz;
-    logic [3:0] index;
-    logic [11:0][7:0] keep;
-  } tag_t;
 
   typedef struct packed {
     logic valid;
@@ -131,18 +119,14 @@ module kul_dbf_core
   beat_t left_wdata;
 
   // Filter chain
-  luma_vec_t luma_in;
-  tag_t luma_in_tag;
-  luma_vec_t [3:0] luma_vec;
-  tag_t [3:0] luma_tag;
-  luma_vec_t [3:0] luma_stage_q;
-  tag_t [3:0] luma_tag_q;
-  chroma_vec_t [1:0] chroma_in;
-  tag_t chroma_in_tag;
-  chroma_vec_t [3:0][1:0] chroma_vec;
-  tag_t [3:0] chroma_tag;
-  chroma_vec_t [3:0][1:0] chroma_stage_q;
-  tag_t [3:0] chroma_tag_q;
+  dbf_luma_vec_t luma_in;
+  dbf_tag_t luma_in_tag;
+  dbf_luma_vec_t luma_out;
+  dbf_tag_t luma_out_tag;
+  dbf_chroma_vec_t [1:0] chroma_in;
+  dbf_tag_t chroma_in_tag;
+  dbf_chroma_vec_t [1:0] chroma_out;
+  dbf_tag_t chroma_out_tag;
 
   logic read_valid_q;
   logic [4:0] read_index_q;
@@ -166,15 +150,6 @@ module kul_dbf_core
       beat[16*i+8+:8] = cr[i];
     end
     return beat;
-  endfunction
-
-  function automatic logic [4:0] pick_tc0(input logic [2:0][4:0] tc0, input logic [2:0] bs);
-    case (bs)
-      3'd1: return tc0[0];
-      3'd2: return tc0[1];
-      3'd3: return tc0[2];
-      default: return '0;
-    endcase
   endfunction
 
   assign left_avail = (cur_q.x != '0);
@@ -330,139 +305,23 @@ module kul_dbf_core
     end
   end
 
-  // Luma chain, one edge a stage
-  assign luma_vec[0] = luma_in;
-  assign luma_tag[0] = luma_in_tag;
-
-  for (genvar k = 0; k < 4; k++) begin : g_luma_stage
-    logic [2:0] bs;
-    dbf_thr_t thr;
-    logic [3:0][7:0] p_in;
-    logic [3:0][7:0] q_in;
-    logic [3:0][7:0] p_out;
-    logic [3:0][7:0] q_out;
-    luma_vec_t filtered;
-
-    assign bs = luma_tag[k].horz ? bs_horz_q[k][luma_tag[k].index[3:2]] :
-        bs_vert_q[k][luma_tag[k].index[3:2]];
-    if (k == 0) begin : g_edge_ctx
-      assign thr = luma_tag[k].horz ? luma_thr_q[CtxTop] : luma_thr_q[CtxLeft];
-    end else begin : g_inner_ctx
-      assign thr = luma_thr_q[CtxInternal];
-    end
-
-    for (genvar j = 0; j < 4; j++) begin : g_tap
-      assign p_in[j] = luma_vec[k][4*k+3-j];
-      assign q_in[j] = luma_vec[k][4*k+4+j];
-    end
-
-    kul_dbf_luma_filter u_filter (
-      .p_i    (p_in),
-      .q_i    (q_in),
-      .bs_i   (bs),
-      .alpha_i(thr.alpha),
-      .beta_i (thr.beta),
-      .tc0_i  (pick_tc0(thr.tc0, bs)),
-      .p_o    (p_out),
-      .q_o    (q_out)
-    );
-
-    always_comb begin
-      filtered = luma_vec[k];
-      for (int j = 0; j < 4; j++) begin
-        filtered[4*k+3-j] = p_out[j];
-        filtered[4*k+4+j] = q_out[j];
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      luma_stage_q[k] <= filtered;
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        luma_tag_q[k] <= '0;
-      end else begin
-        luma_tag_q[k] <= luma_tag[k];
-      end
-    end
-
-    if (k < 3) begin : g_next
-      assign luma_vec[k+1] = luma_stage_q[k];
-      assign luma_tag[k+1] = luma_tag_q[k];
-    end
-  end
-
-  // Chroma chain, two edges and two delay stages so both chains have one latency
-  assign chroma_vec[0] = chroma_in;
-  assign chroma_tag[0] = chroma_in_tag;
-
-  for (genvar k = 0; k < 4; k++) begin : g_chroma_stage
-    chroma_vec_t [1:0] filtered;
-
-    if (k < 2) begin : g_filter
-      logic [2:0] bs;
-      dbf_thr_t thr;
-
-      assign bs = chroma_tag[k].horz ? bs_horz_q[2*k][chroma_tag[k].index[2:1]] :
-          bs_vert_q[2*k][chroma_tag[k].index[2:1]];
-      if (k == 0) begin : g_edge_ctx
-        assign thr = chroma_tag[k].horz ? chroma_thr_q[CtxTop] : chroma_thr_q[CtxLeft];
-      end else begin : g_inner_ctx
-        assign thr = chroma_thr_q[CtxInternal];
-      end
-
-      for (genvar c = 0; c < 2; c++) begin : g_comp
-        logic [1:0][7:0] p_in;
-        logic [1:0][7:0] q_in;
-        logic [1:0][7:0] p_out;
-        logic [1:0][7:0] q_out;
-
-        assign p_in[0] = chroma_vec[k][c][4*k+1];
-        assign p_in[1] = chroma_vec[k][c][4*k];
-        assign q_in[0] = chroma_vec[k][c][4*k+2];
-        assign q_in[1] = chroma_vec[k][c][4*k+3];
-
-        kul_dbf_chroma_filter u_filter (
-          .p_i    (p_in),
-          .q_i    (q_in),
-          .bs_i   (bs),
-          .alpha_i(thr.alpha),
-          .beta_i (thr.beta),
-          .tc0_i  (pick_tc0(thr.tc0, bs)),
-          .p_o    (p_out),
-          .q_o    (q_out)
-        );
-
-        always_comb begin
-          filtered[c] = chroma_vec[k][c];
-          filtered[c][4*k+1] = p_out[0];
-          filtered[c][4*k] = p_out[1];
-          filtered[c][4*k+2] = q_out[0];
-          filtered[c][4*k+3] = q_out[1];
-        end
-      end
-    end else begin : g_delay
-      assign filtered = chroma_vec[k];
-    end
-
-    always_ff @(posedge clk_i) begin
-      chroma_stage_q[k] <= filtered;
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        chroma_tag_q[k] <= '0;
-      end else begin
-        chroma_tag_q[k] <= chroma_tag[k];
-      end
-    end
-
-    if (k < 3) begin : g_next
-      assign chroma_vec[k+1] = chroma_stage_q[k];
-      assign chroma_tag[k+1] = chroma_tag_q[k];
-    end
-  end
+  // Edge filters, four cycles deep
+  kul_dbf_chain u_chain (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .luma_i      (luma_in),
+    .luma_tag_i  (luma_in_tag),
+    .chroma_i    (chroma_in),
+    .chroma_tag_i(chroma_in_tag),
+    .bs_vert_i   (bs_vert_q),
+    .bs_horz_i   (bs_horz_q),
+    .luma_thr_i  (luma_thr_q),
+    .chroma_thr_i(chroma_thr_q),
+    .luma_o      (luma_out),
+    .luma_tag_o  (luma_out_tag),
+    .chroma_o    (chroma_out),
+    .chroma_tag_o(chroma_out_tag)
+  );
 
   // Output phase moves: upper tile, left tile, then the current macroblock
   always_comb begin
@@ -550,20 +409,20 @@ module kul_dbf_core
     left_waddr = '0;
     left_wdata = '0;
     row = '0;
-    if (luma_tag_q[3].valid && !luma_tag_q[3].horz) begin
-      row[11:0] = luma_tag_q[3].keep;
-      row[15:12] = luma_stage_q[3][3:0];
+    if (luma_out_tag.valid && !luma_out_tag.horz) begin
+      row[11:0] = luma_out_tag.keep;
+      row[15:12] = luma_out[3:0];
       left_we = 1'b1;
-      left_waddr = {half_q, 1'b0, luma_tag_q[3].index};
+      left_waddr = {half_q, 1'b0, luma_out_tag.index};
       left_wdata = row;
-    end else if (chroma_tag_q[3].valid && !chroma_tag_q[3].horz) begin
-      row[11:0] = chroma_tag_q[3].keep;
-      row[12] = chroma_stage_q[3][0][0];
-      row[13] = chroma_stage_q[3][1][0];
-      row[14] = chroma_stage_q[3][0][1];
-      row[15] = chroma_stage_q[3][1][1];
+    end else if (chroma_out_tag.valid && !chroma_out_tag.horz) begin
+      row[11:0] = chroma_out_tag.keep;
+      row[12] = chroma_out[0][0];
+      row[13] = chroma_out[1][0];
+      row[14] = chroma_out[0][1];
+      row[15] = chroma_out[1][1];
       left_we = 1'b1;
-      left_waddr = {half_q, 2'b10, chroma_tag_q[3].index[2:0]};
+      left_waddr = {half_q, 2'b10, chroma_out_tag.index[2:0]};
       left_wdata = row;
     end else if (move_q.valid && move_q.left_we) begin
       left_we = 1'b1;
@@ -652,23 +511,23 @@ module kul_dbf_core
         end
       end
     end
-    if (luma_tag_q[3].valid) begin
-      if (luma_tag_q[3].horz) begin
+    if (luma_out_tag.valid) begin
+      if (luma_out_tag.horz) begin
         for (int r = 0; r < LumaLines; r++) begin
-          luma_q[r][luma_tag_q[3].index] <= luma_stage_q[3][r];
+          luma_q[r][luma_out_tag.index] <= luma_out[r];
         end
       end else begin
-        luma_q[5'd4+5'(luma_tag_q[3].index)] <= luma_stage_q[3][19:4];
+        luma_q[5'd4+5'(luma_out_tag.index)] <= luma_out[19:4];
       end
     end
-    if (chroma_tag_q[3].valid) begin
+    if (chroma_out_tag.valid) begin
       for (int c = 0; c < 2; c++) begin
-        if (chroma_tag_q[3].horz) begin
+        if (chroma_out_tag.horz) begin
           for (int r = 0; r < ChromaLines; r++) begin
-            chroma_q[c][r][chroma_tag_q[3].index[2:0]] <= chroma_stage_q[3][c][r];
+            chroma_q[c][r][chroma_out_tag.index[2:0]] <= chroma_out[c][r];
           end
         end else begin
-          chroma_q[c][4'd2+4'(chroma_tag_q[3].index[2:0])] <= chroma_stage_q[3][c][9:2];
+          chroma_q[c][4'd2+4'(chroma_out_tag.index[2:0])] <= chroma_out[c][9:2];
         end
       end
     end
@@ -711,11 +570,11 @@ module kul_dbf_core
   // verilog_format: off
 `ifndef SYNTHESIS
   one_chain_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(luma_tag_q[3].valid && !luma_tag_q[3].horz && chroma_tag_q[3].valid &&
-        !chroma_tag_q[3].horz))
+      !(luma_out_tag.valid && !luma_out_tag.horz && chroma_out_tag.valid &&
+        !chroma_out_tag.horz))
     else $error("kul_dbf_core: luma and chroma rows leave the chain together");
   no_left_write_clash : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      move_q.valid && move_q.left_we |-> !luma_tag_q[3].valid && !chroma_tag_q[3].valid)
+      move_q.valid && move_q.left_we |-> !luma_out_tag.valid && !chroma_out_tag.valid)
     else $error("kul_dbf_core: left buffer write clash");
   start_in_picture : assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i && start_ready_o |->

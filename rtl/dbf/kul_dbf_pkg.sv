@@ -41,6 +41,17 @@ package kul_dbf_pkg;
     logic [5:0] index_b;
   } dbf_index_t;
 
+  // Lines of the filter chains and the tag that travels with each
+  typedef logic [LumaLines-1:0][7:0] dbf_luma_vec_t;
+  typedef logic [ChromaLines-1:0][7:0] dbf_chroma_vec_t;
+
+  typedef struct packed {
+    logic valid;
+    logic horz;
+    logic [3:0] index;
+    logic [11:0][7:0] keep;
+  } dbf_tag_t;
+
   function automatic logic is_intra(input mb_type_e mb_type);
     return (mb_type == MbI4x4) || (mb_type == MbI8x8) || (mb_type == MbI16x16) ||
         (mb_type == MbIPcm);
