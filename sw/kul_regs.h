@@ -6,39 +6,46 @@
 #define KUL_ID_INTRA 0x4B410180u
 
 /* Offsets */
-#define KUL_ID             0x000u
-#define KUL_CTRL           0x004u
-#define KUL_STATUS         0x008u
-#define KUL_IRQ_STATUS     0x00Cu
-#define KUL_IRQ_ENABLE     0x010u
-#define KUL_ERROR          0x014u
-#define KUL_PIC_SIZE       0x020u
-#define KUL_SRC_PITCH      0x024u
-#define KUL_RC_CTRL        0x028u
-#define KUL_BITRATE        0x02Cu
-#define KUL_CPB_SIZE       0x030u
-#define KUL_FRAME_RATE     0x034u
-#define KUL_SLICE_MAX      0x038u
-#define KUL_DEBLOCK        0x03Cu
-#define KUL_SRC_LUMA_LO    0x040u
-#define KUL_SRC_LUMA_HI    0x044u
-#define KUL_SRC_CHROMA_LO  0x048u
-#define KUL_SRC_CHROMA_HI  0x04Cu
-#define KUL_RECON_LO       0x050u
-#define KUL_RECON_HI       0x054u
-#define KUL_REF_LO         0x058u
-#define KUL_REF_HI         0x05Cu
-#define KUL_FRAME_CTRL     0x060u
-#define KUL_RING_BASE_LO   0x070u
-#define KUL_RING_BASE_HI   0x074u
-#define KUL_RING_SIZE      0x078u
-#define KUL_RING_WR_PTR    0x07Cu
-#define KUL_RING_RD_PTR    0x080u
-#define KUL_DONE_BYTES     0x090u
-#define KUL_DONE_OFFSET    0x094u
-#define KUL_DONE_INFO      0x098u
-#define KUL_PERF_CYCLES    0x0A0u
-#define KUL_PERF_MBS       0x0A4u
+#define KUL_ID              0x000u
+#define KUL_CTRL            0x004u
+#define KUL_STATUS          0x008u
+#define KUL_IRQ_STATUS      0x00Cu
+#define KUL_IRQ_ENABLE      0x010u
+#define KUL_ERROR           0x014u
+#define KUL_PIC_SIZE        0x020u
+#define KUL_SRC_PITCH       0x024u
+#define KUL_RC_CTRL         0x028u
+#define KUL_BITRATE         0x02Cu
+#define KUL_CPB_SIZE        0x030u
+#define KUL_FRAME_RATE      0x034u
+#define KUL_SLICE_MAX       0x038u
+#define KUL_DEBLOCK         0x03Cu
+#define KUL_SRC_LUMA_LO     0x040u
+#define KUL_SRC_LUMA_HI     0x044u
+#define KUL_SRC_CHROMA_LO   0x048u
+#define KUL_SRC_CHROMA_HI   0x04Cu
+#define KUL_RECON_LO        0x050u
+#define KUL_RECON_HI        0x054u
+#define KUL_REF_LO          0x058u
+#define KUL_REF_HI          0x05Cu
+#define KUL_FRAME_CTRL      0x060u
+#define KUL_RING_BASE_LO    0x070u
+#define KUL_RING_BASE_HI    0x074u
+#define KUL_RING_SIZE       0x078u
+#define KUL_RING_WR_PTR     0x07Cu
+#define KUL_RING_RD_PTR     0x080u
+#define KUL_DONE_BYTES      0x090u
+#define KUL_DONE_OFFSET     0x094u
+#define KUL_DONE_INFO       0x098u
+#define KUL_PERF_CYCLES     0x0A0u
+#define KUL_PERF_MBS        0x0A4u
+/* 0x0AC to 0x0C8 read as 0 in the intra build */
+#define KUL_PERF_SRC_STALL  0x0ACu
+#define KUL_PERF_RING_STALL 0x0B0u
+#define KUL_PERF_WIN_STALL  0x0B4u
+#define KUL_RING_THRESHOLD  0x0C0u
+#define KUL_SLICE_END_PTR   0x0C4u
+#define KUL_SLICE_COUNT     0x0C8u
 
 /* Reset values */
 #define KUL_STATUS_RESET     0x00000004u
@@ -66,7 +73,9 @@
 #define KUL_IRQ_DMA_ERROR     (1u << 2)
 #define KUL_IRQ_CMD_ERROR     (1u << 3)
 #define KUL_IRQ_ABORTED       (1u << 4)
-#define KUL_IRQ_ALL           0x1Fu
+#define KUL_IRQ_SLICE_DONE    (1u << 5)
+#define KUL_IRQ_RING_LEVEL    (1u << 6)
+#define KUL_IRQ_ALL           0x7Fu
 
 /* ERROR */
 #define KUL_ERROR_UNMAPPED    (1u << 0)
@@ -147,6 +156,12 @@
 #define KUL_DONE_STATUS_DMA_ERROR 1u
 #define KUL_DONE_STATUS_ABORTED   2u
 #define KUL_DONE_STATUS_DISCARDED 3u
+
+/* SLICE_COUNT */
+#define KUL_SLICE_COUNT_MASK 0xFFFFu
+
+/* RING_THRESHOLD: 0 turns RING_LEVEL off. The stall counters clear on a write of any value. */
+#define KUL_RING_THRESHOLD_OFF 0u
 
 /* Queue depths */
 #define KUL_CMD_QUEUE_DEPTH  4u

@@ -30,6 +30,11 @@ module kul_regs
   input logic halted_i,
   input logic busy_i,
   input logic dma_error_i,
+  input logic slice_done_i,
+  input logic [31:0] slice_end_ptr_i,
+  input logic src_stall_i,
+  input logic ring_stall_i,
+  input logic win_stall_i,
   output logic ring_reset_o,
   output logic irq_o
 );
@@ -71,6 +76,12 @@ module kul_regs
   localparam reg_addr_t AddrDoneInfo = 12'h098;
   localparam reg_addr_t AddrPerfCycles = 12'h0A0;
   localparam reg_addr_t AddrPerfMbs = 12'h0A4;
+  localparam reg_addr_t AddrPerfSrcStall = 12'h0AC;
+  localparam reg_addr_t AddrPerfRingStall = 12'h0B0;
+  localparam reg_addr_t AddrPerfWinStall = 12'h0B4;
+  localparam reg_addr_t AddrRingThreshold = 12'h0C0;
+  localparam reg_addr_t AddrSliceEndPtr = 12'h0C4;
+  localparam reg_addr_t AddrSliceCount = 12'h0C8;
 
   // CTRL bits
   localparam int unsigned CtrlPush = 0;
@@ -83,7 +94,15 @@ module kul_regs
   localparam int unsigned IrqDmaError = 2;
   localparam int unsigned IrqCmdError = 3;
   localparam int unsigned IrqAborted = 4;
-  localparam int unsigned IrqCount = 5;
+  localparam int unsigned IrqSliceDone = 5;
+  localparam int unsigned IrqRingLevel = 6;
+  localparam int unsigned IrqCount = 7;
+
+  // Stall counters
+  localparam int unsigned StallSrc = 0;
+  localparam int unsigned StallRing = 1;
+  localparam int unsigned StallWin = 2;
+  localparam int unsigned NumStalls = 3;
 
   // ERROR bits
   localparam int unsigned ErrUnmapped = 0;
@@ -148,9 +167,16 @@ module kul_regs
   logic cmd_invalid_q;
   logic seq_differs_q;
   logic irq_q;
-  logic [31:0] perf_cycles_q;
-  logic [31:0] perf_mbs_q;
-  logic [MbAddrWidth-1:0] pic_mbs_q;
+
+  // Monitor outputs
+  logic [31:0] perf_cycles;
+  logic [31:0] perf_mbs;
+  logic [31:0] stall_count[NumStalls];
+  logic [31:0] ring_threshold;
+  logic [31:0] slice_end_ptr;
+  logic [15:0] slice_count;
+  logic level_event;
+  logic slice_event;
   logic stopping_q;
   logic stop_by_error_q;
   logic abort_seen_q;
@@ -172,6 +198,15 @@ module kul_regs
   done_rec_t done_in;
   logic [DoneCountWidth-1:0] done_count;
 
+  // A command starts a sequence when it is the first since reset or a stop, or when its
+  // sequence registers changed
+  frame_params_t push_frame;
+
+  always_comb begin
+    push_frame = frame_q;
+    push_frame.seq_start = idr_required_q || seq_differs_q;
+  end
+
   kul_fifo #(
     .data_t(cmd_t),
     .Depth (Cfg.cmd_depth)
@@ -181,7 +216,7 @@ module kul_regs
     .clear_i    (1'b0),
     .in_valid_i (cmd_push),
     .in_ready_o (cmd_room),
-    .in_data_i  ({seq_q, frame_q}),
+    .in_data_i  ({seq_q, push_frame}),
     .out_valid_o(cmd_valid_o),
     .out_ready_i(cmd_ready_i),
     .out_data_o (cmd_o),
@@ -326,7 +361,8 @@ module kul_regs
       AddrIrqStatus, AddrIrqEnable, AddrError, AddrPicSize, AddrSrcPitch, AddrRcCtrl,
           AddrBitrate, AddrCpbSize, AddrFrameRate, AddrSliceMax, AddrDeblock, AddrSrcLumaLo,
           AddrSrcLumaHi, AddrSrcChromaLo, AddrSrcChromaHi, AddrReconLo, AddrReconHi,
-          AddrRefLo, AddrRefHi, AddrFrameCtrl: begin
+          AddrRefLo, AddrRefHi, AddrFrameCtrl, AddrPerfSrcStall, AddrPerfRingStall,
+          AddrPerfWinStall, AddrRingThreshold: begin
         refuse = '0;
       end
       default: begin
@@ -342,7 +378,9 @@ module kul_regs
           AddrDeblock, AddrSrcLumaLo, AddrSrcLumaHi, AddrSrcChromaLo, AddrSrcChromaHi,
           AddrReconLo, AddrReconHi, AddrRefLo, AddrRefHi, AddrFrameCtrl, AddrRingBaseLo,
           AddrRingBaseHi, AddrRingSize, AddrRingWrPtr, AddrRingRdPtr, AddrDoneBytes,
-          AddrDoneOffset, AddrDoneInfo, AddrPerfCycles, AddrPerfMbs: begin
+          AddrDoneOffset, AddrDoneInfo, AddrPerfCycles, AddrPerfMbs, AddrPerfSrcStall,
+          AddrPerfRingStall, AddrPerfWinStall, AddrRingThreshold, AddrSliceEndPtr,
+          AddrSliceCount: begin
         read_error = 1'b0;
       end
       default: begin
@@ -438,8 +476,14 @@ module kul_regs
           rdata[1:0] = done_head.status;
         end
       end
-      AddrPerfCycles: rdata = perf_cycles_q;
-      AddrPerfMbs: rdata = perf_mbs_q;
+      AddrPerfCycles: rdata = perf_cycles;
+      AddrPerfMbs: rdata = perf_mbs;
+      AddrPerfSrcStall: rdata = stall_count[StallSrc];
+      AddrPerfRingStall: rdata = stall_count[StallRing];
+      AddrPerfWinStall: rdata = stall_count[StallWin];
+      AddrRingThreshold: rdata = ring_threshold;
+      AddrSliceEndPtr: rdata = slice_end_ptr;
+      AddrSliceCount: rdata[15:0] = slice_count;
       default: rdata = '0;
     endcase
   end
@@ -613,6 +657,8 @@ module kul_regs
     irq_event[IrqDmaError] = dma_error_i;
     irq_event[IrqCmdError] = slverr;
     irq_event[IrqAborted] = stop_record && abort_seen_q;
+    irq_event[IrqSliceDone] = slice_event;
+    irq_event[IrqRingLevel] = level_event;
   end
 
   assign irq_clear   = (wr_ok && (addr == AddrIrqStatus)) ? wdata[IrqCount-1:0] : '0;
@@ -632,32 +678,57 @@ module kul_regs
 
   assign irq_o = irq_q;
 
-  // Performance counters
+  // Counters, slice ends and ring level
   logic [MbAddrWidth-1:0] head_mbs;
   logic [9:0] head_width_mbs;
   logic [8:0] head_height_mbs;
+  logic [NumStalls-1:0] stall_taps;
+  logic [NumStalls-1:0] stall_clear;
 
   assign head_width_mbs = 10'((14'(cmd_o.seq.width) + 14'd15) >> 4);
   assign head_height_mbs = 9'((13'(cmd_o.seq.height) + 13'd15) >> 4);
   assign head_mbs = MbAddrWidth'(19'(head_width_mbs) * 19'(head_height_mbs));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      perf_cycles_q <= '0;
-      perf_mbs_q <= '0;
-      pic_mbs_q <= '0;
-    end else begin
-      if (busy_i) begin
-        perf_cycles_q <= perf_cycles_q + 32'd1;
-      end
-      if (cmd_pop) begin
-        pic_mbs_q <= head_mbs;
-      end
-      if (done_push && (done_i.status != DoneDiscarded)) begin
-        perf_mbs_q <= perf_mbs_q + 32'(pic_mbs_q);
-      end
-    end
+  always_comb begin
+    stall_taps = '0;
+    stall_taps[StallSrc] = src_stall_i;
+    stall_taps[StallRing] = ring_stall_i;
+    stall_taps[StallWin] = win_stall_i;
+    stall_clear = '0;
+    stall_clear[StallSrc] = wr_ok && (addr == AddrPerfSrcStall);
+    stall_clear[StallRing] = wr_ok && (addr == AddrPerfRingStall);
+    stall_clear[StallWin] = wr_ok && (addr == AddrPerfWinStall);
   end
+
+  kul_regs_monitor #(
+    .Cfg      (Cfg),
+    .NumStalls(NumStalls)
+  ) u_monitor (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .busy_i           (busy_i),
+    .pic_start_i      (cmd_pop),
+    .pic_mbs_i        (head_mbs),
+    .pic_end_i        (stop_record),
+    .stall_i          (stall_taps),
+    .stall_clear_i    (stall_clear),
+    .stall_count_o    (stall_count),
+    .perf_cycles_o    (perf_cycles),
+    .perf_mbs_o       (perf_mbs),
+    .ring_reset_i     (ring_config_wr),
+    .ring_wr_ptr_i    (ring_wr_ptr_i),
+    .ring_rd_ptr_i    (ring_rd_q),
+    .ring_size_i      (ring_size_q),
+    .threshold_write_i(wr_ok && (addr == AddrRingThreshold)),
+    .threshold_i      (wdata),
+    .threshold_o      (ring_threshold),
+    .level_event_o    (level_event),
+    .slice_done_i     (slice_done_i),
+    .slice_end_ptr_i  (slice_end_ptr_i),
+    .slice_end_ptr_o  (slice_end_ptr),
+    .slice_count_o    (slice_count),
+    .slice_event_o    (slice_event)
+  );
 
 `ifndef SYNTHESIS
   apb_enable_needs_select :

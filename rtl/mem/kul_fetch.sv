@@ -38,7 +38,8 @@ module kul_fetch
   output logic               out_valid_o,
   input  logic               out_ready_i,
   output mb_token_t          out_token_o,
-  output mb_beat_t           out_beat_o
+  output mb_beat_t           out_beat_o,
+  output logic               src_stall_o
 );
 
   localparam int NumBuffers = 2;
@@ -91,6 +92,8 @@ module kul_fetch
   logic token_stale;
   logic token_ends_group;
   logic free_after_q;
+  logic [12:0] token_rows_needed;
+  logic token_rows_ready;
 
   // Requests and tracking
   logic req_start;
@@ -155,6 +158,13 @@ module kul_fetch
   assign out_start = token_valid && !out_busy && !pic_start_i &&
       (token_stale || (token_hit && buffer_ready[head_q]));
   assign token_take = out_start;
+
+  // Source stall tap
+  assign token_rows_needed = ({1'b0, token.y, 4'd0} + 13'd16 > 13'(pic_i.cmd.seq.height)) ?
+      13'(pic_i.cmd.seq.height) : {1'b0, token.y, 4'd0} + 13'd16;
+  assign token_rows_ready = all_rows ||
+      ((tag_distance == '0) && (13'(src_rows_q) >= token_rows_needed));
+  assign src_stall_o = token_valid && !token_stale && !token_hit && !token_rows_ready;
 
   // Anything but the next group in fetch order restarts the fetch at the token
   always_comb begin
@@ -367,6 +377,9 @@ module kul_fetch
   reads_inside_rows : assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_start |-> rows_ready)
     else $error("kul_fetch: group started before its rows are in memory");
+  stall_holds_output : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      src_stall_o |-> !out_start)
+    else $error("kul_fetch: macroblock sent while its source rows are missing");
 `endif
 // verilog_format: on
 

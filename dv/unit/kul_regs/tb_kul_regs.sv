@@ -38,6 +38,12 @@ module tb_kul_regs;
   localparam logic [11:0] RegDoneInfo = 12'h098;
   localparam logic [11:0] RegPerfCycles = 12'h0A0;
   localparam logic [11:0] RegPerfMbs = 12'h0A4;
+  localparam logic [11:0] RegPerfSrcStall = 12'h0AC;
+  localparam logic [11:0] RegPerfRingStall = 12'h0B0;
+  localparam logic [11:0] RegPerfWinStall = 12'h0B4;
+  localparam logic [11:0] RegRingThreshold = 12'h0C0;
+  localparam logic [11:0] RegSliceEndPtr = 12'h0C4;
+  localparam logic [11:0] RegSliceCount = 12'h0C8;
 
   // Field bits
   localparam int unsigned CtrlPush = 0;
@@ -51,6 +57,8 @@ module tb_kul_regs;
   localparam int unsigned IrqDmaError = 2;
   localparam int unsigned IrqCmdError = 3;
   localparam int unsigned IrqAborted = 4;
+  localparam int unsigned IrqSliceDone = 5;
+  localparam int unsigned IrqRingLevel = 6;
   localparam int unsigned ErrUnmapped = 0;
   localparam int unsigned ErrQueueFull = 1;
   localparam int unsigned ErrInvalidCmd = 2;
@@ -66,7 +74,7 @@ module tb_kul_regs;
 
   // Read-write registers with their reset values and implemented bits
   reg_info_t rw_regs[] = '{
-      '{RegIrqEnable, 32'h0000_0000, 32'h0000_001F},
+      '{RegIrqEnable, 32'h0000_0000, 32'h0000_007F},
       '{RegPicSize, 32'h0000_0000, 32'h0FFF_1FFF},
       '{RegSrcPitch, 32'h0000_0000, 32'hFFFF_FFFF},
       '{RegRcCtrl, 32'h0433_0000, 32'h0F3F_3F01},
@@ -86,7 +94,8 @@ module tb_kul_regs;
       '{RegFrameCtrl, 32'h0000_1A00, 32'h000F_3F01},
       '{RegRingBaseLo, 32'h0000_0000, 32'hFFFF_FFFF},
       '{RegRingBaseHi, 32'h0000_0000, 32'h0000_00FF},
-      '{RegRingSize, 32'h0000_0000, 32'hFFFF_FFFF}
+      '{RegRingSize, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegRingThreshold, 32'h0000_0000, 32'hFFFF_FFFF}
   };
 
   // Read-only registers and their reset values (ring write pointer driven to 0)
@@ -98,8 +107,13 @@ module tb_kul_regs;
       '{RegDoneOffset, 32'h0000_0000, 32'hFFFF_FFFF},
       '{RegDoneInfo, 32'h0000_0000, 32'hFFFF_FFFF},
       '{RegPerfCycles, 32'h0000_0000, 32'hFFFF_FFFF},
-      '{RegPerfMbs, 32'h0000_0000, 32'hFFFF_FFFF}
+      '{RegPerfMbs, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegSliceEndPtr, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegSliceCount, 32'h0000_0000, 32'hFFFF_FFFF}
   };
+
+  // Stall counters, cleared by a write of any value
+  logic [11:0] stall_regs[3] = '{RegPerfSrcStall, RegPerfRingStall, RegPerfWinStall};
 
   logic [11:0] unmapped_addrs[] = '{
       12'h018,
@@ -137,6 +151,11 @@ module tb_kul_regs;
   logic halted = 1'b0;
   logic busy = 1'b0;
   logic dma_error = 1'b0;
+  logic slice_done = 1'b0;
+  logic [31:0] slice_end_ptr = '0;
+  logic src_stall = 1'b0;
+  logic ring_stall = 1'b0;
+  logic win_stall = 1'b0;
   logic ring_reset;
   logic irq;
 
@@ -162,6 +181,11 @@ module tb_kul_regs;
       .halted_i     (halted),
       .busy_i       (busy),
       .dma_error_i  (dma_error),
+      .slice_done_i   (slice_done),
+      .slice_end_ptr_i(slice_end_ptr),
+      .src_stall_i    (src_stall),
+      .ring_stall_i   (ring_stall),
+      .win_stall_i    (win_stall),
       .ring_reset_o (ring_reset),
       .irq_o        (irq)
   );
@@ -209,6 +233,11 @@ module tb_kul_regs;
       .halted_i     (1'b0),
       .busy_i       (1'b0),
       .dma_error_i  (1'b0),
+      .slice_done_i   (slice_done),
+      .slice_end_ptr_i(slice_end_ptr),
+      .src_stall_i    (src_stall),
+      .ring_stall_i   (ring_stall),
+      .win_stall_i    (win_stall),
       .ring_reset_o (),
       .irq_o        ()
   );
@@ -1292,6 +1321,521 @@ module tb_kul_regs;
     end_case("regs_intra_build");
   endtask
 
+  // Sequence start flag of pushed commands
+  task automatic expect_seq_start(bit want, string what);
+    cmd_t popped;
+    pop_cmd(popped);
+    expect_true(popped.frame.seq_start === want, $sformatf(
+                "%s: seq_start %b, expected %b", what, popped.frame.seq_start, want));
+  endtask
+
+  task automatic write_frame_ctrl(bit idr, logic [3:0] tag = 4'd0);
+    write_reg(RegFrameCtrl, {12'h0, tag, 2'b00, 6'd26, 7'h0, idr});
+  endtask
+
+  task automatic test_seq_start();
+    bad_field_t changes[] = '{
+        '{RegPicSize, {4'h0, 12'd144, 3'h0, 13'd160}, "PIC_SIZE"},
+        '{RegSrcPitch, {16'd256, 16'd256}, "SRC_PITCH"},
+        '{RegRcCtrl, {4'h0, 4'd5, 2'h0, 6'd51, 2'h0, 6'd0, 7'h0, 1'b0}, "RC_CTRL"},
+        '{RegBitrate, 32'd3_000_000, "BITRATE"},
+        '{RegCpbSize, 32'd2_000_000, "CPB_SIZE"},
+        '{RegFrameRate, {16'd1, 16'd25}, "FRAME_RATE"},
+        '{RegSliceMax, 32'd640, "SLICE_MAX"},
+        '{RegDeblock, 32'h0000_0001, "DEBLOCK"}
+    };
+    bad_field_t restore[] = '{
+        '{RegPicSize, {4'h0, 12'd144, 3'h0, 13'd176}, "PIC_SIZE"},
+        '{RegSrcPitch, {16'd256, 16'd192}, "SRC_PITCH"},
+        '{RegRcCtrl, {4'h0, 4'd4, 2'h0, 6'd51, 2'h0, 6'd0, 7'h0, 1'b0}, "RC_CTRL"},
+        '{RegBitrate, 32'd1_000_000, "BITRATE"},
+        '{RegCpbSize, 32'd1_000_000, "CPB_SIZE"},
+        '{RegFrameRate, {16'd1, 16'd30}, "FRAME_RATE"},
+        '{RegSliceMax, 32'd0, "SLICE_MAX"},
+        '{RegDeblock, 32'h0000_0000, "DEBLOCK"}
+    };
+    begin_case();
+
+    // First command after reset, then commands of the same sequence
+    apply_reset();
+    program_valid(1'b1);
+    push();
+    expect_seq_start(1'b1, "first IDR after reset");
+    write_frame_ctrl(1'b0, 4'd1);
+    push();
+    expect_seq_start(1'b0, "P in the sequence");
+    write_frame_ctrl(1'b1, 4'd2);
+    push();
+    expect_seq_start(1'b0, "IDR with the same sequence");
+    write_reg(RegSrcLumaLo, 32'h0060_0000);
+    write_frame_ctrl(1'b0, 4'd3);
+    push();
+    expect_seq_start(1'b0, "P after a picture register change");
+
+    // Every sequence register alone starts a sequence, and so does changing it back
+    foreach (changes[i]) begin
+      write_reg(changes[i].addr, changes[i].value);
+      write_frame_ctrl(1'b1);
+      push();
+      expect_seq_start(1'b1, {"IDR with a new ", changes[i].what});
+      write_frame_ctrl(1'b0);
+      push();
+      expect_seq_start(1'b0, {"P after the new ", changes[i].what});
+      write_reg(restore[i].addr, restore[i].value);
+      write_frame_ctrl(1'b1);
+      push();
+      expect_seq_start(1'b1, {"IDR with ", changes[i].what, " changed back"});
+    end
+
+    // A register written and restored before the push changes nothing
+    write_reg(RegBitrate, 32'd4_000_000);
+    write_reg(RegBitrate, 32'd1_000_000);
+    write_frame_ctrl(1'b1);
+    push();
+    expect_seq_start(1'b0, "sequence register restored before the push");
+
+    // Refused pushes are not accepted commands
+    clear_flags();
+    write_reg(RegFrameRate, {16'd1, 16'd25});
+    write_frame_ctrl(1'b0);
+    push(1'b1);
+    expect_error_bits(32'(1) << ErrSeqChange, "P with a new frame rate");
+    write_frame_ctrl(1'b1);
+    push();
+    expect_seq_start(1'b1, "IDR after a refused P of the new sequence");
+    clear_flags();
+    write_reg(RegPicSize, {4'h0, 12'd144, 3'h0, 13'd175});
+    push(1'b1);
+    expect_error_bits(32'(1) << ErrInvalidCmd, "invalid IDR");
+    write_reg(RegPicSize, {4'h0, 12'd144, 3'h0, 13'd176});
+    write_frame_ctrl(1'b0);
+    push();
+    expect_seq_start(1'b0, "P after a refused invalid IDR");
+    clear_flags();
+
+    // After an abort while idle
+    write_reg(RegCtrl, 32'(1) << CtrlAbort);
+    write_reg(RegCtrl, 32'(1) << CtrlResume);
+    write_frame_ctrl(1'b1);
+    push();
+    expect_seq_start(1'b1, "IDR after an abort while idle");
+    write_frame_ctrl(1'b0);
+    push();
+    expect_seq_start(1'b0, "P after that IDR");
+
+    // After a stopped picture
+    write_frame_ctrl(1'b1);
+    push();
+    expect_seq_start(1'b0, "IDR before the stop");
+    @(negedge clk);
+    busy = 1'b1;
+    write_reg(RegCtrl, 32'(1) << CtrlAbort);
+    push_done(make_done(0, DoneAborted));
+    @(negedge clk);
+    busy   = 1'b0;
+    halted = 1'b1;
+    write_reg(RegCtrl, 32'(1) << CtrlResume);
+    @(negedge clk);
+    halted = 1'b0;
+    push();
+    expect_seq_start(1'b1, "IDR after a stopped picture");
+
+    // After an AXI error record
+    @(negedge clk);
+    busy = 1'b1;
+    dma_error = 1'b1;
+    @(negedge clk);
+    dma_error = 1'b0;
+    push_done(make_done(1, DoneError));
+    @(negedge clk);
+    busy = 1'b0;
+    push();
+    expect_seq_start(1'b1, "IDR after an error record");
+    begin
+      logic [31:0] data;
+      read_reg(RegDoneInfo, data);
+      read_reg(RegDoneInfo, data);
+    end
+    clear_flags();
+
+    // Intra build: first command after reset, the same sequence, a new sequence
+    intra_write(RegPicSize, {4'h0, 12'd144, 3'h0, 13'd176});
+    intra_write(RegFrameCtrl, {12'h0, 4'd0, 2'b00, 6'd26, 7'h0, 1'b1});
+    intra_write(RegCtrl, 32'(1) << CtrlPush);
+    expect_true(intra_cmd_valid && intra_cmd.frame.seq_start, "intra: first command");
+    intra_pop();
+    intra_write(RegCtrl, 32'(1) << CtrlPush);
+    expect_true(intra_cmd_valid && !intra_cmd.frame.seq_start, "intra: same sequence");
+    intra_pop();
+    intra_write(RegPicSize, {4'h0, 12'd144, 3'h0, 13'd160});
+    intra_write(RegCtrl, 32'(1) << CtrlPush);
+    expect_true(intra_cmd_valid && intra_cmd.frame.seq_start, "intra: new width");
+    intra_pop();
+    end_case("regs_seq_start");
+  endtask
+
+  // One slice end from the bitstream side
+  task automatic pulse_slice_done(logic [31:0] end_ptr);
+    @(negedge clk);
+    slice_done = 1'b1;
+    slice_end_ptr = end_ptr;
+    @(negedge clk);
+    slice_done = 1'b0;
+    slice_end_ptr = 32'hDEAD_BEEF;
+  endtask
+
+  task automatic test_slice_done();
+    logic slverr;
+    cmd_t popped;
+    begin_case();
+    apply_reset();
+    expect_reg(RegSliceEndPtr, 32'h0, '1, "SLICE_END_PTR reset");
+    expect_reg(RegSliceCount, 32'h0, '1, "SLICE_COUNT reset");
+    write_reg(RegIrqEnable, 32'(1) << IrqSliceDone);
+    program_valid(1'b1);
+    push();
+    pop_cmd(popped);
+
+    // Each slice end sets the bit, takes its pointer and counts
+    pulse_slice_done(32'h0000_0123);
+    @(negedge clk);
+    expect_true(irq, "SLICE_DONE raises irq_o");
+    expect_reg(RegIrqStatus, 32'(1) << IrqSliceDone, '1, "SLICE_DONE set");
+    expect_reg(RegSliceEndPtr, 32'h0000_0123, '1, "first slice end");
+    expect_reg(RegSliceCount, 32'd1, '1, "one slice");
+    pulse_slice_done(32'h0000_0456);
+    pulse_slice_done(32'h0001_0789);
+    expect_reg(RegSliceEndPtr, 32'h0001_0789, '1, "latest slice end");
+    expect_reg(RegSliceCount, 32'd3, '1, "three slices");
+    write_reg(RegIrqStatus, 32'(1) << IrqSliceDone);
+    expect_reg(RegIrqStatus, 32'h0, '1, "SLICE_DONE cleared");
+    @(negedge clk);
+    expect_true(!irq, "irq_o low after the clear");
+
+    // A slice end meeting its clear keeps the bit and still counts
+    fork
+      u_apb.write(RegIrqStatus, 32'(1) << IrqSliceDone, slverr);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        slice_done = 1'b1;
+        slice_end_ptr = 32'h0000_0ABC;
+        @(negedge clk);
+        slice_done = 1'b0;
+      end
+    join
+    expect_reg(RegIrqStatus, 32'(1) << IrqSliceDone, '1, "SLICE_DONE survives its clear");
+    expect_reg(RegSliceEndPtr, 32'h0000_0ABC, '1, "slice end beside the clear");
+    expect_reg(RegSliceCount, 32'd4, '1, "slice beside the clear counted");
+
+    // The next picture restarts the count and keeps the pointer
+    write_frame_ctrl(1'b0, 4'd1);
+    push();
+    expect_reg(RegSliceCount, 32'd4, '1, "count kept while the command waits");
+    pop_cmd(popped);
+    expect_reg(RegSliceCount, 32'd0, '1, "count restarts at the pop");
+    expect_reg(RegSliceEndPtr, 32'h0000_0ABC, '1, "pointer kept at the pop");
+    pulse_slice_done(32'h0000_0C00);
+    pulse_slice_done(32'h0000_0D00);
+    expect_reg(RegSliceCount, 32'd2, '1, "two slices in the second picture");
+
+    // A slice end at the edge of the pop counts in the new picture
+    write_frame_ctrl(1'b0, 4'd2);
+    push();
+    @(negedge clk);
+    cmd_ready = 1'b1;
+    slice_done = 1'b1;
+    slice_end_ptr = 32'h0000_0E00;
+    @(posedge clk);
+    expect_true(cmd_valid, "command popped with the slice end");
+    @(negedge clk);
+    cmd_ready = 1'b0;
+    slice_done = 1'b0;
+    expect_reg(RegSliceCount, 32'd1, '1, "slice end beside the pop");
+    expect_reg(RegSliceEndPtr, 32'h0000_0E00, '1, "pointer of the slice beside the pop");
+
+    // Both registers are read-only
+    clear_flags();
+    write_reg(RegSliceEndPtr, 32'h1234_5678, 1'b1);
+    expect_error_bits(32'(1) << ErrUnmapped, "SLICE_END_PTR write");
+    clear_flags();
+    write_reg(RegSliceCount, 32'h0000_0009, 1'b1);
+    expect_error_bits(32'(1) << ErrUnmapped, "SLICE_COUNT write");
+    expect_reg(RegSliceEndPtr, 32'h0000_0E00, '1, "SLICE_END_PTR kept");
+    expect_reg(RegSliceCount, 32'd1, '1, "SLICE_COUNT kept");
+
+    // A ring configuration write clears the pointer, not the count
+    write_reg(RegRingSize, 32'h0000_4000);
+    expect_reg(RegSliceEndPtr, 32'h0, '1, "SLICE_END_PTR after a ring write");
+    expect_reg(RegSliceCount, 32'd1, '1, "SLICE_COUNT after a ring write");
+    clear_flags();
+    end_case("regs_slice_done");
+  endtask
+
+  // RING_LEVEL through irq_o, with only that bit enabled
+  task automatic expect_level_bit(bit want, string what);
+    repeat (6) @(negedge clk);
+    expect_true(irq === want, $sformatf("%s: irq_o %b, expected %b", what, irq, want));
+    expect_reg(RegIrqStatus, want ? 32'(1) << IrqRingLevel : 32'h0, '1, what);
+  endtask
+
+  task automatic test_ring_level();
+    logic slverr;
+    begin_case();
+    apply_reset();
+    write_reg(RegIrqEnable, 32'(1) << IrqRingLevel);
+    write_reg(RegRingSize, 32'h0000_1000);
+    @(negedge clk);
+    ring_wr_ptr = 32'h0000_0800;
+    expect_level_bit(1'b0, "threshold 0 never sets");
+
+    // Threshold written above the level
+    write_reg(RegRingThreshold, 32'h0000_0900);
+    expect_reg(RegRingThreshold, 32'h0000_0900, '1, "RING_THRESHOLD");
+    expect_level_bit(1'b0, "threshold above the level");
+    @(negedge clk);
+    ring_wr_ptr = 32'h0000_08FF;
+    expect_level_bit(1'b0, "one byte below the threshold");
+
+    // The level reaches the threshold: the bit sets at the third edge, irq_o one later
+    @(negedge clk);
+    ring_wr_ptr = 32'h0000_0900;
+    repeat (3) @(negedge clk);
+    expect_true(!irq, "irq_o low three edges after the pointer");
+    @(negedge clk);
+    expect_true(irq, "irq_o high four edges after the pointer");
+    expect_reg(RegIrqStatus, 32'(1) << IrqRingLevel, '1, "RING_LEVEL set at the threshold");
+
+    // Once per crossing
+    write_reg(RegIrqStatus, 32'(1) << IrqRingLevel);
+    expect_level_bit(1'b0, "cleared while above");
+    @(negedge clk);
+    ring_wr_ptr = 32'h0000_0A00;
+    expect_level_bit(1'b0, "level grows without a new crossing");
+    write_reg(RegRingRdPtr, 32'h0000_0200);
+    expect_level_bit(1'b0, "level back below");
+    @(negedge clk);
+    ring_wr_ptr = 32'h0000_0B00;
+    expect_level_bit(1'b1, "second crossing");
+    write_reg(RegIrqStatus, 32'(1) << IrqRingLevel);
+
+    // Level across the end of the ring: (0x080 - 0xF00) mod 0x1000 = 0x180
+    write_reg(RegRingRdPtr, 32'h0000_0F00);
+    @(negedge clk);
+    ring_wr_ptr = 32'h0000_0080;
+    write_reg(RegRingThreshold, 32'h0000_0181);
+    expect_level_bit(1'b0, "wrapped level one below the threshold");
+
+    // A threshold written at the level sets the bit one edge after the write
+    write_reg(RegRingThreshold, 32'h0000_0180);
+    expect_true(!irq, "irq_o low when the threshold write ends");
+    @(negedge clk);
+    expect_true(!irq, "irq_o low one edge later");
+    @(negedge clk);
+    expect_true(irq, "irq_o high two edges later");
+    expect_level_bit(1'b1, "threshold written at the wrapped level");
+
+    // Written again below the level while the bit is clear, it sets again
+    write_reg(RegIrqStatus, 32'(1) << IrqRingLevel);
+    expect_level_bit(1'b0, "cleared above the threshold");
+    write_reg(RegRingThreshold, 32'h0000_0100);
+    expect_level_bit(1'b1, "threshold lowered under the level re-arms");
+    write_reg(RegIrqStatus, 32'(1) << IrqRingLevel);
+
+    // A threshold of RING_SIZE is never reached by a full ring
+    write_reg(RegRingThreshold, 32'h0000_1000);
+    write_reg(RegRingRdPtr, 32'h0000_0000);
+    @(negedge clk);
+    ring_wr_ptr = 32'h0000_0FFF;
+    expect_level_bit(1'b0, "full ring under a threshold of RING_SIZE");
+    write_reg(RegRingThreshold, 32'h0000_0FFF);
+    expect_level_bit(1'b1, "full ring at RING_SIZE - 1");
+    write_reg(RegIrqStatus, 32'(1) << IrqRingLevel);
+
+    // A crossing at the edge of its clear keeps the bit
+    @(negedge clk);
+    ring_wr_ptr = 32'h0000_0100;
+    write_reg(RegRingThreshold, 32'h0000_0800);
+    expect_level_bit(1'b0, "below again");
+    @(negedge clk);
+    ring_wr_ptr = 32'h0000_0900;
+    u_apb.write(RegIrqStatus, 32'(1) << IrqRingLevel, slverr);
+    expect_level_bit(1'b1, "RING_LEVEL survives its clear");
+    write_reg(RegIrqStatus, 32'(1) << IrqRingLevel);
+
+    // One cycle later the clear wins
+    @(negedge clk);
+    ring_wr_ptr = 32'h0000_0100;
+    expect_level_bit(1'b0, "below once more");
+    @(negedge clk);
+    ring_wr_ptr = 32'h0000_0900;
+    @(negedge clk);
+    u_apb.write(RegIrqStatus, 32'(1) << IrqRingLevel, slverr);
+    expect_level_bit(1'b0, "clear after the crossing");
+
+    // Threshold 0 turns the interrupt off
+    write_reg(RegRingThreshold, 32'h0);
+    @(negedge clk);
+    ring_wr_ptr = 32'h0000_0100;
+    repeat (6) @(negedge clk);
+    ring_wr_ptr = 32'h0000_0F00;
+    expect_level_bit(1'b0, "threshold 0");
+    @(negedge clk);
+    ring_wr_ptr = '0;
+    clear_flags();
+    write_reg(RegIrqEnable, 32'h0);
+    end_case("regs_ring_level");
+  endtask
+
+  // Stall taps are driven at the falling edge, so each high stretch is whole cycles
+  task automatic stall_for(int unsigned which, int unsigned cycles);
+    @(negedge clk);
+    case (which)
+      0: src_stall = 1'b1;
+      1: ring_stall = 1'b1;
+      default: win_stall = 1'b1;
+    endcase
+    repeat (cycles) @(negedge clk);
+    src_stall  = 1'b0;
+    ring_stall = 1'b0;
+    win_stall  = 1'b0;
+  endtask
+
+  task automatic set_stall(int unsigned which, logic value);
+    case (which)
+      0: src_stall = value;
+      1: ring_stall = value;
+      default: win_stall = value;
+    endcase
+  endtask
+
+  task automatic test_stall_counters();
+    int unsigned expected[3] = '{0, 0, 0};
+    logic [31:0] data;
+    logic slverr;
+    begin_case();
+    apply_reset();
+    foreach (stall_regs[i]) expect_reg(stall_regs[i], 32'h0, '1, "stall counter reset");
+
+    // Each counter counts its own tap, whatever BUSY says
+    for (int round = 0; round < 2; round++) begin
+      for (int unsigned i = 0; i < 3; i++) begin
+        @(negedge clk);
+        busy = (round == 1);
+        stall_for(i, 17 + 5 * i + round);
+        expected[i] += 17 + 5 * i + round;
+        foreach (stall_regs[j]) begin
+          expect_reg(stall_regs[j], expected[j], '1, $sformatf("counter %0d after tap %0d", j, i));
+        end
+      end
+    end
+    @(negedge clk);
+    busy = 1'b0;
+
+    // A read sees stalls up to two cycles before its setup phase
+    for (int unsigned i = 0; i < 3; i++) begin
+      @(negedge clk);
+      set_stall(i, 1'b1);
+      fork
+        u_apb.read(stall_regs[i], data, slverr);
+        begin
+          @(negedge clk);
+          set_stall(i, 1'b0);
+        end
+      join
+      expect_true(data == expected[i], $sformatf(
+                  "counter %0d misses the stall just before the setup phase: %0d", i, data));
+      expected[i]++;
+      expect_reg(stall_regs[i], expected[i], '1, "stall before the setup phase, next read");
+      @(negedge clk);
+      set_stall(i, 1'b1);
+      @(negedge clk);
+      set_stall(i, 1'b0);
+      read_reg(stall_regs[i], data);
+      expected[i]++;
+      expect_true(data == expected[i], $sformatf(
+                  "counter %0d has the stall two cycles before the setup phase: %0d", i, data));
+    end
+
+    // A write of any value clears only its own counter
+    for (int unsigned i = 0; i < 3; i++) begin
+      write_reg(stall_regs[i], 32'h5A5A_0000 + i);
+      expected[i] = 0;
+      foreach (stall_regs[j]) expect_reg(stall_regs[j], expected[j], '1, "after a clear");
+    end
+    expect_error_bits(32'h0, "stall counter writes are no error");
+
+    // A clear keeps the stall of its access phase and drops the one before it
+    for (int unsigned i = 0; i < 3; i++) begin
+      stall_for(i, 4);
+      fork
+        u_apb.write(stall_regs[i], 32'h0, slverr);
+        begin
+          @(negedge clk);
+          @(negedge clk);
+          set_stall(i, 1'b1);
+          @(negedge clk);
+          set_stall(i, 1'b0);
+        end
+      join
+      expect_reg(stall_regs[i], 32'd1, '1, "stall in the access phase of the clear");
+      fork
+        u_apb.write(stall_regs[i], 32'h0, slverr);
+        begin
+          @(negedge clk);
+          set_stall(i, 1'b1);
+          @(negedge clk);
+          set_stall(i, 1'b0);
+        end
+      join
+      expect_reg(stall_regs[i], 32'd0, '1, "stall in the setup phase of the clear");
+    end
+
+    // Wrap at 32 bits, from a value placed just below the top
+    for (int unsigned i = 0; i < 3; i++) begin
+      @(negedge clk);
+      u_dut.u_monitor.stall_count_q[i] = 32'hFFFF_FFFE;
+      stall_for(i, 3);
+      expect_reg(stall_regs[i], 32'h0000_0001, '1, "counter wraps");
+      write_reg(stall_regs[i], 32'hFFFF_FFFF);
+      expect_reg(stall_regs[i], 32'h0, '1, "cleared after the wrap");
+    end
+    end_case("regs_stall_counters");
+  endtask
+
+  // The intra build keeps none of the new registers
+  task automatic test_intra_new_regs();
+    logic [11:0] zero_regs[] = '{RegPerfSrcStall, RegPerfRingStall, RegPerfWinStall,
+                                  RegRingThreshold, RegSliceEndPtr, RegSliceCount};
+    begin_case();
+    apply_reset();
+    intra_write(RegRingSize, 32'h0000_0100);
+    intra_write(RegRingRdPtr, 32'h0000_0010);
+    intra_write(RegRingThreshold, 32'h0000_0010);
+    intra_write(RegIrqEnable, 32'h0000_0060);
+    intra_expect(RegIrqEnable, 32'h0000_0060, "SLICE_DONE and RING_LEVEL enables");
+    pulse_slice_done(32'h0000_0040);
+    stall_for(0, 5);
+    stall_for(1, 5);
+    stall_for(2, 5);
+    repeat (6) @(negedge clk);
+    foreach (zero_regs[i]) intra_expect(zero_regs[i], 32'h0, "new register reads 0");
+    intra_expect(RegIrqStatus, 32'h0, "no slice or level event");
+    intra_write(RegPerfSrcStall, 32'h1);
+    intra_write(RegSliceEndPtr, 32'h1, 1'b1);
+    intra_write(RegSliceCount, 32'h1, 1'b1);
+    intra_expect(RegError, 32'(1) << ErrUnmapped, "read-only slice registers");
+    intra_write(RegError, 32'hFFFF_FFFF);
+    intra_write(RegIrqStatus, 32'hFFFF_FFFF);
+    intra_write(RegIrqEnable, 32'h0);
+
+    // The frame encoder saw the same taps
+    expect_reg(RegSliceCount, 32'd1, '1, "frame encoder counted the slice");
+    expect_reg(RegPerfWinStall, 32'd5, '1, "frame encoder counted the window stall");
+    clear_flags();
+    end_case("regs_intra_new_regs");
+  endtask
+
   // Reset asserted in the middle of an access, with both queues holding entries
   task automatic test_reset_mid_traffic();
     logic [31:0] data;
@@ -1349,6 +1893,11 @@ module tb_kul_regs;
     test_perf();
     test_perf_mbs();
     test_intra_build();
+    test_seq_start();
+    test_slice_done();
+    test_ring_level();
+    test_stall_counters();
+    test_intra_new_regs();
     test_reset_mid_traffic();
     begin_case();
     expect_true(u_apb_checker.errors == 0 && u_apb.errors == 0 && u_apb_intra.errors == 0,
