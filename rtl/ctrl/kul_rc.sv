@@ -1,6 +1,7 @@
 // Rate control with the CPB model of a CBR hypothetical reference decoder. A picture
-// state machine sets the sequence state at an IDR picture, derives the target and QP of
-// each picture, and afterwards takes its bits, sizes the filler and averages the QP.
+// state machine sets the sequence state at the command that starts a sequence and carries
+// it across later IDR pictures, derives the target, QP and buffering delay of each
+// picture, and afterwards takes its bits, sizes the filler and averages the QP.
 // The macroblock QPs and the forcing rule come from kul_rc_mb. Wide products and
 // quotients share one sequential multiplier and one shift-subtract divider.
 module kul_rc
@@ -98,6 +99,7 @@ module kul_rc
   logic op_started_q;
   logic rc_on;
   logic first_pic_q;
+  logic seq_valid_q;
   logic pic_ready_q;
   logic seq_ready_q;
   logic bits_pending_q;
@@ -123,6 +125,8 @@ module kul_rc
   qp_t qp_pic_q;
   qp_t avg_prev_q;
   logic signed [2:0] adjust_prev_q;
+  qp_t avg_idr_q;
+  logic signed [2:0] adjust_idr_q;
   full_t bits_over_q;
   full_t excess_q;
   logic [31:0] filler_q;
@@ -206,7 +210,7 @@ module kul_rc
       end
       RcMulDelay: begin
         mul_start = !op_started_q;
-        mul_a = 64'(pic_i.cmd.seq.cpb_size >> 1);
+        mul_a = (full_q > 0) ? 64'(full_q) : '0;
         mul_b = DelayClock;
       end
       RcDivDelay: begin
@@ -250,6 +254,7 @@ module kul_rc
       state_q <= RcIdle;
       op_started_q <= 1'b0;
       first_pic_q <= 1'b1;
+      seq_valid_q <= 1'b0;
       pic_ready_q <= 1'b0;
       seq_ready_q <= 1'b0;
       bits_pending_q <= 1'b0;
@@ -271,6 +276,8 @@ module kul_rc
       qp_pic_q <= '0;
       avg_prev_q <= '0;
       adjust_prev_q <= '0;
+      avg_idr_q <= '0;
+      adjust_idr_q <= '0;
       bits_over_q <= '0;
       excess_q <= '0;
       filler_q <= '0;
@@ -296,12 +303,21 @@ module kul_rc
         bits_pending_q <= 1'b0;
         underflow_q <= 1'b0;
         pic_ready_q <= !rc_on;
-        first_pic_q <= !pic_i.p_pic;
+        first_pic_q <= pic_i.cmd.frame.seq_start;
         if (!pic_i.p_pic) begin
           seq_ready_q <= 1'b0;
-          state_q <= rc_on ? RcMulRate : RcDivRecip;
+        end
+        if (pic_i.cmd.frame.seq_start) begin
+          seq_valid_q <= 1'b1;
+        end
+
+        // Only a sequence start sets the rate state, and every other picture rises first
+        if (!rc_on) begin
+          state_q <= pic_i.p_pic ? RcRun : RcDivRecip;
+        end else if (pic_i.cmd.frame.seq_start) begin
+          state_q <= RcMulRate;
         end else begin
-          state_q <= rc_on ? RcWrap : RcRun;
+          state_q <= RcWrap;
         end
       end else begin
         case (state_q)
@@ -325,6 +341,8 @@ module kul_rc
             if (op_done) begin
               recip_q <= recip_t'(div_quotient) + recip_t'(div_remainder != '0);
               if (rc_on) begin
+                full_q  <= half_cpb;
+                acc_q   <= '0;
                 state_q <= RcMulDelay;
               end else begin
                 seq_ready_q <= 1'b1;
@@ -342,8 +360,6 @@ module kul_rc
             if (op_done) begin
               init_delay_q <= (div_quotient > 48'(MaxDelay)) ? 24'(MaxDelay) : div_quotient[23:0];
               seq_ready_q <= 1'b1;
-              full_q <= half_cpb;
-              acc_q <= '0;
               state_q <= RcOffset;
             end
           end
@@ -357,7 +373,7 @@ module kul_rc
           end
           RcRise: begin
             full_q  <= full_q + full_t'(frame_bits_q) + full_t'(wrap_q);
-            state_q <= RcOffset;
+            state_q <= pic_i.p_pic ? RcOffset : RcMulDelay;
           end
 
           // Picture target
@@ -381,15 +397,24 @@ module kul_rc
             end
           end
           RcPicQp: begin
+            // An IDR picture inside a sequence follows the previous IDR picture
             if (first_pic_q) begin
               qp_pic_q <= pic_i.cmd.frame.qp;
+            end else if (pic_i.p_pic) begin
+              qp_pic_q <= clip_qp(
+                $signed(
+                  {2'b00, avg_prev_q}
+                ) + 8'(adjust_prev_q),
+                pic_i.cmd.seq.qp_min,
+                pic_i.cmd.seq.qp_max
+              );
             end else begin
               qp_pic_q <= clip_qp(
-                  $signed(
-                      {2'b00, avg_prev_q}
-                  ) + 8'(adjust_prev_q),
-                  pic_i.cmd.seq.qp_min,
-                  pic_i.cmd.seq.qp_max
+                $signed(
+                  {2'b00, avg_idr_q}
+                ) + 8'(adjust_idr_q),
+                pic_i.cmd.seq.qp_min,
+                pic_i.cmd.seq.qp_max
               );
             end
             pic_ready_q <= 1'b1;
@@ -447,6 +472,10 @@ module kul_rc
           end
           RcReport: begin
             avg_prev_q <= avg_qp_q;
+            if (!pic_i.p_pic) begin
+              avg_idr_q <= avg_qp_q;
+              adjust_idr_q <= adjust_prev_q;
+            end
             first_pic_q <= 1'b0;
             filler_valid_q <= 1'b1;
             if (!rc_on) begin
@@ -482,6 +511,8 @@ module kul_rc
     .pic_start_i   (pic_start_i),
     .rc_on_i       (rc_on),
     .num_mbs_i     (pic_i.num_mbs),
+    .rows_i        (pic_i.height_mbs),
+    .slice_max_i   (pic_i.cmd.seq.slice_max_bytes),
     .frame_qp_i    (pic_i.cmd.frame.qp),
     .qp_min_i      (pic_i.cmd.seq.qp_min),
     .qp_max_i      (pic_i.cmd.seq.qp_max),
@@ -516,6 +547,18 @@ module kul_rc
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == RcFiller) && (excess_q > 0) |-> (excess_bytes >>> 32) == 0)
   else $error("kul_rc: filler size beyond 32 bits, frame bits out of range");
+  sequence_starts_at_idr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pic_start_i && pic_i.cmd.frame.seq_start |-> !pic_i.p_pic)
+  else $error("kul_rc: sequence start on a P picture");
+  sequence_before_idr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pic_start_i && rc_on |-> pic_i.cmd.frame.seq_start || seq_valid_q)
+  else $error("kul_rc: picture without a started sequence");
+  fullness_at_most_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == RcMulDelay |-> full_q <= half_cpb)
+  else $error("kul_rc: fullness above half the CPB at a buffering period");
   bits_after_picture :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pic_bits_valid_i |-> pic_ready_q)
   else $error("kul_rc: picture bits before the picture QP");

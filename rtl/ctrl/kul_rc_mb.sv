@@ -13,17 +13,19 @@ module kul_rc_mb
   input  logic                          rst_ni,
   input  logic                          pic_start_i,
   input  logic                          rc_on_i,
-  input  logic               [15:0]     num_mbs_i,
+  input  logic        [           15:0] num_mbs_i,
+  input  logic        [            8:0] rows_i,
+  input  logic        [           15:0] slice_max_i,
   input  qp_t                           frame_qp_i,
   input  qp_t                           qp_min_i,
   input  qp_t                           qp_max_i,
-  input  logic               [ 3:0]     qp_step_i,
+  input  logic        [            3:0] qp_step_i,
   input  logic                          pic_ready_i,
   input  qp_t                           qp_pic_i,
-  input  logic               [ 5:0]     target_len_i,
-  input  logic               [TargetWidth-1:0] mb_target_i,
+  input  logic        [            5:0] target_len_i,
+  input  logic        [TargetWidth-1:0] mb_target_i,
   input  logic                          limit_load_i,
-  input  logic signed        [FullWidth-1:0] full_i,
+  input  logic signed [  FullWidth-1:0] full_i,
   input  logic                          qp_req_valid_i,
   output logic                          qp_req_ready_o,
   input  rc_qp_req_t                    qp_req_i,
@@ -35,31 +37,42 @@ module kul_rc_mb
   // verilator lint_off UNUSEDSIGNAL
   input  commit_t                       commit_i,
   // verilator lint_on UNUSEDSIGNAL
-  output logic               [SumQpWidth-1:0] sum_qp_o
+  output logic        [ SumQpWidth-1:0] sum_qp_o
 );
 
   localparam int unsigned Lag = Cfg.rc_lag;
   localparam int unsigned TableDepth = 2 * Lag;
   localparam int unsigned SlotWidth = $clog2(TableDepth);
 
-  // Underflow bound terms: bits in flight per lagging macroblock, bits of a forced
-  // macroblock and the picture's fixed overhead
-  localparam int unsigned ForceNeedWidth = 35;
-  localparam int unsigned ForceLimitWidth = ForceNeedWidth + 1;
+  // Underflow bound terms
+  localparam int unsigned ForceNeedWidth = 48;
+  localparam int unsigned ForceBaseWidth = 34;
+  localparam int unsigned ForceLimitWidth = ForceNeedWidth + 3;
   localparam int unsigned ForceInFlightBits = 3300;
   localparam int unsigned ForceTailShift = 4;
   localparam int unsigned ForceOverheadBits = 1024;
+  localparam int unsigned SliceHeaderShift = 8;
+  localparam int unsigned ForcedSliceShift = 7;
+  localparam int unsigned SliceSpare = 2;
 
   typedef logic signed [FullWidth-1:0] full_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [ForceNeedWidth-1:0] need_t;
+  typedef logic [ForceNeedWidth+1:0] need3_t;
+  typedef logic [ForceBaseWidth-1:0] base_t;
+  typedef logic [ForceBaseWidth+3:0] base9_t;
   typedef logic signed [ForceLimitWidth-1:0] force_limit_t;
+  typedef logic [4:0] shift_t;
+  typedef logic [$clog2(Lag):0] in_flight_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     MbIdle,
     MbWait,
     MbDiff,
     MbShift,
+    MbSlices,
+    MbNeed,
+    MbTriple,
     MbClip,
     MbOut
   } mb_state_e;
@@ -76,8 +89,19 @@ module kul_rc_mb
   // Twice the fullness, saturated to the range that three times a need can reach
   function automatic force_limit_t force_limit(input full_t fullness);
     if (fullness < 0) return '1;
-    if ((fullness >>> (ForceNeedWidth - 1)) != 0) return {1'b0, {ForceNeedWidth{1'b1}}};
+    if ((fullness >>> (ForceNeedWidth + 1)) != 0) return {1'b0, {(ForceLimitWidth - 1) {1'b1}}};
     return force_limit_t'(fullness <<< 1);
+  endfunction
+
+  function automatic shift_t bitlen16(input logic [15:0] value);
+    shift_t length;
+    length = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (value[i]) begin
+        length = shift_t'(i + 1);
+      end
+    end
+    return length;
   endfunction
 
   // Limit of the picture, taken with the picture QP
@@ -140,8 +164,14 @@ module kul_rc_mb
   logic [31:0] lag_bits_q;
   logic [FullWidth-1:0] lag_linear_q;
   logic [20:0] fixed_need_q;
+  base_t base_q;
+  base9_t base9_q;
+  need_t slices_q;
   need_t need_q;
-  need_t need3_q;
+  need3_t need3_q;
+  mb_addr_t restarts_q;
+  mb_addr_t req_restarts_q;
+  logic [MbAddrWidth-ForcedSliceShift-1:0] tail_slices_q;
   full_t gap_q;
   logic signed [4:0] step_adjust_q;
   qp_t mb_qp_q;
@@ -154,15 +184,26 @@ module kul_rc_mb
   logic lag_ready;
   full_t gap_shifted;
   full_t step_limit;
-  logic [$clog2(Lag)-1:0] in_flight_mbs;
+  in_flight_t in_flight_mbs;
+  mb_addr_t tail_mbs;
+  logic slice_limit;
+  shift_t early_shift;
+  need_t early_closes;
 
   assign qp_req_ready_o = pic_ready_i && (mb_state_q == MbIdle) && !pic_start_i;
   assign accept = qp_req_valid_i && qp_req_ready_o;
   assign lag_ready = early_q || (committed_q > lag_addr_q);
   assign step_limit = full_t'(qp_step_i);
   assign gap_shifted = gap_q >>> ((target_len_i > 6'd4) ? target_len_i - 6'd4 : 6'd0);
-  assign in_flight_mbs = (qp_req_i.addr < mb_addr_t'(Lag - 1)) ? $bits(in_flight_mbs)'(qp_req_i.addr) :
-                         $bits(in_flight_mbs)'(Lag - 1);
+  assign in_flight_mbs = (qp_req_i.addr < mb_addr_t'(Lag)) ? in_flight_t'(qp_req_i.addr + 1'b1) :
+      in_flight_t'(Lag);
+  assign tail_mbs = num_mbs_i - qp_req_i.addr - 1'b1;
+
+  // Slices beyond the first: one a row in the intra build, a bound from the restarts seen,
+  // the forced tail and the early closes with a slice limit
+  assign slice_limit = (Cfg.intra_only == 0) && (slice_max_i != '0);
+  assign early_shift = bitlen16(slice_max_i) + 5'd2;
+  assign early_closes = need_t'(base9_q) >> early_shift;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,8 +217,14 @@ module kul_rc_mb
       lag_bits_q <= '0;
       lag_linear_q <= '0;
       fixed_need_q <= '0;
+      base_q <= '0;
+      base9_q <= '0;
+      slices_q <= '0;
       need_q <= '0;
       need3_q <= '0;
+      restarts_q <= '0;
+      req_restarts_q <= '0;
+      tail_slices_q <= '0;
       gap_q <= '0;
       step_adjust_q <= '0;
       mb_qp_q <= '0;
@@ -189,6 +236,7 @@ module kul_rc_mb
     end else if (pic_start_i) begin
       mb_state_q <= MbIdle;
       mb_next_q <= '0;
+      restarts_q <= '0;
       qp_valid_q <= 1'b0;
       qp_forced_q <= 1'b0;
       forced_seen_q <= 1'b0;
@@ -201,8 +249,15 @@ module kul_rc_mb
             req_addr_q <= qp_req_i.addr;
             lag_addr_q <= qp_req_i.addr - mb_addr_t'(Lag);
             early_q <= (32'(qp_req_i.addr) < Lag);
-            tail_q <= 20'(num_mbs_i - qp_req_i.addr) << ForceTailShift;
+            tail_q <= 20'(tail_mbs) << ForceTailShift;
+            tail_slices_q <= tail_mbs[MbAddrWidth-1:ForcedSliceShift];
             in_flight_q <= 20'(in_flight_mbs * ForceInFlightBits);
+
+            // A request below the next address follows a slice restart there
+            req_restarts_q <= restarts_q;
+            if (qp_req_i.addr < mb_next_q) begin
+              restarts_q <= restarts_q + 1'b1;
+            end
             if (!rc_on_i) begin
               mb_qp_q <= frame_qp_i;
               over_q <= 1'b0;
@@ -216,15 +271,15 @@ module kul_rc_mb
         // Macroblocks from Lag on wait for the commit Lag macroblocks back
         MbWait: begin
           if (lag_ready) begin
-            lag_bits_q <= early_q ? '0 : cum_bits_q[slot_t'(lag_addr_q)];
+            lag_bits_q   <= early_q ? '0 : cum_bits_q[slot_t'(lag_addr_q)];
             lag_linear_q <= early_q ? '0 : cum_linear_q[slot_t'(lag_addr_q)];
-            fixed_need_q <= 21'(tail_q) + 21'(in_flight_q) + 21'(ForceOverheadBits);
-            mb_state_q <= MbDiff;
+            fixed_need_q <= 21'(tail_q) + 21'(in_flight_q);
+            mb_state_q   <= MbDiff;
           end
         end
         MbDiff: begin
           gap_q <= full_t'(lag_bits_q) - full_t'(lag_linear_q);
-          need_q <= need_t'(lag_bits_q) + need_t'(fixed_need_q);
+          base_q <= base_t'(lag_bits_q) + base_t'(fixed_need_q);
           mb_state_q <= MbShift;
         end
         MbShift: begin
@@ -235,20 +290,33 @@ module kul_rc_mb
           end else begin
             step_adjust_q <= 5'(gap_shifted);
           end
-          need3_q <= need_q + (need_q << 1);
+          base9_q <= base9_t'(base_q) + (base9_t'(base_q) << 3);
+          mb_state_q <= MbSlices;
+        end
+        MbSlices: begin
+          if (Cfg.intra_only != 0) begin
+            slices_q <= need_t'(rows_i) - 1'b1;
+          end else if (slice_limit) begin
+            slices_q <= need_t'(req_restarts_q) + need_t'(SliceSpare) + need_t'(tail_slices_q)
+                + early_closes;
+          end else begin
+            slices_q <= '0;
+          end
+          mb_state_q <= MbNeed;
+        end
+        MbNeed: begin
+          need_q <= need_t'(base_q) + need_t'(ForceOverheadBits) + (slices_q << SliceHeaderShift);
+          mb_state_q <= MbTriple;
+        end
+        MbTriple: begin
+          need3_q <= need3_t'(need_q) + (need3_t'(need_q) << 1);
           mb_state_q <= MbClip;
         end
         MbClip: begin
           if (early_q) begin
             mb_qp_q <= qp_pic_i;
           end else begin
-            mb_qp_q <= clip_qp(
-                $signed(
-                    {2'b00, qp_pic_i}
-                ) + 8'(step_adjust_q),
-                qp_min_i,
-                qp_max_i
-            );
+            mb_qp_q <= clip_qp($signed({2'b00, qp_pic_i}) + 8'(step_adjust_q), qp_min_i, qp_max_i);
           end
           over_q <= $signed({1'b0, need3_q}) > force_limit_q;
           mb_state_q <= MbOut;
@@ -257,7 +325,7 @@ module kul_rc_mb
         // Forcing is sticky from the lowest forced address, which a reissued macroblock
         // below it finds again by the same formula
         MbOut: begin
-          qp_valid_q <= 1'b1;
+          qp_valid_q  <= 1'b1;
           qp_forced_q <= over_q || (forced_seen_q && (forced_first_q < req_addr_q));
           if (over_q && (!forced_seen_q || (req_addr_q < forced_first_q))) begin
             forced_seen_q  <= 1'b1;
@@ -293,8 +361,10 @@ module kul_rc_mb
   requests_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept |-> (qp_req_i.addr <= mb_next_q) && (qp_req_i.addr >= committed_q))
-  else $error("kul_rc: QP request for %0d, next %0d, committed %0d", qp_req_i.addr, mb_next_q,
-               committed_q);
+  else
+    $error(
+      "kul_rc: QP request for %0d, next %0d, committed %0d", qp_req_i.addr, mb_next_q, committed_q
+    );
   lag_entry_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (mb_state_q == MbWait) && lag_ready && !early_q |-> 32'(committed_q - lag_addr_q) <= TableDepth)

@@ -31,6 +31,19 @@ module tb_kul_rc;
   qp_t avg_qp;
   logic underflow;
 
+  // The intra build's instance sees the same stimulus and differs only in its slice bound
+  logic intra_qp_req_ready;
+  logic intra_qp_valid;
+  qp_t intra_qp;
+  logic intra_qp_forced;
+  logic intra_seq_ready;
+  logic [23:0] intra_init_cpb_delay;
+  logic intra_pic_ready;
+  logic intra_filler_valid;
+  logic [31:0] intra_filler_bytes;
+  qp_t intra_avg_qp;
+  logic intra_underflow;
+
   kul_rc #(
     .Cfg(EncCfg)
   ) u_dut (
@@ -55,6 +68,32 @@ module tb_kul_rc;
     .filler_bytes_o  (filler_bytes),
     .avg_qp_o        (avg_qp),
     .underflow_o     (underflow)
+  );
+
+  kul_rc #(
+    .Cfg(IntraCfg)
+  ) u_intra (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .pic_i           (pic),
+    .pic_start_i     (pic_start),
+    .pic_ready_o     (intra_pic_ready),
+    .seq_ready_o     (intra_seq_ready),
+    .init_cpb_delay_o(intra_init_cpb_delay),
+    .qp_req_valid_i  (qp_req_valid),
+    .qp_req_ready_o  (intra_qp_req_ready),
+    .qp_req_i        (qp_req),
+    .qp_valid_o      (intra_qp_valid),
+    .qp_o            (intra_qp),
+    .qp_forced_o     (intra_qp_forced),
+    .commit_valid_i  (commit_valid),
+    .commit_i        (commit),
+    .pic_bits_valid_i(pic_bits_valid),
+    .pic_bits_i      (pic_bits),
+    .filler_valid_o  (intra_filler_valid),
+    .filler_bytes_o  (intra_filler_bytes),
+    .avg_qp_o        (intra_avg_qp),
+    .underflow_o     (intra_underflow)
   );
 
   `include "kul_dpi.svh"
@@ -90,6 +129,9 @@ module tb_kul_rc;
   longint m_target_prev;
   longint m_bits_prev;
   int m_avg_prev;
+  longint m_target_idr;
+  longint m_bits_idr;
+  int m_avg_idr;
   int m_qp_pic;
   bit m_first;
 
@@ -128,16 +170,15 @@ module tb_kul_rc;
     longint t0;
     cpb  = longint'(p.cmd.seq.cpb_size);
     half = cpb >> 1;
-    if (!p.p_pic) begin
+    if (!p.p_pic && !p.cmd.seq.rc_enable) begin
+      m_recip = ((longint'(1) << 24) + longint'(p.num_mbs) - 1) / longint'(p.num_mbs);
+    end
+    if (p.cmd.frame.seq_start) begin
       m_fb_q = (longint'(p.cmd.seq.bitrate) * longint'(p.cmd.seq.fps_den)) / longint'(p.cmd.seq.fps_num);
       m_fb_r = (longint'(p.cmd.seq.bitrate) * longint'(p.cmd.seq.fps_den)) % longint'(p.cmd.seq.fps_num);
       m_recip = ((longint'(1) << 24) + longint'(p.num_mbs) - 1) / longint'(p.num_mbs);
       m_full = half;
       m_acc = 0;
-      if (p.cmd.seq.rc_enable) begin
-        m_init_delay = (longint'(90000) * half) / longint'(p.cmd.seq.bitrate);
-        if (m_init_delay > (1 << 24) - 1) m_init_delay = (1 << 24) - 1;
-      end
       m_first = 1;
     end else begin
       m_full = m_full + m_fb_q;
@@ -147,6 +188,10 @@ module tb_kul_rc;
         m_acc  = m_acc - longint'(p.cmd.seq.fps_num);
       end
       m_first = 0;
+    end
+    if (p.cmd.seq.rc_enable && !p.p_pic) begin
+      m_init_delay = (longint'(90000) * max2(m_full, 0)) / longint'(p.cmd.seq.bitrate);
+      if (m_init_delay > (1 << 24) - 1) m_init_delay = (1 << 24) - 1;
     end
     m_force_full = m_full;
     t0 = m_fb_q + ((m_full - half) >>> 2);
@@ -159,22 +204,30 @@ module tb_kul_rc;
       m_qp_pic = int'(p.cmd.frame.qp);
     end else begin
       longint s_prev;
-      s_prev = max2(0, bitlen(m_target_prev) - 3);
+      longint bits_before;
+      longint target_before;
+      int avg_before;
+
+      // An IDR picture inside the sequence follows the previous IDR picture
+      bits_before = p.p_pic ? m_bits_prev : m_bits_idr;
+      target_before = p.p_pic ? m_target_prev : m_target_idr;
+      avg_before = p.p_pic ? m_avg_prev : m_avg_idr;
+      s_prev = max2(0, bitlen(target_before) - 3);
       m_qp_pic = int'(clip3(
-          longint'(p.cmd.seq.qp_min),
-          longint'(p.cmd.seq.qp_max),
-          m_avg_prev + clip3(
-              -2, 2, (m_bits_prev - m_target_prev) >>> s_prev)
+        longint'(p.cmd.seq.qp_min),
+        longint'(p.cmd.seq.qp_max),
+        avg_before + clip3(
+          -2, 2, (bits_before - target_before) >>> s_prev)
       ));
-      if (fits_int(m_bits_prev) && fits_int(m_target_prev)) begin
+      if (fits_int(bits_before) && fits_int(target_before)) begin
         c_model_checks++;
         if (kul_rc_pic_qp(
-                m_avg_prev,
-                int'(m_bits_prev),
-                int'(m_target_prev),
-                int'(p.cmd.seq.qp_min),
-                int'(p.cmd.seq.qp_max)
-            ) != m_qp_pic) begin
+            avg_before,
+            int'(bits_before),
+            int'(target_before),
+            int'(p.cmd.seq.qp_min),
+            int'(p.cmd.seq.qp_max)
+          ) != m_qp_pic) begin
           fail("picture QP differs from the C model's kul_rc_pic_qp");
         end
       end
@@ -189,24 +242,43 @@ module tb_kul_rc;
     gap   = committed - longint'(n - Lag + 1) * m_mb_target;
     shift = max2(0, bitlen(m_target) - 4);
     return int'(clip3(
-        longint'(p.cmd.seq.qp_min),
-        longint'(p.cmd.seq.qp_max),
-        m_qp_pic + clip3(
-            -longint'(p.cmd.seq.qp_step), longint'(p.cmd.seq.qp_step), gap >>> shift)
+      longint'(p.cmd.seq.qp_min),
+      longint'(p.cmd.seq.qp_max),
+      m_qp_pic + clip3(
+        -longint'(p.cmd.seq.qp_step), longint'(p.cmd.seq.qp_step), gap >>> shift)
     ));
   endfunction
 
   // Underflow prevention: need(n) against the fullness of the picture start
   localparam int ForceLag = 8;
   bit m_forced_sticky;
+  bit m_intra_sticky;
+  bit intra_forced_seen;
   int m_first_forced;
   longint m_force_full;
 
-  function automatic bit model_force_cond(input pic_t p, input int n, input longint committed);
-    longint need;
-    need = committed + longint'((n < ForceLag - 1) ? n : ForceLag - 1) * 3300 +
-        longint'(int'(p.num_mbs) - n) * 16 + 1024;
-    return 3 * need > 2 * m_force_full;
+  // Bits the picture can still reach with macroblock n coded and the rest forced
+  function automatic longint model_need(input pic_t p, input int n, input longint committed,
+                                        input int restarts, input bit intra);
+    longint base;
+    longint slices;
+    longint tail;
+    tail = longint'(int'(p.num_mbs) - n - 1);
+    base = committed + longint'((n + 1 < ForceLag) ? n + 1 : ForceLag) * 3300 + tail * 16;
+    if (intra) begin
+      slices = longint'(p.height_mbs) - 1;
+    end else if (p.cmd.seq.slice_max_bytes != 0) begin
+      slices = longint'(restarts) + 2 + (tail >> 7) +
+        ((9 * base) >> (bitlen(longint'(p.cmd.seq.slice_max_bytes)) + 2));
+    end else begin
+      slices = 0;
+    end
+    return base + 1024 + 256 * slices;
+  endfunction
+
+  function automatic bit model_force_cond(input pic_t p, input int n, input longint committed,
+                                          input int restarts = 0, input bit intra = 0);
+    return 3 * model_need(p, n, committed, restarts, intra) > 2 * m_force_full;
   endfunction
 
   // Returns the filler size, updates the buffer
@@ -226,12 +298,19 @@ module tb_kul_rc;
     if (excess > 0) begin
       filler = 6 + max2(0, ((excess + 7) >> 3) - 6);
     end
-    if (fits_int(m_full) && fits_int(rise) && fits_int(excess)
-        && fits_int(longint'(p.cmd.seq.cpb_size))) begin
+    if (fits_int(
+        m_full
+      ) && fits_int(
+        rise
+      ) && fits_int(
+        excess
+      ) && fits_int(
+        longint'(p.cmd.seq.cpb_size)
+      )) begin
       c_model_checks++;
       if (longint'(kul_rc_filler_bytes(
-              int'(m_full), int'(rise), int'(p.cmd.seq.cpb_size)
-          )) != filler) begin
+          int'(m_full), int'(rise), int'(p.cmd.seq.cpb_size)
+        )) != filler) begin
         fail("filler size differs from the C model's kul_rc_filler_bytes");
       end
     end
@@ -239,6 +318,11 @@ module tb_kul_rc;
     m_bits_prev = bits;
     m_target_prev = m_target;
     m_avg_prev = average;
+    if (!p.p_pic) begin
+      m_bits_idr = bits;
+      m_target_idr = m_target;
+      m_avg_idr = average;
+    end
     return filler;
   endfunction
 
@@ -275,6 +359,7 @@ module tb_kul_rc;
     p.cmd.seq.width = 13'(16 * width_mbs);
     p.cmd.seq.height = 12'(16 * height_mbs);
     p.cmd.frame.idr = idr;
+    p.cmd.frame.seq_start = idr;
     p.cmd.frame.qp = qp_t'(cmd_qp);
     p.width_mbs = 9'(width_mbs);
     p.height_mbs = 9'(height_mbs);
@@ -289,7 +374,7 @@ module tb_kul_rc;
     unique case (bits_mode)
       0:
       return longint'($urandom_range(
-          int'(clip3(1, 65535, base * 3 / 2)), int'(clip3(0, 65535, base / 2))
+        int'(clip3(1, 65535, base * 3 / 2)), int'(clip3(0, 65535, base / 2))
       ));
       1: return longint'($urandom_range(int'(clip3(0, 65535, base / 8))));
       2: return clip3(0, 65535, base * 4 + longint'($urandom_range(200)));
@@ -349,6 +434,7 @@ module tb_kul_rc;
     sum_qp = 0;
     m_forced_sticky = 0;
     m_first_forced = -1;
+    m_intra_sticky = 0;
     fork
       begin
         longint prefix;
@@ -366,36 +452,50 @@ module tb_kul_rc;
           while (!qp_valid) @(posedge clk);
           expected = model_mb_qp(p, n, prefix);
           if (p.cmd.seq.rc_enable && fits_int(
-                  prefix
-              ) && fits_int(
-                  m_mb_target
-              ) && fits_int(
-                  m_target
-              ) && fits_int(
-                  longint'(n) * m_mb_target
-              )) begin
+              prefix
+            ) && fits_int(
+              m_mb_target
+            ) && fits_int(
+              m_target
+            ) && fits_int(
+              longint'(n) * m_mb_target
+            )) begin
             c_model_checks++;
             if (kul_rc_mb_qp(
-                    m_qp_pic,
-                    int'(prefix),
-                    n,
-                    int'(m_mb_target),
-                    int'(m_target),
-                    int'(p.cmd.seq.qp_min),
-                    int'(p.cmd.seq.qp_max),
-                    int'(p.cmd.seq.qp_step)
-                ) != expected) begin
+                m_qp_pic,
+                int'(prefix),
+                n,
+                int'(m_mb_target),
+                int'(m_target),
+                int'(p.cmd.seq.qp_min),
+                int'(p.cmd.seq.qp_max),
+                int'(p.cmd.seq.qp_step)
+              ) != expected) begin
               fail($sformatf("MB %0d QP of the testbench equations differs from kul_rc_mb_qp", n));
             end
           end
           if (int'(qp) != expected) fail($sformatf("MB %0d QP %0d, expected %0d", n, qp, expected));
           begin
             bit want_forced;
-            want_forced = p.cmd.seq.rc_enable && (m_forced_sticky || model_force_cond(p, n, prefix));
+            want_forced = p.cmd.seq.rc_enable &&
+              (m_forced_sticky || model_force_cond(p, n, prefix));
             if (want_forced && !m_forced_sticky) m_first_forced = n;
             m_forced_sticky = want_forced;
             if (qp_forced !== want_forced)
               fail($sformatf("MB %0d forced %0d, expected %0d", n, qp_forced, want_forced));
+            want_forced = p.cmd.seq.rc_enable &&
+              (m_intra_sticky || model_force_cond(p, n, prefix, 0, 1));
+            m_intra_sticky = want_forced;
+            if (!intra_qp_valid || intra_qp !== qp || intra_qp_forced !== want_forced)
+              fail($sformatf(
+                   "intra build MB %0d valid %0d QP %0d forced %0d, expected forced %0d",
+                   n,
+                   intra_qp_valid,
+                   intra_qp,
+                   intra_qp_forced,
+                   want_forced
+                   ));
+            intra_forced_seen |= want_forced && !qp_forced;
           end
           if (n >= Lag && committed_count < n - Lag + 1)
             fail($sformatf("MB %0d QP before commit of %0d", n, n - Lag));
@@ -436,6 +536,9 @@ module tb_kul_rc;
     if (underflow != exp_under)
       fail($sformatf("underflow %0d, expected %0d", underflow, exp_under));
     if (int'(avg_qp) != exp_avg) fail($sformatf("average QP %0d, expected %0d", avg_qp, exp_avg));
+    if (intra_filler_bytes != filler_bytes || intra_avg_qp != avg_qp || intra_underflow != underflow
+        || intra_init_cpb_delay != init_cpb_delay)
+      fail("intra build instance differs after the picture");
     if (p.cmd.seq.rc_enable && longint'(u_dut.full_q) != m_full)
       fail($sformatf("fullness after picture %0d, expected %0d", u_dut.full_q, m_full));
     @(posedge clk);
@@ -491,21 +594,21 @@ module tb_kul_rc;
       endcase
       qp_min = $urandom_range(30);
       s = make_seq(
-          1,
-          64 * $urandom_range(
-              1_500_000, 1000
-          ),
-          16 * $urandom_range(
-              6_000_000, 2000
-          ),
-          fps_num,
-          fps_den,
-          qp_min,
-          $urandom_range(
-              51, qp_min
-          ),
-          $urandom_range(
-              15)
+        1,
+        64 * $urandom_range(
+          1_500_000, 1000
+        ),
+        16 * $urandom_range(
+          6_000_000, 2000
+        ),
+        fps_num,
+        fps_den,
+        qp_min,
+        $urandom_range(
+          51, qp_min
+        ),
+        $urandom_range(
+          15)
       );
       w = $urandom_range(12, 1);
       h = $urandom_range(9, 1);
@@ -704,7 +807,7 @@ module tb_kul_rc;
 
     // 4 x 20,000 bits and then nothing: the bound is passed at macroblock 11 and falls
     // back under it later
-    s = make_seq(1, 64_000, 312_800, 30, 1, 0, 51, 4);
+    s = make_seq(1, 64_000, 322_400, 30, 1, 0, 51, 4);
     bits_mode = 6;
     force_bits = 20000;
     run_pic(make_pic(s, 6, 5, 1, 30), 500);
@@ -713,8 +816,13 @@ module tb_kul_rc;
       saw_sticky = 1;
     end
     if (!saw_zero || !saw_none || starts.size() < 3 || !saw_sticky) begin
-      fail($sformatf("forcing cases not reached: zero %0d none %0d starts %p sticky %0d",
-                     saw_zero, saw_none, starts, saw_sticky));
+      fail($sformatf(
+           "forcing cases not reached: zero %0d none %0d starts %p sticky %0d",
+           saw_zero,
+           saw_none,
+           starts,
+           saw_sticky
+           ));
     end
     report("rc_force_start", errors_before);
   endtask
@@ -723,8 +831,10 @@ module tb_kul_rc;
   // answered. The reissued answers follow the formula, forcing that began above the
   // restart point begins again at the same macroblock, and the average QP counts each
   // committed macroblock once.
-  task automatic test_force_restart();
+  task automatic test_force_restart(input int slice_max, input int cpb, input int expected_first);
     int unsigned errors_before;
+    int restarts;
+    bit forced_before_pass[2];
     seq_params_t s;
     pic_t p;
     int n_mbs;
@@ -745,9 +855,10 @@ module tb_kul_rc;
     int exp_avg;
     errors_before = errors;
 
-    // 8x5 macroblocks of 1,000 bits against a 110,000-bit CPB: the bound is passed at
-    // macroblock 20
-    s = make_seq(1, 64_000, 110_000, 30, 1, 0, 51, 4);
+    // 8x5 macroblocks of 1,000 bits, with the CPB chosen for the bound to be passed at
+    // the expected macroblock
+    s = make_seq(1, 64_000, cpb, 30, 1, 0, 51, 4);
+    s.slice_max_bytes = 16'(slice_max);
     p = make_pic(s, 8, 5, 1, 30);
     n_mbs = int'(p.num_mbs);
     pic <= p;
@@ -775,7 +886,8 @@ module tb_kul_rc;
     for (int i = n_mbs - 1; i >= 0; i--) begin
       if (model_force_cond(p, i, prefix_of[i])) first_cond = i;
     end
-    if (first_cond != 20) fail($sformatf("restart case set up wrong, bound passed at %0d", first_cond));
+    if (first_cond != expected_first)
+      fail($sformatf("restart case set up wrong, bound passed at %0d", first_cond));
     restart_at = first_cond - 3;
     last_before = first_cond + 3;
     sum_commit = 0;
@@ -783,6 +895,8 @@ module tb_kul_rc;
     committed_count = 0;
     limit = restart_at;
     answered = 0;
+    restarts = 0;
+    forced_before_pass = '{1'b0, 1'b0};
 
     fork
       begin
@@ -796,14 +910,15 @@ module tb_kul_rc;
           while (!qp_req_ready) @(posedge clk);
           qp_req_valid <= 1'b0;
           while (!qp_valid) @(posedge clk);
-          cond_at[n] = model_force_cond(p, n, prefix_of[n]);
+          cond_at[n]  = model_force_cond(p, n, prefix_of[n], (n > restart_at) ? restarts : 0);
           want_forced = 0;
           for (int j = 0; j <= n; j++) want_forced |= cond_at[j];
           if (qp_forced !== want_forced)
             fail($sformatf("restart: MB %0d forced %0d, expected %0d", n, qp_forced, want_forced));
           if (int'(qp) != model_mb_qp(p, n, prefix_of[n]))
-            fail($sformatf("restart: MB %0d QP %0d, expected %0d", n, qp, model_mb_qp(
-                 p, n, prefix_of[n])));
+            fail($sformatf(
+                 "restart: MB %0d QP %0d, expected %0d", n, qp, model_mb_qp(p, n, prefix_of[n])));
+          if (n == first_cond - 1) forced_before_pass[restarts] = qp_forced;
           qp_of[n] = int'(qp);
           sum_issue += longint'(qp);
           answered = n + 1;
@@ -811,6 +926,7 @@ module tb_kul_rc;
             // Nothing from the restart point on has committed, so issue goes back there
             repeat (5) @(posedge clk);
             n = restart_at;
+            restarts = 1;
             answered = restart_at;
             limit = n_mbs;
           end else begin
@@ -823,7 +939,9 @@ module tb_kul_rc;
           @(posedge clk);
           commit_valid <= 1'b0;
           // Commit only what the current issue pass has answered
-          if (committed_count < limit && committed_count < answered && $urandom_range(99) < 50) begin
+          if (committed_count < limit && committed_count < answered && $urandom_range(
+              99
+            ) < 50) begin
             commit_valid <= 1'b1;
             commit.addr  <= mb_addr_t'(committed_count);
             commit.bits  <= 16'(mb_bits[committed_count]);
@@ -835,6 +953,13 @@ module tb_kul_rc;
       end
     join
 
+    if (forced_before_pass[0] || (forced_before_pass[1] != (slice_max != 0)))
+      fail($sformatf(
+           "restart: MB %0d forced %0d then %0d",
+           first_cond - 1,
+           forced_before_pass[0],
+           forced_before_pass[1]
+           ));
     for (int i = 0; i < n_mbs; i++) sum_commit += longint'(qp_of[i]);
     repeat (3) @(posedge clk);
     pic_bits_valid <= 1'b1;
@@ -843,16 +968,102 @@ module tb_kul_rc;
     pic_bits_valid <= 1'b0;
     while (!filler_valid) @(posedge clk);
     exp_filler = model_pic_end(p, total, sum_commit, exp_under, exp_avg);
-    if (int'(avg_qp) != exp_avg) fail($sformatf("restart: average QP %0d, expected %0d", avg_qp, exp_avg));
+    if (int'(avg_qp) != exp_avg)
+      fail($sformatf("restart: average QP %0d, expected %0d", avg_qp, exp_avg));
     if (mul_shift24(sum_issue, m_recip) == longint'(exp_avg))
       fail("restart case cannot tell the sum at commit from the sum at issue");
     if (longint'(filler_bytes) != exp_filler) fail("restart: filler size");
     @(posedge clk);
-    report("rc_force_restart", errors_before);
+    report($sformatf("rc_force_restart_slice_max_%0d", slice_max), errors_before);
+  endtask
+
+
+  // IDR pictures inside a sequence keep the buffer, take their delay from the carried
+  // fullness and their QP from the previous IDR picture, and a sequence start resets it
+  task automatic test_idr_in_sequence();
+    int unsigned errors_before;
+    seq_params_t s;
+    pic_t p;
+    longint half;
+    int qp_from_p;
+    errors_before = errors;
+    s = make_seq(1, 1_000_000, 500_000, 30, 1, 10, 45, 4);
+    half = 250_000;
+    for (int round = 0; round < 3; round++) begin
+      p = make_pic(s, 11, 9, 1, 30);
+      p.cmd.frame.seq_start = (round == 0);
+      bits_mode = (round == 1) ? 1 : 0;
+      run_pic(p, 1000);
+      if (round > 0) begin
+        if (m_full + longint'(filler_bytes) * 8 + m_bits_prev == half)
+          fail("IDR picture inside the sequence started from half the CPB");
+        if (longint'(init_cpb_delay) == (90000 * half) / 1_000_000)
+          fail("IDR picture inside the sequence carries the delay of a sequence start");
+      end
+      for (int i = 0; i < 5; i++) begin
+        bits_mode = 2;
+        run_pic(make_pic(s, 11, 9, 0, 30), 300);
+      end
+
+      // The next IDR picture must not follow the P pictures
+      qp_from_p = int'(clip3(
+        10,
+        45,
+        m_avg_prev + clip3(
+          -2, 2, (m_bits_prev - m_target_prev) >>> max2(0, bitlen(m_target_prev) - 3))
+      ));
+      if (round > 0 && qp_from_p == int'(clip3(
+          10,
+          45,
+          m_avg_idr + clip3(
+            -2, 2, (m_bits_idr - m_target_idr) >>> max2(0, bitlen(m_target_idr) - 3))
+        )))
+        fail("IDR and P histories give the same QP, the case cannot tell them apart");
+    end
+
+    // A new sequence starts over
+    p = make_pic(s, 11, 9, 1, 33);
+    bits_mode = 0;
+    run_pic(p, 1000);
+    if (longint'(init_cpb_delay) != (90000 * half) / 1_000_000) fail("sequence start delay");
+    report("rc_idr_in_sequence", errors_before);
+  endtask
+
+  // Forcing with a slice limit at several limits and buffer sizes, where the slice bound
+  // moves the forcing point
+  task automatic test_slice_bound();
+    int unsigned errors_before;
+    seq_params_t s;
+    int slice_limits[4];
+    int cpb_sizes[4];
+    int moved;
+    int first_plain;
+    errors_before = errors;
+    slice_limits = '{640, 1000, 4095, 65535};
+    cpb_sizes = '{60_000, 200_000, 400_000, 900_000};
+    moved = 0;
+    foreach (slice_limits[i]) begin
+      foreach (cpb_sizes[j]) begin
+        s = make_seq(1, 256_000, cpb_sizes[j], 30, 1, 0, 51, 4);
+        bits_mode = 5;
+        force_bits = 2500;
+        run_pic(make_pic(s, 12, 9, 1, 30), 500);
+        first_plain = m_first_forced;
+        s.slice_max_bytes = 16'(slice_limits[i]);
+        run_pic(make_pic(s, 12, 9, 1, 30), 500);
+        $display("tb_kul_rc: SLICE_MAX %0d, CPB %0d, forced from %0d (%0d without a limit)",
+                 slice_limits[i], cpb_sizes[j], m_first_forced, first_plain);
+        if (m_first_forced != first_plain) moved++;
+      end
+    end
+    if (moved < 4) fail($sformatf("slice bound moved the forcing point in only %0d runs", moved));
+    if (!intra_forced_seen) fail("no picture where only the intra build's row slices forced");
+    report("rc_slice_bound", errors_before);
   endtask
 
   initial begin
     errors = 0;
+    intra_forced_seen = 0;
     c_model_checks = 0;
     cycle = 0;
     pic = '0;
@@ -881,7 +1092,13 @@ module tb_kul_rc;
     test_extreme_rates();
     test_reset_mid_picture();
     test_force_start();
-    test_force_restart();
+    test_idr_in_sequence();
+    test_slice_bound();
+    test_force_restart(0, 120_000, 20);
+
+    // The restart below 20 adds a slice, which moves the bound to 19 in the second pass
+    test_force_restart(640, 186_048, 20);
+    test_force_restart(1500, 153_024, 20);
     commit_pct = 20;
     test_random_sequences();
 
