@@ -120,7 +120,7 @@ module kul_regs
   localparam int unsigned MaxQp = 51;
   localparam int unsigned MinSliceMax = 640;
   localparam int unsigned MinIntraWidthMbs = 2;
-  localparam int unsigned CpbSyntaxBits = 1024;
+  localparam int unsigned CpbSyntaxSlices = 4;
 
   localparam bit IntraBuild = (Cfg.intra_only != 0);
   localparam int unsigned CmdCountWidth = unsigned'($clog2(Cfg.cmd_depth + 1));
@@ -269,17 +269,31 @@ module kul_regs
   logic cpb_ok;
   logic cmd_invalid;
   logic [18:0] frame_mbs;
+  logic [11:0] extra_slices;
+  logic [12:0] syntax_slices;
   logic [23:0] forced_bits;
   logic [25:0] forced_bits_x3;
 
-  assign width_mbs = 10'((14'(seq_q.width) + 14'd15) >> 4);
+  assign width_mbs  = 10'((14'(seq_q.width) + 14'd15) >> 4);
   assign height_mbs = 9'((13'(seq_q.height) + 13'd15) >> 4);
-  assign width_64 = (14'(seq_q.width) + 14'd63) & ~14'd63;
-  assign frame_mbs = 19'(width_mbs) * 19'(height_mbs);
+  assign width_64   = (14'(seq_q.width) + 14'd63) & ~14'd63;
+  assign frame_mbs  = 19'(width_mbs) * 19'(height_mbs);
 
-  // A fully forced IDR picture costs 16 bits a macroblock plus 1024, and the 3/2 margin
-  // for emulation prevention must still fit in half the CPB
-  assign forced_bits = {1'b0, frame_mbs, 4'b0} + 24'(CpbSyntaxBits);
+  // A fully forced IDR picture costs 16 bits a macroblock, 1024 bits of syntax and 256 for
+  // every slice beyond the first. The 3/2 margin for emulation prevention must still fit
+  // in half the CPB. The 1024 bits are counted as four extra slices, so one adder does both.
+  always_comb begin
+    if (IntraBuild) begin
+      extra_slices = 12'(height_mbs) - 12'd1;
+    end else if (seq_q.slice_max_bytes != '0) begin
+      extra_slices = 12'(frame_mbs >> 7);
+    end else begin
+      extra_slices = '0;
+    end
+  end
+
+  assign syntax_slices = {1'b0, extra_slices} + 13'(CpbSyntaxSlices);
+  assign forced_bits = {1'b0, frame_mbs, 4'b0} + {3'b0, syntax_slices, 8'b0};
   assign forced_bits_x3 = {2'b0, forced_bits} + {1'b0, forced_bits, 1'b0};
 
   always_comb begin

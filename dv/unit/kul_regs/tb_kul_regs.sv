@@ -693,17 +693,24 @@ module tb_kul_regs;
   endtask
 
   // An IDR command with rate control on is refused when even a fully forced picture
-  // could underflow half the CPB
-  function automatic bit cpb_too_small(int width, int height, logic [31:0] cpb_size);
+  // could underflow half the CPB. X0 bounds the slices beyond the first.
+  function automatic bit cpb_too_small(int width, int height, logic [31:0] cpb_size,
+                                       int slice_max = 0, bit intra = 1'b0);
     longint mbs;
+    longint extra;
     mbs = longint'((width + 15) / 16) * longint'((height + 15) / 16);
-    return 3 * (16 * mbs + 1024) > 2 * longint'(cpb_size >> 1);
+    if (intra) extra = longint'((height + 15) / 16) - 1;
+    else if (slice_max != 0) extra = mbs >> 7;
+    else extra = 0;
+    return 3 * (16 * mbs + 1024 + 256 * extra) > 2 * longint'(cpb_size >> 1);
   endfunction
 
-  task automatic try_cpb(int width, int height, logic [31:0] cpb_size, bit idr, bit rc_on);
+  task automatic try_cpb(int width, int height, logic [31:0] cpb_size, bit idr, bit rc_on,
+                         int slice_max = 0);
     bit refuse;
     int unsigned count;
-    refuse = idr && rc_on && cpb_too_small(width, height, cpb_size);
+    refuse = idr && rc_on && cpb_too_small(width, height, cpb_size, slice_max);
+    write_reg(RegSliceMax, 32'(slice_max));
     write_reg(RegPicSize, {4'h0, 12'(height), 3'h0, 13'(width)});
     write_reg(RegSrcPitch, {16'd4096, 16'd4096});
     write_reg(RegRcCtrl, {4'h0, 4'd4, 2'h0, 6'd51, 2'h0, 6'd0, 7'h0, rc_on});
@@ -712,8 +719,8 @@ module tb_kul_regs;
     clear_flags();
     push(refuse);
     expect_error_bits(refuse ? 32'(1) << ErrInvalidCmd : 32'h0, $sformatf(
-                      "%0dx%0d CPB %0d IDR %0d rate control %0d", width, height, cpb_size, idr,
-                      rc_on));
+                      "%0dx%0d CPB %0d IDR %0d rate control %0d slice limit %0d", width, height,
+                      cpb_size, idr, rc_on, slice_max));
     cmd_count(count);
     expect_true(count == (refuse ? 0 : 1), "CPB check: queue count");
     if (!refuse) begin
@@ -723,6 +730,7 @@ module tb_kul_regs;
   endtask
 
   task automatic test_cpb_check();
+    int intra_heights[2] = '{144, 1080};
     begin_case();
     apply_reset();
     program_valid(1'b1);
@@ -751,6 +759,57 @@ module tb_kul_regs;
       cpb_size = 32'((bound + longint'($urandom_range(64)) - 32) & ~longint'(15));
       try_cpb(width, height, cpb_size, 1'b1, 1'b1);
     end
+
+    // With a slice limit, N >> 7 slices beyond the first: 1920x1088 has 8160 macroblocks,
+    // so the bound is 3 * (16 * 8160 + 1024 + 256 * 63) = 443136 bits
+    try_cpb(1920, 1088, 32'd443_136, 1'b1, 1'b1, 640);
+    try_cpb(1920, 1088, 32'd443_120, 1'b1, 1'b1, 640);
+    try_cpb(1920, 1088, 32'd443_120, 1'b1, 1'b1, 0);
+    try_cpb(176, 144, 32'd7824, 1'b1, 1'b1, 65535);
+    try_cpb(176, 144, 32'd7808, 1'b1, 1'b1, 65535);
+    try_cpb(2048, 1024, 32'd445_440, 1'b1, 1'b1, 640);
+    try_cpb(2048, 1024, 32'd445_424, 1'b1, 1'b1, 640);
+    for (int i = 0; i < 20; i++) begin
+      int width;
+      int height;
+      longint bound;
+      logic [31:0] cpb_size;
+      width = 2 * $urandom_range(2048, 8);
+      height = 2 * $urandom_range(1152, 8);
+      if (((width + 15) / 16) * ((height + 15) / 16) > 36864) continue;
+      bound = 3 * (16 * longint'(((width + 15) / 16) * ((height + 15) / 16)) + 1024 +
+                   256 * (longint'(((width + 15) / 16) * ((height + 15) / 16)) >> 7));
+      cpb_size = 32'((bound + longint'($urandom_range(64)) - 32) & ~longint'(15));
+      try_cpb(width, height, cpb_size, 1'b1, 1'b1, $urandom_range(65535, 640));
+    end
+    write_reg(RegSliceMax, 32'd0);
+
+    // The intra build counts one slice a macroblock row: 176x144 needs 13968 bits
+    intra_write(RegRcCtrl, {4'h0, 4'd4, 2'h0, 6'd51, 2'h0, 6'd0, 7'h0, 1'b1});
+    intra_write(RegBitrate, 32'd1_000_000);
+    foreach (intra_heights[h]) begin
+      int rows;
+      logic [31:0] bound;
+      rows = (intra_heights[h] + 15) / 16;
+      bound = 32'(3 * (16 * 11 * rows + 1024 + 256 * (rows - 1)));
+      if (intra_heights[h] == 144) expect_true(bound == 32'd13_968, "intra bound at 176x144");
+      for (int below = 0; below < 2; below++) begin
+        logic [31:0] cpb_size;
+        cpb_size = bound - 32'(16 * below);
+        intra_write(RegPicSize, {4'h0, 12'(intra_heights[h]), 3'h0, 13'd176});
+        intra_write(RegCpbSize, cpb_size);
+        intra_write(RegFrameCtrl, {12'h0, 4'd0, 2'b00, 6'd26, 7'h0, 1'b1});
+        intra_write(RegError, 32'hFFFF_FFFF);
+        intra_write(RegCtrl, 32'(1) << CtrlPush, below == 1);
+        intra_expect(RegError, (below == 1) ? 32'(1) << ErrInvalidCmd : 32'h0, $sformatf(
+                     "intra 176x%0d CPB %0d", intra_heights[h], cpb_size));
+        expect_true(intra_cmd_valid == (below == 0), "intra CPB check: queue");
+        if (intra_cmd_valid) intra_pop();
+      end
+    end
+    intra_write(RegRcCtrl, 32'h0433_0000);
+    intra_write(RegBitrate, 32'd0);
+    intra_write(RegCpbSize, 32'd0);
     clear_flags();
     end_case("regs_cpb_check");
   endtask
