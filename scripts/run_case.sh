@@ -312,16 +312,22 @@ elif [ -s "$dir/rtl/stream.264" ]; then
   fi
 fi
 
-# Cycle target
+# Cycle target, which holds for every P picture and so for their average
 target=$(value perf_target)
 if [ -n "$target" ]; then
   measured=$(awk '/^PERF p_cycles_per_mb/ { print $3 }' "$dir/rtl/tb.log" 2>/dev/null)
-  if [ -z "$measured" ]; then
+  worst=$(awk '$1 == "pic" && $3 == "P" && $5 == 0 && $NF + 0 > w + 0 { w = $NF; p = $2 }
+               END { if (p != "") print w, p }' "$dir/rtl/tb.log" 2>/dev/null)
+  if [ -z "$measured" ] || [ -z "$worst" ]; then
     problem "no cycle measurement"
   else
-    echo "  $name: P pictures average $measured cycles per macroblock, target $target"
+    echo "  $name: P pictures average $measured, worst ${worst% *} (picture ${worst#* })" \
+      "cycles per macroblock, target $target"
+    if awk -v m="${worst% *}" -v t="$target" 'BEGIN { exit !(m > t) }'; then
+      problem "picture ${worst#* } takes ${worst% *} cycles per macroblock, above the target of $target"
+    fi
     if awk -v m="$measured" -v t="$target" 'BEGIN { exit !(m > t) }'; then
-      problem "$measured cycles per macroblock is above the target of $target"
+      problem "$measured cycles per macroblock on average is above the target of $target"
     fi
   fi
 fi

@@ -95,6 +95,17 @@ import "DPI-C" function int kul_rc_mb_qp(input int qp_pic, input int committed_b
                                          input int qp_step);
 import "DPI-C" function int kul_rc_filler_bytes(input int fullness, input int rise,
                                                 input int cpb_size);
+import "DPI-C" function longint kul_rc_extra_slices(input int row_slices, input int mb_rows,
+                                                    input int slice_max, input int restarts,
+                                                    input int mb, input int mbs,
+                                                    input longint reach);
+import "DPI-C" function int kul_rc_force(input longint committed, input int mb, input int mbs,
+                                         input int mb_rows, input int row_slices,
+                                         input int slice_max, input int restarts,
+                                         input longint fullness);
+import "DPI-C" function int kul_rc_idr_refused(input longint cpb_size, input int mbs,
+                                               input int mb_rows, input int row_slices,
+                                               input int slice_max);
 
 // Byte stream
 import "DPI-C" function int kul_emulation_prevent(input byte rbsp[4096], input int length,

@@ -170,6 +170,10 @@ typedef struct {
   long long prev_bits;
   long long prev_target;
   int prev_avg_qp;
+  long long idr_bits;
+  long long idr_target;
+  int idr_avg_qp;
+  int seq_start;
   // Current slice
   kul_bits_t slice;
   int slice_first;
@@ -295,14 +299,12 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
   long long target = 0, t_mb = 0;
   int qp_pic = cfg->qp;
   if (cfg->rc) {
-    if (idr) {
+    if (run->seq_start) {
       run->fb_q = cfg->bitrate * cfg->fps_den / cfg->fps_num;
       run->fb_r = cfg->bitrate * cfg->fps_den % cfg->fps_num;
       run->recip = ((1LL << 24) + n_mbs - 1) / n_mbs;
       run->fullness = cfg->cpb_size >> 1;
       run->acc = 0;
-      long long delay = 90000LL * (cfg->cpb_size >> 1) / cfg->bitrate;
-      run->initial_delay = delay > 0xffffff ? 0xffffff : delay;
     } else {
       run->fullness += run->fb_q;
       run->acc += run->fb_r;
@@ -311,11 +313,20 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
         run->acc -= cfg->fps_num;
       }
     }
+    if (idr) {
+      long long delay = 90000LL * (run->fullness > 0 ? run->fullness : 0) / cfg->bitrate;
+      run->initial_delay = delay > 0xffffff ? 0xffffff : delay;
+    }
     long long t0 = run->fb_q + ((run->fullness - (cfg->cpb_size >> 1)) >> 2);
     if (t0 < (run->fb_q >> 2)) t0 = run->fb_q >> 2;
     target = idr ? t0 << 1 : t0;
     t_mb = (target * run->recip) >> 24;
-    if (!idr)
+
+    // An IDR picture inside the sequence starts from the last IDR picture's outcome
+    if (!run->seq_start && idr)
+      qp_pic = kul_rc_pic_qp(run->idr_avg_qp, (int)run->idr_bits, (int)run->idr_target,
+                             cfg->qp_min, cfg->qp_max);
+    else if (!run->seq_start)
       qp_pic = kul_rc_pic_qp(run->prev_avg_qp, (int)run->prev_bits, (int)run->prev_target,
                              cfg->qp_min, cfg->qp_max);
   } else {
@@ -355,8 +366,8 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
                         cfg->qp_step);
 
       // CPB underflow guard, sticky to the end of the picture
-      long long need = sum + 3300LL * kul_min(m, KUL_RC_LAG - 1) + 16LL * (n_mbs - m) + 1024;
-      if (!run->forcing && 3 * need > 2 * run->fullness) {
+      if (!run->forcing && kul_rc_force(sum, m, n_mbs, enc->mb_h, cfg->row_slices,
+                                        cfg->slice_max, run->restarts, run->fullness)) {
         run->forcing = 1;
         run->first_forced = m;
       }
@@ -471,6 +482,11 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     run->prev_bits = bits;
     run->prev_target = target;
     run->prev_avg_qp = avg_qp;
+    if (idr) {
+      run->idr_bits = bits;
+      run->idr_target = target;
+      run->idr_avg_qp = avg_qp;
+    }
   }
   fprintf(stderr,
           "kul_model: picture %d (%s) %d slices, %d early closes (%d after a skip run), "
@@ -489,6 +505,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
   *avg_qp_out = avg_qp;
   *underflow_out = underflow;
 
+  run->seq_start = 0;
   run->frame_num = (run->frame_num + 1) & 15;
   run->pics_since_idr++;
   if (idr) run->idr_pic_id = (run->idr_pic_id + 1) & 0xffff;
@@ -627,8 +644,15 @@ static void refusal(kul_run_t *run, const char *what) {
   if (run->refused) fprintf(run->refused, "%s\n", what);
 }
 
-static int idr_cpb_refused(long long cpb_size, int mbs) {
-  return 3LL * (16LL * mbs + 1024) > 2 * (cpb_size >> 1);
+static int idr_cpb_refused(const kul_enc_t *enc, long long cpb_size) {
+  return kul_rc_idr_refused(cpb_size, enc->mbs, enc->mb_h, enc->cfg.row_slices,
+                            enc->cfg.slice_max);
+}
+
+// Slices beyond the first of a picture forced from its first macroblock
+static int idr_cpb_slices(const kul_enc_t *enc) {
+  if (enc->cfg.row_slices) return enc->mb_h - 1;
+  return enc->cfg.slice_max > 0 ? enc->mbs >> 7 : 0;
 }
 
 static int check_commands(kul_run_t *run) {
@@ -644,24 +668,25 @@ static int check_commands(kul_run_t *run) {
     snprintf(text, sizeof(text), "INVALID_CMD: width %d in the intra build", cfg->width);
     refusal(run, text);
   }
-  if (cfg->rc && idr_cpb_refused(cfg->cpb_size, run->enc.mbs)) {
+  if (cfg->rc && idr_cpb_refused(&run->enc, cfg->cpb_size)) {
     snprintf(text, sizeof(text),
-             "INVALID_CMD: IDR with CPB_SIZE %lld, 3 * (16 * %d + 1024) > 2 * %lld",
-             cfg->cpb_size, run->enc.mbs, cfg->cpb_size >> 1);
+             "INVALID_CMD: IDR with CPB_SIZE %lld, 3 * (16 * %d + 1024 + 256 * %d) > 2 * %lld",
+             cfg->cpb_size, run->enc.mbs, idr_cpb_slices(&run->enc), cfg->cpb_size >> 1);
     refusal(run, text);
   }
 
   // The extra IDR command that the testbench pushes to see it refused
   if (cfg->refuse_cpb_size > 0) {
-    if (!cfg->rc || !idr_cpb_refused(cfg->refuse_cpb_size, run->enc.mbs)) {
+    if (!cfg->rc || !idr_cpb_refused(&run->enc, cfg->refuse_cpb_size)) {
       fprintf(stderr, "kul_model: refuse_cpb_size %lld would be accepted\n",
               cfg->refuse_cpb_size);
       return -1;
     }
     fprintf(stderr,
             "kul_model: extra IDR with CPB_SIZE %lld is refused, "
-            "3 * (16 * %d + 1024) > 2 * %lld\n",
-            cfg->refuse_cpb_size, run->enc.mbs, cfg->refuse_cpb_size >> 1);
+            "3 * (16 * %d + 1024 + 256 * %d) > 2 * %lld\n",
+            cfg->refuse_cpb_size, run->enc.mbs, idr_cpb_slices(&run->enc),
+            cfg->refuse_cpb_size >> 1);
   }
   return 0;
 }
@@ -724,6 +749,7 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
   if (!in) fprintf(stderr, "kul_model: cannot read %s\n", input_path);
   if (!in || !stream || !recon || !cpb || !run->trace || !run->refused) return 1;
   if (check_commands(run) != 0) return 1;
+  run->seq_start = 1;
   if (stages && kul_stage_open(&run->stages, out_dir) != 0) return 1;
   fprintf(cpb, "# pic bits fullness filler avg_qp underflow bytes\n");
 

@@ -23,3 +23,27 @@ int kul_rc_filler_bytes(int fullness, int rise, int cpb_size) {
   if (excess <= 0) return 0;
   return 6 + (int)kul_max(0, (int)(((excess + 7) >> 3) - 6));
 }
+
+// Slices of a picture beyond the first that the underflow guard allows headers for
+long long kul_rc_extra_slices(int row_slices, int mb_rows, int slice_max, int restarts, int mb,
+                              int mbs, long long reach) {
+  if (row_slices) return mb_rows - 1;
+  if (slice_max <= 0) return 0;
+  return restarts + 2 + ((mbs - mb - 1) >> 7) + ((9 * reach) >> (kul_bitlen(slice_max) + 2));
+}
+
+// Underflow guard before macroblock mb is issued: 1 when it and every later one are forced
+int kul_rc_force(long long committed, int mb, int mbs, int mb_rows, int row_slices,
+                 int slice_max, int restarts, long long fullness) {
+  long long reach = committed + 3300LL * kul_min(mb + 1, KUL_RC_LAG) + 16LL * (mbs - mb - 1);
+  long long need =
+      reach + 1024 +
+      256 * kul_rc_extra_slices(row_slices, mb_rows, slice_max, restarts, mb, mbs, reach);
+  return 3 * need > 2 * fullness;
+}
+
+// Worst picture forced from its first macroblock, for the CPB_SIZE check of an IDR command
+int kul_rc_idr_refused(long long cpb_size, int mbs, int mb_rows, int row_slices, int slice_max) {
+  long long extra = row_slices ? mb_rows - 1 : slice_max > 0 ? mbs >> 7 : 0;
+  return 3 * (16LL * mbs + 1024 + 256 * extra) > 2 * (cpb_size >> 1);
+}

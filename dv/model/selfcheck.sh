@@ -1,10 +1,11 @@
 #!/bin/sh
 # Reference model against ffmpeg's decoder: decoded output must equal the model's
 # reconstruction, cropped to the picture size, byte for byte.
-# Usage: dv/model/selfcheck.sh [BUILD] (run from the repository root)
+# Usage: dv/model/selfcheck.sh [BUILD] [selfcheck | hd] (run from the repository root)
 set -u
 
 build=${1:-build/model}
+group=${2:-selfcheck}
 model=$build/model/kul_model
 work=$build/selfcheck
 status=0
@@ -18,6 +19,13 @@ if ! command -v ffmpeg >/dev/null 2>&1; then
   exit 1
 fi
 mkdir -p "$work"
+
+# The stream checker recomputes the CPB, the buffering periods and the rate windows from the bytes
+checker=$work/kul_stream_check
+if ! gcc -O2 -Wall -Wextra -std=gnu11 -o "$checker" dv/tb/kul_stream_check.c; then
+  echo "selfcheck: cannot build the stream checker" >&2
+  exit 1
+fi
 
 # One case: name, lavfi source, width, height, frames, then extra case lines
 check() {
@@ -70,6 +78,10 @@ check() {
   elif ! cmp -s "$dir/decoded.yuv" "$dir/recon_crop.yuv"; then
     echo "TEST $name FAIL (reconstruction differs: $(cmp "$dir/decoded.yuv" "$dir/recon_crop.yuv" | head -1))"
     status=1
+  elif grep -qx "rc 1" "$dir/case.txt" &&
+      ! "$checker" "$dir/case.txt" "$dir/out/stream.264" > "$dir/check.log" 2>&1; then
+    echo "TEST $name FAIL (stream check: $(grep -m 1 '^FAIL' "$dir/check.log"))"
+    status=1
   else
     echo "TEST $name PASS"
   fi
@@ -84,6 +96,15 @@ expect() {
     status=1
   fi
 }
+
+# 1920x1080 coded as 1088 rows, 60 pictures of a pan at 20 Mbit/s with a half-second CPB,
+# checked over both 30-picture windows. It takes minutes, so it runs alone with the group hd.
+if [ "$group" = hd ]; then
+  hd_pan="testsrc2=size=2400x1300:rate=30,crop=1920:1080:'n*7':'n*3'"
+  check hd_20m "$hd_pan" 1920 1080 60 "rc 1" "bitrate 20000000" "cpb_size 10000000" "qp 26" \
+    "rate_target 3"
+  exit $status
+fi
 
 size=176x144
 testsrc="testsrc2=size=$size:rate=30"
@@ -107,13 +128,13 @@ check pcm_patch_qp4 "$patch" 176 144 4 "qp 4"
 check pcm_patch_qp12 "$patch" 176 144 4 "qp 12"
 
 # Rate control
-check rc_testsrc_300k "$testsrc" 176 144 12 "rc 1" "bitrate 300000" "cpb_size 300000" "qp 30"
+check rc_testsrc_320k "$testsrc" 176 144 12 "rc 1" "bitrate 320000" "cpb_size 320000" "qp 30"
 check rc_pan_1m "$pan" 176 144 12 "rc 1" "bitrate 1000000" "cpb_size 500000" "qp 26"
 check rc_noise_2m "$noise" 176 144 6 "rc 1" "bitrate 2000000" "cpb_size 1000000" "qp 20"
-check rc_still_100k "$still" 176 144 12 "rc 1" "bitrate 100000" "cpb_size 200000" "qp 40" \
+check rc_still_96k "$still" 176 144 12 "rc 1" "bitrate 96000" "cpb_size 200000" "qp 40" \
   "qp_min 10" "qp_max 45" "qp_step 2"
 check rc_filler "$still" 176 144 10 "rc 1" "bitrate 2000000" "cpb_size 200000" "qp 30"
-check rc_idr "$mandel" 176 144 9 "rc 1" "bitrate 500000" "cpb_size 400000" "idr_period 4"
+check rc_idr "$mandel" 176 144 9 "rc 1" "bitrate 512000" "cpb_size 400000" "idr_period 4"
 
 # Cropping and narrow pictures
 check crop_176x136 "$testsrc" 176 136 3 "qp 28"
@@ -150,6 +171,8 @@ check cpb_forced_cut "$cut" 176 144 6 "idr_period 4" "rc 1" "bitrate 128000" \
 check cpb_forced_limit "$testsrc" 176 144 4 "rc 1" "bitrate 64000" "cpb_size 7824" "qp 30"
 check cpb_forced_slices "$cut" 176 144 5 "rc 1" "bitrate 128000" "cpb_size 160000" \
   "qp 24" "slice_max 800"
+check cpb_forced_slices_640 "$cut" 176 144 5 "rc 1" "bitrate 128000" "cpb_size 40000" \
+  "qp 12" "slice_max 640"
 
 # Intra-only build
 check intra_only_rc "$mandel" 176 144 4 "intra_only 1" "rc 1" "bitrate 2000000" \
@@ -161,7 +184,8 @@ expect slices_640_patch "\(P\) .* [1-9][0-9]* restarts \([1-9]"
 expect slices_1000_patch "\(P\) .* [1-9][0-9]* restarts \([1-9]"
 expect cpb_forced_cut "\(P\) .* forced from [1-9]"
 expect cpb_forced_cut "\(I\) .* forced from [1-9]"
-expect cpb_forced_limit "picture 0 \(I\) .* forced from 1$"
+expect cpb_forced_slices_640 "\(P\) 2 slices, 1 early closes .* forced from [1-9]"
+expect cpb_forced_limit "picture 0 \(I\) .* forced from 0$"
 expect intra_only_rc "picture 3 \(I\) 9 slices"
 expect intra_only_2mb "picture 2 \(I\) 3 slices"
 

@@ -185,6 +185,21 @@ static void check_nal(const nal_t *nal, int index) {
   }
 }
 
+// initial_cpb_removal_delay of a buffering period, or -1 when the SEI has none
+static long long buffering_delay(const nal_t *nal) {
+  bits_t b;
+  rbsp_init(&b, nal);
+  long long delay = -1;
+  if (read_bits(&b, 8) == 0) {
+    read_bits(&b, 8);
+    read_ue(&b);
+    delay = read_bits(&b, 24);
+    if (b.overrun) delay = -1;
+  }
+  free(b.data);
+  return delay;
+}
+
 static void check_sps(const nal_t *nal, const case_t *c) {
   bits_t b;
   rbsp_init(&b, nal);
@@ -306,6 +321,7 @@ int main(int argc, char **argv) {
   long long *pic_bytes = calloc((size_t)count + 1, sizeof(long long));
   long long *filler_bytes = calloc((size_t)count + 1, sizeof(long long));
   int *pic_idr = calloc((size_t)count + 1, sizeof(int));
+  long long *pic_delay = calloc((size_t)count + 1, sizeof(long long));
   int pics = -1, last_vcl = 1, sps_seen = 0, slices_max = 0, slices_min = 1 << 30;
   int *pic_slices = calloc((size_t)count + 1, sizeof(int));
   slices_t slice_state = {0, 0};
@@ -320,6 +336,7 @@ int main(int argc, char **argv) {
       pic_bytes[pics] = 0;
       filler_bytes[pics] = 0;
       pic_idr[pics] = 0;
+      pic_delay[pics] = -1;
     }
     if (pics < 0) {
       fail("framing", "NAL unit %d of type %d comes before any picture", i, type);
@@ -329,6 +346,7 @@ int main(int argc, char **argv) {
     if (type == 12) filler_bytes[pics] += bytes;
     else pic_bytes[pics] += bytes;
     if (type == 5) pic_idr[pics] = 1;
+    if (type == 6 && pic_delay[pics] < 0) pic_delay[pics] = buffering_delay(nal);
     if (type == 1 || type == 5) {
       check_slice(nal, i, pics, &c, &slice_state);
       pic_slices[pics] = slice_state.count;
@@ -357,13 +375,15 @@ int main(int argc, char **argv) {
   printf("stream: %ld bytes, %d NAL units, %d pictures, %d to %d slices a picture\n", size,
          count, pics, pics > 0 ? slices_min : 0, slices_max);
 
-  // CPB arithmetic of the rate control section, from the bytes received
+  // CPB arithmetic of the rate control section, from the bytes received. The state runs on
+  // across IDR pictures and starts again only with a sequence, which here is the first
+  // picture or the IDR picture after a stop.
   if (c.rc) {
     long long fb_q = c.bitrate * c.fps_den / c.fps_num;
     long long fb_r = c.bitrate * c.fps_den % c.fps_num;
     long long fullness = 0, acc = 0, min_f = 1LL << 62, max_f = -(1LL << 62);
     for (int p = 0; p < pics; p++) {
-      if (pic_idr[p]) {
+      if (p == 0 || (c.error_picture > 0 && p == c.error_picture)) {
         fullness = c.cpb_size >> 1;
         acc = 0;
       } else {
@@ -373,6 +393,13 @@ int main(int argc, char **argv) {
           fullness++;
           acc -= c.fps_num;
         }
+      }
+      if (pic_idr[p]) {
+        long long delay = 90000 * (fullness > 0 ? fullness : 0) / c.bitrate;
+        if (delay > 0xffffff) delay = 0xffffff;
+        if (pic_delay[p] != delay)
+          fail("sei", "picture %d has initial_cpb_removal_delay %lld, expected %lld", p,
+               pic_delay[p], delay);
       }
       fullness -= 8 * pic_bytes[p];
       if (fullness < 0) fail("cpb", "underflow at picture %d, fullness %lld", p, fullness);
@@ -408,6 +435,7 @@ int main(int argc, char **argv) {
   free(pic_bytes);
   free(filler_bytes);
   free(pic_idr);
+  free(pic_delay);
   free(pic_slices);
   free(stream);
   return failures ? 1 : 0;
