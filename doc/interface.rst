@@ -140,8 +140,9 @@ which its unit reports the condition below, whether BUSY is set or not.
 ===============  ==========================================================================
 Counter          A cycle is counted when
 ===============  ==========================================================================
-PERF_SRC_STALL   ``kul_fetch`` holds an issued macroblock that is not in its buffers and
-                 whose source rows are not available (see the source row count)
+PERF_SRC_STALL   An issued macroblock waits at the head of ``kul_fetch``, it is not in the
+                 fetch buffers, its picture is not stopped and its source rows are not
+                 available (see the source row count)
 PERF_RING_STALL  The ring writer has bytes ready to write and the ring has no free space
 PERF_WIN_STALL   A window lock request of the search or the refine client is pending
                  (``lock_valid`` high and ``lock_ready`` low)
