@@ -74,6 +74,8 @@ module tb_enc_top;
     int ring_drain_delay;
     int rows_paced;
     int rdlat;
+    int axi_ready;
+    int axi_gap;
     int perf_target;
     int recon_offset;
     int reset_at;
@@ -206,6 +208,8 @@ module tb_enc_top;
         ring_drain_delay: 0,
         rows_paced: 0,
         rdlat: 0,
+        axi_ready: 0,
+        axi_gap: 0,
         perf_target: 0,
         recon_offset: 0,
         reset_at: 0,
@@ -258,6 +262,8 @@ module tb_enc_top;
         "ring_drain_delay": cfg.ring_drain_delay = parse_int(value);
         "rows_paced": cfg.rows_paced = parse_int(value);
         "rdlat": cfg.rdlat = parse_int(value);
+        "axi_ready": cfg.axi_ready = parse_int(value);
+        "axi_gap": cfg.axi_gap = parse_int(value);
         "perf_target": cfg.perf_target = parse_int(value);
         "recon_offset": cfg.recon_offset = parse_int(value);
         "reset_at": cfg.reset_at = parse_int(value);
@@ -929,6 +935,14 @@ module tb_enc_top;
       u_mem.set_read_latency(cfg.rdlat, cfg.rdlat);
       u_mem.set_quiet();
       $fdisplay(log_fd, "memory read latency fixed at %0d cycles", cfg.rdlat);
+    end
+
+    // Backpressure, also on top of a fixed latency, which turns it off
+    if (cfg.axi_ready > 0) u_mem.set_ready_percent(cfg.axi_ready);
+    if (cfg.axi_gap > 0) u_mem.set_gap_percent(cfg.axi_gap);
+    if (cfg.axi_ready > 0 || cfg.axi_gap > 0) begin
+      $fdisplay(log_fd, "AXI ready %0d%% of cycles, response gaps %0d%%", cfg.axi_ready,
+                cfg.axi_gap);
     end
     if (cfg.rows_paced == 0) load_all_pictures();
     if (cfg.rows_paced != 0 && cfg.reset_at != 0) fail("rows_paced and reset_at do not combine");
