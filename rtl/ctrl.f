@@ -1,3 +1,4 @@
+rtl/ctrl/kul_regs_check.sv
 rtl/ctrl/kul_regs_monitor.sv
 rtl/ctrl/kul_regs.sv
 rtl/ctrl/kul_mb_slice.sv

@@ -113,15 +113,6 @@ module kul_regs
   localparam int unsigned ErrRingBusy = 5;
   localparam int unsigned ErrCount = 6;
 
-  // Limits of the command validation
-  localparam int unsigned MaxWidth = 4096;
-  localparam int unsigned MaxHeight = 2304;
-  localparam int unsigned MinSize = 16;
-  localparam int unsigned MaxQp = 51;
-  localparam int unsigned MinSliceMax = 640;
-  localparam int unsigned MinIntraWidthMbs = 2;
-  localparam int unsigned CpbSyntaxSlices = 4;
-
   localparam bit IntraBuild = (Cfg.intra_only != 0);
   localparam int unsigned CmdCountWidth = unsigned'($clog2(Cfg.cmd_depth + 1));
   localparam int unsigned DoneCountWidth = unsigned'($clog2(Cfg.done_depth + 1));
@@ -255,83 +246,15 @@ module kul_regs
 
   // Command checks, registered because a push never follows a register write in
   // fewer than two cycles
-  logic [9:0] width_mbs;
-  logic [8:0] height_mbs;
-  logic [13:0] width_64;
-  logic size_ok;
-  logic pitch_ok;
-  logic base_ok;
-  logic qp_ok;
-  logic rate_ok;
-  logic deblock_ok;
-  logic slice_ok;
-  logic build_ok;
-  logic cpb_ok;
   logic cmd_invalid;
-  logic [18:0] frame_mbs;
-  logic [11:0] extra_slices;
-  logic [12:0] syntax_slices;
-  logic [23:0] forced_bits;
-  logic [25:0] forced_bits_x3;
 
-  assign width_mbs  = 10'((14'(seq_q.width) + 14'd15) >> 4);
-  assign height_mbs = 9'((13'(seq_q.height) + 13'd15) >> 4);
-  assign width_64   = (14'(seq_q.width) + 14'd63) & ~14'd63;
-  assign frame_mbs  = 19'(width_mbs) * 19'(height_mbs);
-
-  // A fully forced IDR picture costs 16 bits a macroblock, 1024 bits of syntax and 256 for
-  // every slice beyond the first. The 3/2 margin for emulation prevention must still fit
-  // in half the CPB. The 1024 bits are counted as four extra slices, so one adder does both.
-  always_comb begin
-    if (IntraBuild) begin
-      extra_slices = 12'(height_mbs) - 12'd1;
-    end else if (seq_q.slice_max_bytes != '0) begin
-      extra_slices = 12'(frame_mbs >> 7);
-    end else begin
-      extra_slices = '0;
-    end
-  end
-
-  assign syntax_slices = {1'b0, extra_slices} + 13'(CpbSyntaxSlices);
-  assign forced_bits = {1'b0, frame_mbs, 4'b0} + {3'b0, syntax_slices, 8'b0};
-  assign forced_bits_x3 = {2'b0, forced_bits} + {1'b0, forced_bits, 1'b0};
-
-  always_comb begin
-    size_ok = !seq_q.width[0] && !seq_q.height[0]
-        && (32'(seq_q.width) >= MinSize) && (32'(seq_q.width) <= MaxWidth)
-        && (32'(seq_q.height) >= MinSize) && (32'(seq_q.height) <= MaxHeight)
-        && (32'(frame_mbs) <= Cfg.max_mbs);
-
-    pitch_ok = (seq_q.src_pitch_luma[5:0] == '0) && (seq_q.src_pitch_chroma[5:0] == '0)
-        && (16'(width_64) <= seq_q.src_pitch_luma) && (16'(width_64) <= seq_q.src_pitch_chroma);
-
-    base_ok = (frame_q.src_luma_base[5:0] == '0) && (frame_q.src_chroma_base[5:0] == '0)
-        && (frame_q.recon_base[3:0] == '0) && (frame_q.ref_base[3:0] == '0);
-
-    qp_ok = (32'(frame_q.qp) <= MaxQp) && (32'(seq_q.qp_min) <= MaxQp)
-        && (32'(seq_q.qp_max) <= MaxQp) && (seq_q.qp_min <= seq_q.qp_max);
-
-    rate_ok = (seq_q.fps_num != '0) && (seq_q.fps_den != '0)
-        && (!seq_q.rc_enable || ((seq_q.bitrate != '0) && (seq_q.bitrate[5:0] == '0)
-        && (seq_q.cpb_size != '0) && (seq_q.cpb_size[3:0] == '0)));
-
-    deblock_ok = (seq_q.alpha_offset_div2 >= -4'sd6) && (seq_q.alpha_offset_div2 <= 4'sd6)
-        && (seq_q.beta_offset_div2 >= -4'sd6) && (seq_q.beta_offset_div2 <= 4'sd6)
-        && (seq_q.chroma_qp_offset >= -5'sd12) && (seq_q.chroma_qp_offset <= 5'sd12);
-
-    slice_ok = (seq_q.slice_max_bytes == '0)
-        || (!IntraBuild && (32'(seq_q.slice_max_bytes) >= MinSliceMax));
-
-    // The intra build has no source or picture memory, so it ignores pitches and bases
-    build_ok = IntraBuild
-        ? ((seq_q.width[1:0] == '0) && (32'(width_mbs) >= MinIntraWidthMbs))
-        : (pitch_ok && base_ok);
-
-    cpb_ok = !(seq_q.rc_enable && frame_q.idr)
-        || (32'(forced_bits_x3) <= {seq_q.cpb_size[31:1], 1'b0});
-
-    cmd_invalid = !(size_ok && qp_ok && rate_ok && deblock_ok && slice_ok && build_ok && cpb_ok);
-  end
+  kul_regs_check #(
+    .Cfg(Cfg)
+  ) u_check (
+    .seq_i    (seq_q),
+    .frame_i  (frame_q),
+    .invalid_o(cmd_invalid)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

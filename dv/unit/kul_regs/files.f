@@ -1,4 +1,5 @@
 -f rtl/common.f
+rtl/ctrl/kul_regs_check.sv
 rtl/ctrl/kul_regs_monitor.sv
 rtl/ctrl/kul_regs.sv
 dv/tb/kul_apb_master.sv

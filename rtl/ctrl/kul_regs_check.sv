@@ -1,0 +1,102 @@
+// Validity checks of a command on the current register values
+module kul_regs_check
+  import kul_pkg::*;
+#(
+  parameter cfg_t Cfg = EncCfg
+) (
+  // QP_STEP, DISABLE, SRC_TAG and the sequence start have no invalid values
+  // verilator lint_off UNUSEDSIGNAL
+  input seq_params_t seq_i,
+  input frame_params_t frame_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic invalid_o
+);
+
+  localparam int unsigned MaxWidth = 4096;
+  localparam int unsigned MaxHeight = 2304;
+  localparam int unsigned MinSize = 16;
+  localparam int unsigned MaxQp = 51;
+  localparam int unsigned MinSliceMax = 640;
+  localparam int unsigned MinIntraWidthMbs = 2;
+  localparam int unsigned CpbSyntaxSlices = 4;
+
+  localparam bit IntraBuild = (Cfg.intra_only != 0);
+
+  logic [9:0] width_mbs;
+  logic [8:0] height_mbs;
+  logic [13:0] width_64;
+  logic size_ok;
+  logic pitch_ok;
+  logic base_ok;
+  logic qp_ok;
+  logic rate_ok;
+  logic deblock_ok;
+  logic slice_ok;
+  logic build_ok;
+  logic cpb_ok;
+  logic [18:0] frame_mbs;
+  logic [11:0] extra_slices;
+  logic [12:0] syntax_slices;
+  logic [23:0] forced_bits;
+  logic [25:0] forced_bits_x3;
+
+  assign width_mbs  = 10'((14'(seq_i.width) + 14'd15) >> 4);
+  assign height_mbs = 9'((13'(seq_i.height) + 13'd15) >> 4);
+  assign width_64   = (14'(seq_i.width) + 14'd63) & ~14'd63;
+  assign frame_mbs  = 19'(width_mbs) * 19'(height_mbs);
+
+  // A fully forced IDR picture costs 16 bits a macroblock, 1024 bits of syntax and 256 for
+  // every slice beyond the first. The 3/2 margin for emulation prevention must still fit
+  // in half the CPB. The 1024 bits are counted as four extra slices, so one adder does both.
+  always_comb begin
+    if (IntraBuild) begin
+      extra_slices = 12'(height_mbs) - 12'd1;
+    end else if (seq_i.slice_max_bytes != '0) begin
+      extra_slices = 12'(frame_mbs >> 7);
+    end else begin
+      extra_slices = '0;
+    end
+  end
+
+  assign syntax_slices = {1'b0, extra_slices} + 13'(CpbSyntaxSlices);
+  assign forced_bits = {1'b0, frame_mbs, 4'b0} + {3'b0, syntax_slices, 8'b0};
+  assign forced_bits_x3 = {2'b0, forced_bits} + {1'b0, forced_bits, 1'b0};
+
+  always_comb begin
+    size_ok = !seq_i.width[0] && !seq_i.height[0]
+        && (32'(seq_i.width) >= MinSize) && (32'(seq_i.width) <= MaxWidth)
+        && (32'(seq_i.height) >= MinSize) && (32'(seq_i.height) <= MaxHeight)
+        && (32'(frame_mbs) <= Cfg.max_mbs);
+
+    pitch_ok = (seq_i.src_pitch_luma[5:0] == '0) && (seq_i.src_pitch_chroma[5:0] == '0)
+        && (16'(width_64) <= seq_i.src_pitch_luma) && (16'(width_64) <= seq_i.src_pitch_chroma);
+
+    base_ok = (frame_i.src_luma_base[5:0] == '0) && (frame_i.src_chroma_base[5:0] == '0)
+        && (frame_i.recon_base[3:0] == '0) && (frame_i.ref_base[3:0] == '0);
+
+    qp_ok = (32'(frame_i.qp) <= MaxQp) && (32'(seq_i.qp_min) <= MaxQp)
+        && (32'(seq_i.qp_max) <= MaxQp) && (seq_i.qp_min <= seq_i.qp_max);
+
+    rate_ok = (seq_i.fps_num != '0) && (seq_i.fps_den != '0)
+        && (!seq_i.rc_enable || ((seq_i.bitrate != '0) && (seq_i.bitrate[5:0] == '0)
+        && (seq_i.cpb_size != '0) && (seq_i.cpb_size[3:0] == '0)));
+
+    deblock_ok = (seq_i.alpha_offset_div2 >= -4'sd6) && (seq_i.alpha_offset_div2 <= 4'sd6)
+        && (seq_i.beta_offset_div2 >= -4'sd6) && (seq_i.beta_offset_div2 <= 4'sd6)
+        && (seq_i.chroma_qp_offset >= -5'sd12) && (seq_i.chroma_qp_offset <= 5'sd12);
+
+    slice_ok = (seq_i.slice_max_bytes == '0)
+        || (!IntraBuild && (32'(seq_i.slice_max_bytes) >= MinSliceMax));
+
+    // The intra build has no source or picture memory, so it ignores pitches and bases
+    build_ok = IntraBuild
+        ? ((seq_i.width[1:0] == '0) && (32'(width_mbs) >= MinIntraWidthMbs))
+        : (pitch_ok && base_ok);
+
+    cpb_ok = !(seq_i.rc_enable && frame_i.idr)
+        || (32'(forced_bits_x3) <= {seq_i.cpb_size[31:1], 1'b0});
+
+    invalid_o = !(size_ok && qp_ok && rate_ok && deblock_ok && slice_ok && build_ok && cpb_ok);
+  end
+
+endmodule
