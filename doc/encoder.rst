@@ -572,7 +572,7 @@ bits. A slice that ends at the limit therefore still holds its skipped macrobloc
 the next slice starts at the macroblock that did not fit.
 
 The final ``mb_skip_run`` of a slice that a restart ends is committed with the last
-skipped macroblock, as at any other slice end, so its bits count for rate control and
-for the early close. For example, with macroblocks 40 to 42 skipped and macroblock 43
-restarted, macroblock 42 commits ``ue_len(3) = 5`` bits, and 40 and 41 commit none.
+skipped macroblock, as at any other slice end, so its bits count for rate control. For
+example, with macroblocks 40 to 42 skipped and macroblock 43 restarted, macroblock 42
+commits ``ue_len(3) = 5`` bits, and 40 and 41 commit none.
 
