@@ -1895,6 +1895,42 @@ module tb_kul_regs;
     end_case("regs_intra_new_regs");
   endtask
 
+  // Reset clears the new state, and the first access after it reads a new register
+  task automatic test_new_regs_reset();
+    logic [31:0] data;
+    begin_case();
+    apply_reset();
+    write_reg(RegRingSize, 32'h0000_1000);
+    write_reg(RegRingThreshold, 32'h0000_0100);
+    write_reg(RegIrqEnable, 32'h0000_0060);
+    @(negedge clk);
+    ring_wr_ptr = 32'h0000_0200;
+    pulse_slice_done(32'h0000_0200);
+    stall_for(0, 3);
+    stall_for(1, 3);
+    stall_for(2, 3);
+    repeat (6) @(negedge clk);
+    expect_reg(RegIrqStatus, 32'h0000_0060, '1, "both new events before reset");
+    expect_true(irq, "irq_o before reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    ring_wr_ptr = '0;
+    repeat (2) @(negedge clk);
+    expect_true(!irq, "irq_o low in reset");
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    read_reg(RegPerfSrcStall, data);
+    expect_true(data == 32'h0, $sformatf("PERF_SRC_STALL %h in the first access after reset", data));
+    expect_true(u_apb.last_waits == 0, "first access after reset has no wait states");
+    foreach (stall_regs[i]) expect_reg(stall_regs[i], 32'h0, '1, "stall counter after reset");
+    expect_reg(RegRingThreshold, 32'h0, '1, "RING_THRESHOLD after reset");
+    expect_reg(RegSliceEndPtr, 32'h0, '1, "SLICE_END_PTR after reset");
+    expect_reg(RegSliceCount, 32'h0, '1, "SLICE_COUNT after reset");
+    expect_reg(RegIrqStatus, 32'h0, '1, "IRQ_STATUS after reset");
+    expect_reg(RegIrqEnable, 32'h0, '1, "IRQ_ENABLE after reset");
+    end_case("regs_new_regs_reset");
+  endtask
+
   // Reset asserted in the middle of an access, with both queues holding entries
   task automatic test_reset_mid_traffic();
     logic [31:0] data;
@@ -1957,6 +1993,7 @@ module tb_kul_regs;
     test_ring_level();
     test_stall_counters();
     test_intra_new_regs();
+    test_new_regs_reset();
     test_reset_mid_traffic();
     begin_case();
     expect_true(u_apb_checker.errors == 0 && u_apb.errors == 0 && u_apb_intra.errors == 0,
