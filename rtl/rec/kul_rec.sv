@@ -381,6 +381,7 @@ module kul_rec
   kul_rec_result u_result (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .p_pic_i          (pic_i.p_pic),
       .state_i          (state_q),
       .count_i          (count_q),
       .take_i           (core_take),

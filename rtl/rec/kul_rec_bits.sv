@@ -10,6 +10,7 @@ module kul_rec_bits
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     clear_i,
+    input  logic                     p_pic_i,
     input  logic                     left_avail_i,
     input  logic                     up_avail_i,
     input  logic    [ 3:0][4:0]      left_tc_i,
@@ -41,6 +42,9 @@ module kul_rec_bits
 
   // Group of a block: 8x8 luma block 0 to 3, or chroma AC
   localparam logic [2:0] GroupChromaAc = 3'd4;
+
+  // Intra mb_type values follow the five P types in a P slice
+  localparam logic [4:0] PSliceIntraOffset = 5'd5;
 
   function automatic logic signed [5:0] nc_of(input logic avail_a, input logic [4:0] count_a,
                                               input logic avail_b, input logic [4:0] count_b);
@@ -271,8 +275,10 @@ module kul_rec_bits
   always_comb begin
     int parts;
     logic [4:0] i16_type;
+    logic [4:0] intra_offset;
     type_len = '0;
     i16_type = '0;
+    intra_offset = p_pic_i ? PSliceIntraOffset : '0;
     pred_len = '0;
     chroma_len = '0;
     mvd_len = '0;
@@ -286,9 +292,9 @@ module kul_rec_bits
     if (i16) begin
       i16_type = 5'd1 + 5'(rec_i.i16_mode) + 5'({cbp_chroma, 2'b00}) +
                  ((cbp_luma != '0) ? 5'd12 : 5'd0);
-      type_len = ue_len(17'(i16_type));
+      type_len = ue_len(17'(i16_type) + 17'(intra_offset));
     end else if (i_nxn) begin
-      type_len = 6'd1;
+      type_len = ue_len(17'(intra_offset));
     end else begin
       case (rec_i.mb_type)
         MbP16x16: type_len = 6'd1;

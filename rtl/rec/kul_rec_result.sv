@@ -8,6 +8,7 @@ module kul_rec_result
 (
     input  logic                      clk_i,
     input  logic                      rst_ni,
+    input  logic                      p_pic_i,
     input  rec_state_e                state_i,
     input  logic          [ 4:0]      count_i,
     input  logic                      take_i,
@@ -194,6 +195,7 @@ module kul_rec_result
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (take_i),
+      .p_pic_i          (p_pic_i),
       .left_avail_i     (left_avail_i),
       .up_avail_i       (up_avail_i),
       .left_tc_i        (left_q.tc),

@@ -20,6 +20,7 @@ module tb_kul_rec;
   int forced_skip;
   int forced_intra;
   int forced_fallback;
+  int forced_p_sized;
 
   initial begin
     clk = 1'b0;
@@ -56,7 +57,8 @@ module tb_kul_rec;
       .near_o    (mb_near[0]),
       .forced_skip_o(),
       .forced_intra_o(),
-      .forced_fallback_o()
+      .forced_fallback_o(),
+      .forced_p_sized_o()
   );
 
   // One macroblock wide, so the upper-right neighbour never exists
@@ -81,7 +83,8 @@ module tb_kul_rec;
       .near_o    (mb_near[1]),
       .forced_skip_o(),
       .forced_intra_o(),
-      .forced_fallback_o()
+      .forced_fallback_o(),
+      .forced_p_sized_o()
   );
 
   // Low QP only, where the largest levels and reconstruction errors occur
@@ -106,7 +109,8 @@ module tb_kul_rec;
       .near_o    (mb_near[2]),
       .forced_skip_o(),
       .forced_intra_o(),
-      .forced_fallback_o()
+      .forced_fallback_o(),
+      .forced_p_sized_o()
   );
 
   // Forcing from a random macroblock to the end of most pictures, I and P
@@ -131,7 +135,8 @@ module tb_kul_rec;
       .near_o    (mb_near[3]),
       .forced_skip_o(forced_skip),
       .forced_intra_o(forced_intra),
-      .forced_fallback_o(forced_fallback)
+      .forced_fallback_o(forced_fallback),
+      .forced_p_sized_o(forced_p_sized)
   );
 
   initial begin
@@ -197,6 +202,11 @@ module tb_kul_rec;
              (forced_skip > 0 && forced_intra > 0 && forced_fallback > 0 && mb_errors[3] == 0) ?
              "PASS" : "FAIL", forced_skip, forced_intra, forced_fallback);
     if (forced_skip == 0 || forced_intra == 0 || forced_fallback == 0) total++;
+
+    // Forced Intra16x16 sizes in P pictures carry the mb_type offset of a P slice
+    $display("TEST rec_forced_p_size %s (%0d forced Intra16x16 sizes in P pictures)",
+             (forced_p_sized > 0 && mb_errors[3] == 0) ? "PASS" : "FAIL", forced_p_sized);
+    if (forced_p_sized == 0) total++;
 
     if (total != 0) begin
       $fatal(1, "tb_kul_rec: %0d errors", total);

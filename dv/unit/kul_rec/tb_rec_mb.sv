@@ -25,7 +25,8 @@ module tb_rec_mb
     output int   near_o,
     output int   forced_skip_o,
     output int   forced_intra_o,
-    output int   forced_fallback_o
+    output int   forced_fallback_o,
+    output int   forced_p_sized_o
 );
 
   localparam int unsigned MaxW = Width;
@@ -118,6 +119,7 @@ module tb_rec_mb
   int eight_seen;
   int pcm_seen;
   int coded_seen;
+  int forced_p_sized;
   int near_seen;
   int forced_skip_seen;
   int forced_intra_seen;
@@ -913,9 +915,8 @@ module tb_rec_mb
     end
     qp_prev = pred_qp;
 
-    // The coded size, exact for an I picture. In a P picture the unit's own count leaves
-    // out the mb_type offset of an intra macroblock, which only the I_PCM test reads.
-    if (skip || p_picture) begin
+    // The coded size is exact in both picture types, with the P-slice offset of mb_type
+    if (skip) begin
       exp_size.push_back(-1);
     end else begin
       coef_blk_t dc[$];
@@ -925,6 +926,7 @@ module tb_rec_mb
       dc.push_back(blk);
       exp_size.push_back(layer_bits(cur, sf, r, dc));
       coded_seen++;
+      if (p_picture) forced_p_sized++;
     end
 
     for (int y = 0; y < 16; y++) for (int x = 0; x < 16; x++) rec_y[y0+y][x0+x] = out_y[y][x];
@@ -1343,6 +1345,7 @@ module tb_rec_mb
     eight_seen = 0;
     pcm_seen = 0;
     coded_seen = 0;
+    forced_p_sized = 0;
     near_seen = 0;
     forced_skip_seen = 0;
     forced_intra_seen = 0;
@@ -1358,6 +1361,7 @@ module tb_rec_mb
     forced_skip_o = 0;
     forced_intra_o = 0;
     forced_fallback_o = 0;
+    forced_p_sized_o = 0;
     width_mbs = Width;
     height_mbs = Height;
     wait (start_i);
@@ -1423,6 +1427,7 @@ module tb_rec_mb
     forced_skip_o = forced_skip_seen;
     forced_intra_o = forced_intra_seen;
     forced_fallback_o = forced_fallback_seen;
+    forced_p_sized_o = forced_p_sized;
     done_o = 1'b1;
   end
 
