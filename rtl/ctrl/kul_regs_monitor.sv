@@ -1,8 +1,7 @@
-// Counters and ring status behind the APB registers: busy cycles, coded macroblocks, the
-// three stall counters, the slice-end record and the ring-level comparison. The ring level
-// is computed in two registered steps from the pointers and compared in a third, and a
-// RING_THRESHOLD write re-arms the comparison so a level already above it still raises the
-// event. The intra build has none of the slice, stall or level state.
+// Counters and ring status behind the APB registers. The ring level is computed from the
+// pointers in two registered steps and compared with RING_THRESHOLD in a third. A threshold
+// write re-arms the comparison, so a level already above the new threshold still raises the
+// event. The intra build keeps none of the slice, stall or level state.
 module kul_regs_monitor
   import kul_pkg::*;
 #(
