@@ -439,13 +439,15 @@ The picture target and QP are::
    t_mb = (T * recip) >> 24
    QPpic = the command QP for the first picture of the sequence, otherwise
            clip3(QP_MIN, QP_MAX, avgQP_prev + clip3(-2, 2, (b_prev - T_prev) >>> s_prev))
-           with s_prev = max(0, bitlen(T_prev) - 3)
+           with s_prev = max(0, bitlen(T_prev) - 4)
 
 where ``b_prev``, ``T_prev`` and ``avgQP_prev`` belong to the previous picture for a P
 picture, and to the previous IDR picture of the sequence for an IDR picture. An IDR picture
 costs several P pictures at the same QP, so we start it from how the last IDR picture
 went rather than from the P picture just before it. In the intra-only build the two are
-the same picture.
+the same picture. The shift makes one QP step of the picture a miss of between a
+sixteenth and an eighth of the target, which is fine enough that the fullness settles
+close to half the CPB.
 
 The QP of macroblock ``n`` is ``QPpic`` for ``n < D``. For ``n >= D`` it waits for the
 commit of macroblock ``n - D`` and is::
@@ -476,6 +478,22 @@ Filler holds the fullness at the level it starts from, half the CPB, rather than
 top. Content that needs fewer bits than the rate then still spends the rate in every
 window of pictures, and the CPB can never overflow. The done record reports ``avgQP``
 with rate control on or off.
+
+Budget forcing
+~~~~~~~~~~~~~~
+
+At a few tens of bits a macroblock, moving content overspends even at QP_MAX, and with a
+large CPB the fullness could fall for many pictures before the underflow guard below
+acts, so the rate over a window would miss. We therefore stop a picture at its budget
+once QP has run out. Macroblock ``n >= D`` is forced when ``QP(n) = QP_MAX`` and::
+
+   C + D * t_mb >= T - 256
+
+where ``C`` is the committed bits of macroblocks 0 to ``n - D``. This counts the ``D``
+macroblocks from ``n - D + 1`` to ``n`` at the macroblock target, and 256 bits for the
+SEI and slice header of a P picture. Every later macroblock of the picture is forced
+too, as with the guard. At 176x144 and 61,440 bit/s this keeps moving content within
+about 1.5% of the rate over every window of 30 pictures, whatever the CPB size.
 
 Underflow guard
 ~~~~~~~~~~~~~~~
