@@ -492,8 +492,7 @@ once QP has run out. Macroblock ``n >= D`` is forced when ``QP(n) = QP_MAX`` and
 where ``C`` is the committed bits of macroblocks 0 to ``n - D``. This counts the ``D``
 macroblocks from ``n - D + 1`` to ``n`` at the macroblock target, and 256 bits for the
 SEI and slice header of a P picture. Every later macroblock of the picture is forced
-too, as with the guard. At 176x144 and 61,440 bit/s this keeps moving content within
-about 1.5% of the rate over every window of 30 pictures, whatever the CPB size.
+too, as with the guard.
 
 Underflow guard
 ~~~~~~~~~~~~~~~
