@@ -34,20 +34,22 @@ expand_list() {
   done < "$list"
 }
 
-# The whole encoder uses its own list. A unit uses the area list that holds it, or
-# failing that the RTL part of its unit testbench list.
+# A unit is read with the whole build that holds it, because the area lists leave out
+# the packages of other areas. slang elaborates only the unit's own tree.
+enc_files=$(expand_list "$repo/rtl/kul_enc.f" | awk '!seen[$0]++')
+intra_files=$(expand_list "$repo/rtl/kul_enc_intra.f" | awk '!seen[$0]++')
 if [ "$unit" = kul_enc_top ]; then
-  files=$(expand_list "$repo/rtl/kul_enc.f")
+  files=$enc_files
+elif [ "$unit" = kul_enc_intra_top ]; then
+  files=$intra_files
+elif echo "$enc_files" | grep -q "/$unit\.sv\$"; then
+  files=$enc_files
+elif echo "$intra_files" | grep -q "/$unit\.sv\$"; then
+  files=$intra_files
+elif [ -f "$repo/dv/unit/$unit/files.f" ]; then
+  files=$(expand_list "$repo/dv/unit/$unit/files.f" | awk '!seen[$0]++')
 else
-  area=$(grep -l "/$unit\.sv\$" "$repo"/rtl/*.f 2>/dev/null |
-    grep -v -e '/common\.f$' -e '/kul_enc\.f$' -e '/units\.f$' | head -1)
-  if [ -n "$area" ]; then
-    files=$( (expand_list "$repo/rtl/common.f"; expand_list "$area") | awk '!seen[$0]++')
-  elif [ -f "$repo/dv/unit/$unit/files.f" ]; then
-    files=$(expand_list "$repo/dv/unit/$unit/files.f" | awk '!seen[$0]++')
-  else
-    fail "no file list holds $unit"
-  fi
+  fail "no file list holds $unit"
 fi
 for f in $files; do
   [ -f "$f" ] || fail "missing source $f"
