@@ -247,7 +247,7 @@ module kul_rc
   assign frame_wrap = (acc_sum >= 17'(pic_i.cmd.seq.fps_num));
   assign t0_floor = full_t'(frame_bits_q[FrameBitsWidth-1:2]);
   assign excess_bytes = (excess_q + 7) >>> 3;
-  assign bits_shifted = bits_over_q >>> ((target_len_q > 6'd3) ? target_len_q - 6'd3 : 6'd0);
+  assign bits_shifted = bits_over_q >>> ((target_len_q > 6'd4) ? target_len_q - 6'd4 : 6'd0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -521,6 +521,7 @@ module kul_rc
     .qp_pic_i      (qp_pic_q),
     .target_len_i  (target_len_q),
     .mb_target_i   (mb_target_q),
+    .target_i      (target_q),
     .limit_load_i  (state_q == RcPicQp),
     .full_i        (full_q),
     .qp_req_valid_i(qp_req_valid_i),

@@ -24,6 +24,7 @@ module kul_rc_mb
   input  qp_t                           qp_pic_i,
   input  logic        [            5:0] target_len_i,
   input  logic        [TargetWidth-1:0] mb_target_i,
+  input  logic        [TargetWidth-1:0] target_i,
   input  logic                          limit_load_i,
   input  logic signed [  FullWidth-1:0] full_i,
   input  logic                          qp_req_valid_i,
@@ -54,6 +55,8 @@ module kul_rc_mb
   localparam int unsigned SliceHeaderShift = 8;
   localparam int unsigned ForcedSliceShift = 7;
   localparam int unsigned SliceSpare = 2;
+  localparam int unsigned BudgetHeaderBits = 256;
+  localparam int unsigned BudgetWidth = TargetWidth + 4;
 
   typedef logic signed [FullWidth-1:0] full_t;
   typedef logic [SlotWidth-1:0] slot_t;
@@ -63,6 +66,7 @@ module kul_rc_mb
   typedef logic [ForceBaseWidth+3:0] base9_t;
   typedef logic signed [ForceLimitWidth-1:0] force_limit_t;
   typedef logic [4:0] shift_t;
+  typedef logic [BudgetWidth-1:0] budget_t;
   typedef logic [$clog2(Lag):0] in_flight_t;
 
   typedef enum logic [3:0] {
@@ -189,6 +193,10 @@ module kul_rc_mb
   logic slice_limit;
   shift_t early_shift;
   need_t early_closes;
+  budget_t budget_flight;
+  budget_t budget_q;
+  logic budget_over_q;
+  qp_t clip_result;
 
   assign qp_req_ready_o = pic_ready_i && (mb_state_q == MbIdle) && !pic_start_i;
   assign accept = qp_req_valid_i && qp_req_ready_o;
@@ -204,6 +212,10 @@ module kul_rc_mb
   assign slice_limit = (Cfg.intra_only == 0) && (slice_max_i != '0);
   assign early_shift = bitlen16(slice_max_i) + 5'd2;
   assign early_closes = need_t'(base9_q) >> early_shift;
+
+  // Budget forcing counts the lagging macroblocks at the macroblock target
+  assign budget_flight = budget_t'(mb_target_i) * budget_t'(Lag) + budget_t'(BudgetHeaderBits);
+  assign clip_result = clip_qp($signed({2'b00, qp_pic_i}) + 8'(step_adjust_q), qp_min_i, qp_max_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,6 +234,8 @@ module kul_rc_mb
       slices_q <= '0;
       need_q <= '0;
       need3_q <= '0;
+      budget_q <= '0;
+      budget_over_q <= 1'b0;
       restarts_q <= '0;
       req_restarts_q <= '0;
       tail_slices_q <= '0;
@@ -280,6 +294,7 @@ module kul_rc_mb
         MbDiff: begin
           gap_q <= full_t'(lag_bits_q) - full_t'(lag_linear_q);
           base_q <= base_t'(lag_bits_q) + base_t'(fixed_need_q);
+          budget_q <= budget_t'(lag_bits_q) + budget_flight;
           mb_state_q <= MbShift;
         end
         MbShift: begin
@@ -291,6 +306,7 @@ module kul_rc_mb
             step_adjust_q <= 5'(gap_shifted);
           end
           base9_q <= base9_t'(base_q) + (base9_t'(base_q) << 3);
+          budget_over_q <= !early_q && (budget_q >= budget_t'(target_i));
           mb_state_q <= MbSlices;
         end
         MbSlices: begin
@@ -316,9 +332,13 @@ module kul_rc_mb
           if (early_q) begin
             mb_qp_q <= qp_pic_i;
           end else begin
-            mb_qp_q <= clip_qp($signed({2'b00, qp_pic_i}) + 8'(step_adjust_q), qp_min_i, qp_max_i);
+            mb_qp_q <= clip_result;
           end
-          over_q <= $signed({1'b0, need3_q}) > force_limit_q;
+
+          // Underflow guard, or the budget spent with QP already at its limit
+          over_q <= ($signed(
+            {1'b0, need3_q}
+          ) > force_limit_q) || (budget_over_q && (clip_result == qp_max_i));
           mb_state_q <= MbOut;
         end
 

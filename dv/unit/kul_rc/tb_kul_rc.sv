@@ -212,7 +212,7 @@ module tb_kul_rc;
       bits_before = p.p_pic ? m_bits_prev : m_bits_idr;
       target_before = p.p_pic ? m_target_prev : m_target_idr;
       avg_before = p.p_pic ? m_avg_prev : m_avg_idr;
-      s_prev = max2(0, bitlen(target_before) - 3);
+      s_prev = max2(0, bitlen(target_before) - 4);
       m_qp_pic = int'(clip3(
         longint'(p.cmd.seq.qp_min),
         longint'(p.cmd.seq.qp_max),
@@ -252,6 +252,8 @@ module tb_kul_rc;
   // Underflow prevention: need(n) against the fullness of the picture start
   localparam int ForceLag = 8;
   bit m_forced_sticky;
+  bit m_last_budget_only;
+  int m_budget_starts;
   bit m_intra_sticky;
   bit intra_forced_seen;
   int m_first_forced;
@@ -278,7 +280,14 @@ module tb_kul_rc;
 
   function automatic bit model_force_cond(input pic_t p, input int n, input longint committed,
                                           input int restarts = 0, input bit intra = 0);
-    return 3 * model_need(p, n, committed, restarts, intra) > 2 * m_force_full;
+    bit guard;
+    bit budget;
+    guard = 3 * model_need(p, n, committed, restarts, intra) > 2 * m_force_full;
+    budget = p.cmd.seq.rc_enable && (n >= Lag) &&
+      (model_mb_qp(p, n, committed) == int'(p.cmd.seq.qp_max)) &&
+      (committed + Lag * m_mb_target >= m_target - 256);
+    m_last_budget_only = budget && !guard;
+    return guard || budget;
   endfunction
 
   // Returns the filler size, updates the buffer
@@ -479,7 +488,10 @@ module tb_kul_rc;
             bit want_forced;
             want_forced = p.cmd.seq.rc_enable &&
               (m_forced_sticky || model_force_cond(p, n, prefix));
-            if (want_forced && !m_forced_sticky) m_first_forced = n;
+            if (want_forced && !m_forced_sticky) begin
+              m_first_forced = n;
+              if (m_last_budget_only) m_budget_starts++;
+            end
             m_forced_sticky = want_forced;
             if (qp_forced !== want_forced)
               fail($sformatf("MB %0d forced %0d, expected %0d", n, qp_forced, want_forced));
@@ -1010,13 +1022,13 @@ module tb_kul_rc;
         10,
         45,
         m_avg_prev + clip3(
-          -2, 2, (m_bits_prev - m_target_prev) >>> max2(0, bitlen(m_target_prev) - 3))
+          -2, 2, (m_bits_prev - m_target_prev) >>> max2(0, bitlen(m_target_prev) - 4))
       ));
       if (round > 0 && qp_from_p == int'(clip3(
           10,
           45,
           m_avg_idr + clip3(
-            -2, 2, (m_bits_idr - m_target_idr) >>> max2(0, bitlen(m_target_idr) - 3))
+            -2, 2, (m_bits_idr - m_target_idr) >>> max2(0, bitlen(m_target_idr) - 4))
         )))
         fail("IDR and P histories give the same QP, the case cannot tell them apart");
     end
@@ -1061,8 +1073,33 @@ module tb_kul_rc;
     report("rc_slice_bound", errors_before);
   endtask
 
+  // Content that overspends at QP_MAX with a CPB far from underflow: the budget stops the
+  // picture, and only with QP at its limit
+  task automatic test_budget_forcing();
+    int unsigned errors_before;
+    seq_params_t s;
+    int starts_before;
+    errors_before = errors;
+    starts_before = m_budget_starts;
+    s = make_seq(1, 256_000, 4_000_000, 30, 1, 20, 36, 4);
+    bits_mode = 2;
+    run_pic(make_pic(s, 12, 9, 1, 30), 800);
+    for (int i = 0; i < 6; i++) run_pic(make_pic(s, 12, 9, 0, 30), 300);
+    if (m_budget_starts - starts_before < 3)
+      fail($sformatf("budget forcing started only %0d pictures", m_budget_starts - starts_before));
+
+    // The same load below QP_MAX never forces
+    starts_before = m_budget_starts;
+    s = make_seq(1, 256_000, 4_000_000, 30, 1, 0, 51, 4);
+    bits_mode = 0;
+    for (int i = 0; i < 4; i++) run_pic(make_pic(s, 12, 9, i == 0, 30), 300);
+    if (m_budget_starts != starts_before) fail("budget forcing below QP_MAX");
+    report("rc_budget_forcing", errors_before);
+  endtask
+
   initial begin
     errors = 0;
+    m_budget_starts = 0;
     intra_forced_seen = 0;
     c_model_checks = 0;
     cycle = 0;
@@ -1094,6 +1131,7 @@ module tb_kul_rc;
     test_force_start();
     test_idr_in_sequence();
     test_slice_bound();
+    test_budget_forcing();
     test_force_restart(0, 120_000, 20);
 
     // The restart below 20 adds a slice, which moves the bound to 19 in the second pass
