@@ -1,6 +1,7 @@
 // Macroblock side of kul_rc: the QP of each issued macroblock from the bits committed
-// Lag macroblocks earlier, the forcing rule against a CPB underflow, and the QP sum of the
-// committed macroblocks for the picture average.
+// Lag macroblocks earlier, the forcing rules (a CPB underflow bound with every slice header
+// counted, and a picture budget spent at QP_MAX), and the QP sum of the committed
+// macroblocks for the picture average.
 module kul_rc_mb
   import kul_pkg::*;
 #(
