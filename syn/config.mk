@@ -7,7 +7,9 @@ export SDC_FILE = $(KUL_SYN_DIR)/constraint.sdc
 
 # Front end
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+# The two tops skip the SAT-based resource sharing, which had not finished after 35
+# minutes on the flattened frame encoder
+export SYNTH_ARGS = -noabc $(if $(filter kul_enc_top kul_enc_intra_top,$(KUL_TOP)),-noshare)
 # The SAD tree's nested loops pass slang's default limit of 4000 unrolled iterations
 export SYNTH_SLANG_ARGS = --unroll-limit=65536
 export VERILOG_DEFINES = -D KUL_FAKERAM
