@@ -13,14 +13,16 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 VBASE := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -j $(NPROC)
-VFLAGS := $(VBASE) -CFLAGS "-O2"
+# The code that runs once at start-up is compiled without optimization
+VFLAGS := $(VBASE) -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0
 # Unit testbenches run for seconds, while optimizing their generated C++ takes many
-# minutes, so they compile without optimization
-UNIT_VFLAGS := $(VBASE) -CFLAGS "-O0" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
-  -MAKEFLAGS OPT_GLOBAL=-O0
+# minutes, so they compile without optimization. Each generated file is compiled on its
+# own, so that a mutant's build takes the unchanged ones from ccache.
+UNIT_VFLAGS := $(VBASE) --output-groups 0 -CFLAGS "-O0" -MAKEFLAGS OPT_FAST=-O0 \
+  -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 MODEL_SRC := $(wildcard dv/model/*.c)
 
-.PHONY: all lint elab test unit top top_intra model mutants synth pnr formal clean ci
+.PHONY: all lint elab test unit top top_intra model mutants synth pnr formal clean ci regress
 
 all: lint elab test
 
@@ -71,6 +73,10 @@ clean:
 
 ci:
 	scripts/ci.sh $(BUILD)
+
+# CI and the long cases marked "regress" in the test list, before every release
+regress:
+	scripts/ci.sh $(BUILD) regress
 
 pnr:
 	scripts/synth.sh $(BUILD)/pnr $(U) pnr

@@ -4,21 +4,34 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 build=$(realpath -m "${1:-build}")
+mode=${2:-ci}
 mkdir -p "$build"
 export CCACHE_DIR=$build/ccache
-# A case that hangs past 40 minutes fails rather than holding up the whole run
+# A case that hangs past 40 minutes fails rather than holding up the whole run, and a case
+# of the known-issues list is cut at 15 minutes. The regression gives its known 720p case
+# the full time.
 export KUL_CASE_TIMEOUT=${KUL_CASE_TIMEOUT:-2400}
+export KUL_KNOWN_TIMEOUT=${KUL_KNOWN_TIMEOUT:-900}
+[ "$mode" = regress ] && KUL_KNOWN_TIMEOUT=$KUL_CASE_TIMEOUT
 
-# Longest jobs first, so that the pool finishes together. A unit's mutants run after
-# its own testbench has passed.
-list=$build/ci.list
+# The release regression also runs the long cases marked "regress" in the test list
+select='^(known )?case '
+[ "$mode" = regress ] && select='^(regress )?(known )?case '
+cases() {
+  grep -E "$select" dv/tests/tests.list | sed 's/^regress //'
+}
+
+# Longest jobs first, so that the pool finishes together. The unit testbenches go ahead
+# of the cases, which wait for the top-level build and would hold a job slot idle on a
+# small machine. A unit's mutants run after its own testbench has passed.
+list=$build/$mode.list
 {
   echo "top"
   echo "elab"
-  grep -E '^(known )?case ' dv/tests/tests.list | grep -E 'p720|rc_|_1mbps'
   grep -E '^(known )?unit ' dv/tests/tests.list
+  cases | grep -E 'p720|p1080|rc_|_1mbps'
   scripts/formal.sh --list | sed 's/^/formal /'
-  grep -E '^(known )?case ' dv/tests/tests.list | grep -v -E 'p720|rc_|_1mbps'
+  cases | grep -v -E 'p720|p1080|rc_|_1mbps'
   grep -E '^(known )?model ' dv/tests/tests.list
   echo "lint"
   tail -n +2 dv/mutants/table.tsv | while IFS=$'\t' read -r id unit rest; do
@@ -26,6 +39,6 @@ list=$build/ci.list
   done
 } > "$list"
 
-scripts/run_tests.sh "$build" "$list" 2>&1 | tee "$build/ci.log"
+scripts/run_tests.sh "$build" "$list" 2>&1 | tee "$build/$mode.log"
 status=${PIPESTATUS[0]}
 exit "$status"

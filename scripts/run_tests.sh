@@ -15,11 +15,17 @@ rm -rf "$out"
 mkdir -p "$out"
 cd "$root"
 
-# Entries as "known kind argument"
+# Entries as "known kind argument". Lines marked "regress" run only when KUL_REGRESS=1.
 entries=()
-while read -r first second third; do
+while read -r first second third rest; do
   [ -z "$first" ] && continue
   [[ $first == \#* ]] && continue
+  if [ "$first" = regress ]; then
+    [ -n "${KUL_REGRESS:-}" ] || continue
+    first=$second
+    second=$third
+    third=$rest
+  fi
   if [ "$first" = known ]; then
     entries+=("1 $second ${third:--}")
   else
@@ -44,14 +50,18 @@ wait_for_top() {
 }
 
 run_entry() {
-  local index=$1 kind=$2 argument=$3 status
+  local index=$1 known=$2 kind=$3 argument=$4 status
   local result=$out/$index.out
   case $kind in
     top)
-      make --no-print-directory model BUILD="$make_build" > "$out/model_build.log" 2>&1 &&
-        make --no-print-directory top BUILD="$make_build" NPROC="$jobs" > "$out/top_build.log" 2>&1
+      # Both builds at once, because the cases wait for both
+      {
+        make --no-print-directory model BUILD="$make_build" > "$out/model_build.log" 2>&1 &&
+          make --no-print-directory top BUILD="$make_build" NPROC="$jobs" > "$out/top_build.log" 2>&1
+      } &
       make --no-print-directory top_intra BUILD="$make_build" NPROC="$jobs" \
         > "$out/top_intra_build.log" 2>&1
+      wait
       touch "$out/top.done"
       if [ -x "$build/top/Vtb_enc_top" ] && [ -x "$build/top_intra/Vtb_enc_intra_top" ] &&
           [ -x "$build/model/kul_model" ]; then
@@ -76,8 +86,11 @@ run_entry() {
       fi
       ;;
     case)
+      # A known issue may hang until its watchdog, so it gets a shorter cap
+      local limit=${KUL_CASE_TIMEOUT:-3600}
+      [ "$known" = 1 ] && limit=${KUL_KNOWN_TIMEOUT:-900}
       wait_for_top
-      KUL_NO_BUILD=1 scripts/run_case.sh "$argument" "$build" > "$result" 2>&1
+      KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=$limit scripts/run_case.sh "$argument" "$build" > "$result" 2>&1
       if ! grep -q '^TEST ' "$result"; then
         echo "TEST $(basename "$argument" .case) FAIL" >> "$result"
       fi
@@ -128,7 +141,11 @@ run_entry() {
 }
 # Wall and CPU seconds of each entry, children included
 run_timed() {
-  /usr/bin/time -f '%e %U %S' -o "$out/$1.time" bash -c 'run_entry "$@"' run_entry "$@"
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -f '%e %U %S' -o "$out/$1.time" bash -c 'run_entry "$@"' run_entry "$@"
+  else
+    run_entry "$@"
+  fi
 }
 export -f run_entry run_timed wait_for_top
 export out build make_build jobs list
@@ -136,8 +153,8 @@ export out build make_build jobs list
 start=$(date +%s)
 for index in "${!entries[@]}"; do
   read -r known kind argument <<< "${entries[$index]}"
-  echo "$index $kind $argument"
-done | xargs -P "$jobs" -L 1 bash -c 'run_timed "$0" "$1" "$2"'
+  echo "$index $known $kind $argument"
+done | xargs -P "$jobs" -L 1 bash -c 'run_timed "$0" "$1" "$2" "$3"'
 
 # Results in list order; failures of known issues are reported apart
 passed=0

@@ -31,11 +31,14 @@ module kul_ime_sad
   typedef logic [12:0] mv_cost_t;
 
   // Reference array
+  // Every loop of this module carries an unroll_full pragma, so that Verilator selects the
+  // packed arrays at constant offsets. Rolled, they simulate about three times slower.
   logic [15:0][ImeCols-1:0][7:0] array_q;
   ime_tag_t tag0_q;
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
+      /* verilator unroll_full */
       for (int unsigned r = 0; r < 15; r++) begin
         array_q[r] <= array_q[r+1];
       end
@@ -62,10 +65,14 @@ module kul_ime_sad
   logic [3:0] len_y_q;
 
   always_comb begin
+    /* verilator unroll_full */
     for (int unsigned k = 0; k < Lanes; k++) begin
+      /* verilator unroll_full */
       for (int unsigned b = 0; b < 16; b++) begin
+        /* verilator unroll_full */
         for (int unsigned i = 0; i < 4; i++) begin
           row_sum_d[k][b][i] = '0;
+          /* verilator unroll_full */
           for (int unsigned j = 0; j < 4; j++) begin
             logic [7:0] s;
             logic [7:0] r;
@@ -87,6 +94,7 @@ module kul_ime_sad
     pest = pest_i[tag0_q.slot];
     dy4 = signed'(14'({tag0_q.dy_index, 2'b00})) - 14'sd128;
     len_y_d = mvd_bitlen(dy4 - 14'(pest.y));
+    /* verilator unroll_full */
     for (int unsigned k = 0; k < Lanes; k++) begin
       logic [6:0] dx_offset;
       logic signed [13:0] dx4;
@@ -109,7 +117,9 @@ module kul_ime_sad
   ime_tag_t tag2_q;
 
   always_comb begin
+    /* verilator unroll_full */
     for (int unsigned k = 0; k < Lanes; k++) begin
+      /* verilator unroll_full */
       for (int unsigned b = 0; b < 16; b++) begin
         sad4_d[k][b] = sad4_t'(row_sum_q[k][b][0]) + sad4_t'(row_sum_q[k][b][1]) +
             sad4_t'(row_sum_q[k][b][2]) + sad4_t'(row_sum_q[k][b][3]);
@@ -119,6 +129,7 @@ module kul_ime_sad
 
   always_ff @(posedge clk_i) begin
     sad4_q <= sad4_d;
+    /* verilator unroll_full */
     for (int unsigned k = 0; k < Lanes; k++) begin
       bits_q[k] <= ((6'(len_x_q[k]) + 6'(len_y_q)) << 1) + 6'd2;
     end
@@ -131,7 +142,9 @@ module kul_ime_sad
   ime_tag_t tag3_q;
 
   always_comb begin
+    /* verilator unroll_full */
     for (int unsigned k = 0; k < Lanes; k++) begin
+      /* verilator unroll_full */
       for (int unsigned q = 0; q < 4; q++) begin
         int unsigned b0;
         b0 = 8 * (q >> 1) + 2 * (q & 1);
@@ -143,6 +156,7 @@ module kul_ime_sad
 
   always_ff @(posedge clk_i) begin
     sad8_q <= sad8_d;
+    /* verilator unroll_full */
     for (int unsigned k = 0; k < Lanes; k++) begin
       mv_cost3_q[k] <= mv_cost_t'(lambda_i[tag2_q.slot]) * mv_cost_t'(bits_q[k]);
     end
@@ -155,6 +169,7 @@ module kul_ime_sad
 
   always_ff @(posedge clk_i) begin
     mv_cost4_q <= mv_cost3_q;
+    /* verilator unroll_full */
     for (int unsigned k = 0; k < Lanes; k++) begin
       part_q[k][0] <= sad_t'(sad8_q[k][0]) + sad_t'(sad8_q[k][1]) + sad_t'(sad8_q[k][2]) +
           sad_t'(sad8_q[k][3]);
@@ -162,6 +177,7 @@ module kul_ime_sad
       part_q[k][2] <= sad_t'(sad8_q[k][2]) + sad_t'(sad8_q[k][3]);
       part_q[k][3] <= sad_t'(sad8_q[k][0]) + sad_t'(sad8_q[k][2]);
       part_q[k][4] <= sad_t'(sad8_q[k][1]) + sad_t'(sad8_q[k][3]);
+      /* verilator unroll_full */
       for (int unsigned q = 0; q < 4; q++) begin
         part_q[k][5+q] <= sad_t'(sad8_q[k][q]);
       end
@@ -173,6 +189,7 @@ module kul_ime_sad
   ime_tag_t tag5_q;
 
   always_ff @(posedge clk_i) begin
+    /* verilator unroll_full */
     for (int unsigned k = 0; k < Lanes; k++) begin
       logic [6:0] dx_offset;
       logic [6:0] abs_dx;
@@ -180,6 +197,7 @@ module kul_ime_sad
       dx_offset = {tag4_q.band, 5'(k)};
       abs_dx = dx_offset[6] ? {1'b0, dx_offset[5:0]} : 7'd64 - dx_offset;
       abs_dy = tag4_q.dy_index[5] ? {2'b0, tag4_q.dy_index[4:0]} : 7'd32 - {1'b0, tag4_q.dy_index};
+      /* verilator unroll_full */
       for (int unsigned p = 0; p < ImeParts; p++) begin
         key_q[k][p].cost <= ImeCostWidth'(part_q[k][p]) + ImeCostWidth'(mv_cost4_q[k]);
         key_q[k][p].l1   <= abs_dx + abs_dy;
@@ -199,7 +217,9 @@ module kul_ime_sad
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i) begin
+    /* verilator unroll_full */
     for (int unsigned p = 0; p < ImeParts; p++) begin
+      /* verilator unroll_full */
       for (int unsigned g = 0; g < Groups; g++) begin
         group_min_q[g][p] <= key_min(
             key_min(
@@ -213,7 +233,9 @@ module kul_ime_sad
   end
 
   always_ff @(posedge clk_i) begin
+    /* verilator unroll_full */
     for (int unsigned p = 0; p < ImeParts; p++) begin
+      /* verilator unroll_full */
       for (int unsigned h = 0; h < 2; h++) begin
         pair_min_q[h][p] <= key_min(
             key_min(
@@ -231,6 +253,7 @@ module kul_ime_sad
 
   always_ff @(posedge clk_i) begin
     if (tag7_q.valid) begin
+      /* verilator unroll_full */
       for (int unsigned p = 0; p < ImeParts; p++) begin
         ime_key_t row_min;
         row_min = key_min(pair_min_q[0][p], pair_min_q[1][p]);
