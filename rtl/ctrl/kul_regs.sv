@@ -145,6 +145,7 @@ module kul_regs
   logic ready_q;
   reg_data_t rdata_q;
   logic pop_ok_q;
+  logic rd_ptr_beyond_q;
   seq_params_t seq_q;
   frame_params_t frame_q;
   seq_params_t last_seq_q;
@@ -293,7 +294,7 @@ module kul_regs
         refuse[ErrRingBusy] = ring_locked;
       end
       AddrRingRdPtr: begin
-        refuse[ErrInvalidCmd] = (wdata >= ring_size_q);
+        refuse[ErrInvalidCmd] = rd_ptr_beyond_q;
       end
       AddrIrqStatus, AddrIrqEnable, AddrError, AddrPicSize, AddrSrcPitch, AddrRcCtrl,
           AddrBitrate, AddrCpbSize, AddrFrameRate, AddrSliceMax, AddrDeblock, AddrSrcLumaLo,
@@ -425,16 +426,20 @@ module kul_regs
     endcase
   end
 
+  // The RING_RD_PTR range check is taken in the setup phase too, so its 32-bit compare does
+  // not sit between the APB inputs and pslverr. RING_SIZE cannot change between the phases.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q  <= 1'b0;
-      rdata_q  <= '0;
+      ready_q <= 1'b0;
+      rdata_q <= '0;
       pop_ok_q <= 1'b0;
+      rd_ptr_beyond_q <= 1'b0;
     end else begin
       ready_q <= 1'b1;
       if (setup) begin
-        rdata_q  <= rdata;
+        rdata_q <= rdata;
         pop_ok_q <= done_head_valid;
+        rd_ptr_beyond_q <= (wdata >= ring_size_q);
       end
     end
   end
