@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesis and slow-corner timing on ASAP7: synth.sh OUTDIR [UNIT [pnr]], or U=UNIT
+# Synthesis and slow-corner timing on ASAP7: synth.sh OUTDIR [UNIT [pnr|sta]], or U=UNIT
 set -u -o pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -61,12 +61,16 @@ flow() {
     KUL_TOP="$unit" KUL_FILES="$(echo $files)" KUL_SYN_DIR="$repo/syn" "$@"
 }
 
-# Synthesis
+# Synthesis, kept from the last run with "sta"
 mkdir -p "$work"
-flow clean_synth > "$work/flow.log" 2>&1
-if ! flow synth >> "$work/flow.log" 2>&1; then
-  grep -E -i 'error|refus|exceed' "$work/flow.log" | head -20
-  fail "synthesis failed, see $work/flow.log"
+if [ "$layout" = sta ]; then
+  [ -f "$work/results/asap7/$unit/base/1_synth.odb" ] || fail "no earlier synthesis to time"
+else
+  flow clean_synth > "$work/flow.log" 2>&1
+  if ! flow synth >> "$work/flow.log" 2>&1; then
+    grep -E -i 'error|refus|exceed' "$work/flow.log" | head -20
+    fail "synthesis failed, see $work/flow.log"
+  fi
 fi
 
 # Post-synthesis timing

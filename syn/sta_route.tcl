@@ -11,7 +11,9 @@ foreach scene {WC BC} {
     if { [llength $ends] == 0 } {
       puts $summary "routed_${check}_slack_[string tolower $scene] none"
     } else {
-      set slack [expr { [[lindex $ends 0] slack] * 1e12 }]
+      # One path per group comes back, so take the smallest slack
+      set slack [lindex [lsort -real [lmap end $ends { $end slack }]] 0]
+      set slack [expr { $slack * 1e12 }]
       puts $summary [format "routed_%s_slack_%s %.1f" $check [string tolower $scene] $slack]
     }
     report_checks -path_delay $delay -scenes $scene -format full -fields {fanout net} \

@@ -31,7 +31,13 @@ proc summarize { summary prefix ends } {
     puts $summary "${prefix}slack none"
     return
   }
+  # One path comes back per group, in group order, so take the smallest slack
   set worst [lindex $ends 0]
+  foreach end $ends {
+    if { [$end slack] < [$worst slack] } {
+      set worst $end
+    }
+  }
   set pins [lreverse [[$worst path] pins]]
 
   # A path from a register starts at the clock port, so begin at the register pin
