@@ -67,6 +67,8 @@ long long kul_rc_extra_slices(int row_slices, int mb_rows, int slice_max, int re
                               int mbs, long long reach);
 int kul_rc_force(long long committed, int mb, int mbs, int mb_rows, int row_slices,
                  int slice_max, int restarts, long long fullness);
+int kul_rc_budget_force(int qp, int qp_max, long long committed, int mb, long long t_mb,
+                        long long target);
 int kul_rc_idr_refused(long long cpb_size, int mbs, int mb_rows, int row_slices, int slice_max);
 
 // Byte stream

@@ -103,6 +103,9 @@ import "DPI-C" function int kul_rc_force(input longint committed, input int mb, 
                                          input int mb_rows, input int row_slices,
                                          input int slice_max, input int restarts,
                                          input longint fullness);
+import "DPI-C" function int kul_rc_budget_force(input int qp, input int qp_max,
+                                                input longint committed, input int mb,
+                                                input longint t_mb, input longint target);
 import "DPI-C" function int kul_rc_idr_refused(input longint cpb_size, input int mbs,
                                                input int mb_rows, input int row_slices,
                                                input int slice_max);

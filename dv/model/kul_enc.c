@@ -365,9 +365,11 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
       qp = kul_rc_mb_qp(qp_pic, (int)sum, m, (int)t_mb, (int)target, cfg->qp_min, cfg->qp_max,
                         cfg->qp_step);
 
-      // CPB underflow guard, sticky to the end of the picture
-      if (!run->forcing && kul_rc_force(sum, m, n_mbs, enc->mb_h, cfg->row_slices,
-                                        cfg->slice_max, run->restarts, run->fullness)) {
+      // Underflow guard and budget forcing, sticky to the end of the picture
+      if (!run->forcing &&
+          (kul_rc_force(sum, m, n_mbs, enc->mb_h, cfg->row_slices, cfg->slice_max,
+                        run->restarts, run->fullness) ||
+           kul_rc_budget_force(qp, cfg->qp_max, sum, m, t_mb, target))) {
         run->forcing = 1;
         run->first_forced = m;
       }

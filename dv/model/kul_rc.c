@@ -3,7 +3,7 @@
 #include "kul_model.h"
 
 int kul_rc_pic_qp(int avg_qp_prev, int bits_prev, int target_prev, int qp_min, int qp_max) {
-  int shift = kul_max(0, kul_bitlen(target_prev) - 3);
+  int shift = kul_max(0, kul_bitlen(target_prev) - 4);
   long long gap = ((long long)bits_prev - target_prev) >> shift;
   return kul_clip3(qp_min, qp_max, avg_qp_prev + (int)(gap < -2 ? -2 : gap > 2 ? 2 : gap));
 }
@@ -40,6 +40,12 @@ int kul_rc_force(long long committed, int mb, int mbs, int mb_rows, int row_slic
       reach + 1024 +
       256 * kul_rc_extra_slices(row_slices, mb_rows, slice_max, restarts, mb, mbs, reach);
   return 3 * need > 2 * fullness;
+}
+
+// Budget forcing: QP has run out and the picture's target is spent
+int kul_rc_budget_force(int qp, int qp_max, long long committed, int mb, long long t_mb,
+                        long long target) {
+  return mb >= KUL_RC_LAG && qp == qp_max && committed + KUL_RC_LAG * t_mb >= target - 256;
 }
 
 // Worst picture forced from its first macroblock, for the CPB_SIZE check of an IDR command
