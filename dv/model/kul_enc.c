@@ -192,6 +192,8 @@ typedef struct {
   int restarts;
   int early_after_skip;
   int restarts_after_skip;
+  // Cut points of a picture that a stop ends, written when set
+  FILE *stops;
 } kul_run_t;
 
 static const char *const type_names[9] = {"MbPSkip",  "MbP16x16", "MbP16x8",
@@ -268,6 +270,29 @@ static long slice_size_with(kul_run_t *run, const kul_mb_t *mb, const kul_bits_t
   if (raw + raw / 2 + 2 > run->enc.cfg.slice_max) size = ep_size(&trial);
   kul_bits_free(&trial);
   return size;
+}
+
+// The access unit as a stop after macroblock last leaves it: the open slice is closed
+// with its pending mb_skip_run and trailing bits, a slice with no macroblock is not
+// written, and there is no filler. Only the size and the last bytes are kept, because
+// everything before them is a prefix of the uncut picture.
+static void stop_point(kul_run_t *run, const kul_bytes_t *au, int pic, int last) {
+  kul_bytes_t cut = {NULL, 0, 0};
+  if (au->size > 0) bytes_put(&cut, au->data, au->size);
+  if (last >= 0 && last >= run->slice_first) {
+    kul_bits_t closed;
+    kul_bits_init(&closed, (run->slice.nbits >> 3) + 64);
+    copy_bits(&closed, &run->slice);
+    if (run->skip_run > 0) kul_put_ue(&closed, (uint32_t)run->skip_run);
+    kul_put_trailing(&closed);
+    nal_emit(&cut, &closed);
+    kul_bits_free(&closed);
+  }
+  fprintf(run->stops, "%d %d %ld ", pic, last, cut.size);
+  for (long i = cut.size > 16 ? cut.size - 16 : 0; i < cut.size; i++)
+    fprintf(run->stops, "%02x", cut.data[i]);
+  fputc('\n', run->stops);
+  free(cut.data);
 }
 
 static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, long long *bits_out,
@@ -348,6 +373,8 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     nal_emit(au, &bw);
   }
 
+  if (run->stops) stop_point(run, au, pic, -1);
+
   // Macroblocks. The bits trace line of a macroblock is held back until the next one,
   // because a slice that closes after it can still add its final mb_skip_run.
   long long qp_sum = 0;
@@ -396,6 +423,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     }
 
     kul_token_t token = {m, m % enc->mb_w, m / enc->mb_w, run->slice_first, qp, run->forcing};
+    int restarted = 0;
     kul_mb_t mb;
     long from;
     mb.qp_pred = m == run->slice_first ? run->slice_qp : qp_prev;
@@ -406,6 +434,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     if (cfg->slice_max > 0 && m > run->slice_first &&
         slice_size_with(run, &mb, &mbw, from) > cfg->slice_max) {
       run->restarts_after_skip += run->skip_run > 0;
+      restarted = run->skip_run > 0 ? 2 : 1;
       slice_close(run, au, m - 1);
       slice_open(run, m, qp);
       run->restarts++;
@@ -430,6 +459,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     kul_stage_mb(&run->stages, enc, pic, &mb);
     append_from(&run->slice, &mbw, from);
     run->commit_bits[m] = (int)(mbw.nbits - from);
+    if (run->stops) stop_point(run, au, pic, m);
     if (run->stages.enabled) copy_bits(&held, &mbw);
     held_from = from;
     held_addr = m;
@@ -445,11 +475,12 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
       const kul_final_t *f = &enc->fin[m];
       fprintf(run->trace,
               "pic=%d mb=%d slice=%d type=%s qp=%d qp_dbf=%d t8=%d cbp=%d "
-              "mv=%d,%d;%d,%d;%d,%d;%d,%d bits=%d%s\n",
+              "mv=%d,%d;%d,%d;%d,%d;%d,%d bits=%d%s%s\n",
               pic, m, run->slice_first, type_names[mb.type], f->qp, f->qp_dbf, f->t8,
               mb.type == KUL_MB_IPCM || mb.type == KUL_MB_PSKIP ? 0 : mb.cbp, f->mv[0][0],
               f->mv[0][1], f->mv[1][0], f->mv[1][1], f->mv[2][0], f->mv[2][1], f->mv[3][0],
-              f->mv[3][1], run->commit_bits[m], token.forced ? " forced=1" : "");
+              f->mv[3][1], run->commit_bits[m], token.forced ? " forced=1" : "",
+              restarted == 2 ? " restart=skip" : (restarted ? " restart=1" : ""));
     }
   }
   slice_close(run, au, n_mbs - 1);
@@ -625,6 +656,9 @@ static int case_read(const char *path, kul_case_t *cfg) {
     else if (!strcmp(key, "row_slices")) cfg->row_slices = (int)value;
     else if (!strcmp(key, "intra_only")) cfg->intra_only = (int)value;
     else if (!strcmp(key, "refuse_cpb_size")) cfg->refuse_cpb_size = value;
+    else if (!strcmp(key, "abort_picture")) cfg->abort_picture = (int)value;
+    else if (!strcmp(key, "error_picture")) cfg->error_picture = (int)value;
+    else if (!strcmp(key, "stream_error_picture")) cfg->stream_error_picture = (int)value;
   }
   fclose(f);
   return 0;
@@ -759,6 +793,10 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
   uint8_t *frame = (uint8_t *)malloc((size_t)frame_size);
   kul_bytes_t au = {NULL, 0, 0};
   int status = 0;
+  int stop_picture = -1;
+  if (!cfg->intra_only && cfg->abort_picture > 0) stop_picture = cfg->abort_picture;
+  if (!cfg->intra_only && cfg->error_picture > 0) stop_picture = cfg->error_picture;
+  if (!cfg->intra_only && cfg->stream_error_picture > 0) stop_picture = cfg->stream_error_picture;
   for (int pic = 0; pic < cfg->frames; pic++) {
     if (fread(frame, 1, (size_t)frame_size, in) != (size_t)frame_size) {
       fprintf(stderr, "kul_model: input ends before picture %d\n", pic);
@@ -779,9 +817,38 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
       }
 
     int idr = pic == 0 || (cfg->idr_period > 0 && pic % cfg->idr_period == 0);
-    if (!idr) pad_reference(enc);
     long long bits, filler;
     int avg_qp, underflow;
+
+    // Stopped picture: the attempt that the stop cuts is coded first, without output, as
+    // the testbench pushed it (IDR for a source read error, P for an abort or a bitstream
+    // error at a restart). The picture is then coded again as the IDR picture that
+    // recovery pushes.
+    if (pic == stop_picture) {
+      int attempt_idr = pic == cfg->error_picture || idr;
+      FILE *trace = run->trace;
+      int stages_on = run->stages.enabled;
+      FILE *attempt = open_out(out_dir, "stopped_model.264", "wb");
+      run->stops = open_out(out_dir, "stops.txt", "w");
+      if (!attempt || !run->stops) return 1;
+      fprintf(stderr, "kul_model: picture %d first coded as the %s attempt that the stop cuts\n",
+              pic, attempt_idr ? "IDR" : "P");
+      run->trace = NULL;
+      run->stages.enabled = 0;
+      if (!attempt_idr) pad_reference(enc);
+      au.size = 0;
+      encode_picture(run, pic, attempt_idr, &au, &bits, &filler, &avg_qp, &underflow);
+      fwrite(au.data, 1, (size_t)au.size, attempt);
+      fclose(attempt);
+      fclose(run->stops);
+      run->stops = NULL;
+      run->trace = trace;
+      run->stages.enabled = stages_on;
+      run->seq_start = 1;
+      idr = 1;
+    }
+
+    if (!idr) pad_reference(enc);
     au.size = 0;
     encode_picture(run, pic, idr, &au, &bits, &filler, &avg_qp, &underflow);
     fwrite(au.data, 1, (size_t)au.size, stream);

@@ -44,6 +44,9 @@ typedef struct {
   int row_slices;
   int intra_only;
   long long refuse_cpb_size;
+  int abort_picture;
+  int error_picture;
+  int stream_error_picture;
 } kul_case_t;
 
 typedef struct {
