@@ -99,6 +99,9 @@ echo "logic levels $(field logic_levels): $(field logic)"
 echo "worst internal setup slack (WC) $(field internal_slack) ps"
 echo "internal path $(field internal_startpoint) -> $(field internal_endpoint)"
 echo "logic levels $(field internal_logic_levels): $(field internal_logic)"
+[[ "$(field buffered_slack)" =~ $number ]] || fail "could not parse buffered_slack in $summary"
+echo "worst setup slack after fanout buffering (WC) $(field buffered_slack) ps"
+echo "buffered path $(field buffered_startpoint) -> $(field buffered_endpoint)"
 
 # What the front end and the checks said
 logs=$work/logs/asap7/$unit/base

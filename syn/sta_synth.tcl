@@ -68,7 +68,6 @@ group_path -name ports -to [all_outputs]
 summarize $summary "" [find_timing_paths -path_delay max -group_path_count 1 -scenes WC]
 summarize $summary "internal_" [find_timing_paths -path_delay max -group_path_count 1 -scenes WC \
   -path_group clk]
-close $summary
 
 # Full reports
 set reports $::env(REPORTS_DIR)
@@ -81,3 +80,13 @@ report_checks -path_delay max -scenes BC -format full -fields {fanout net} \
 report_checks -path_delay min -scenes BC -format full -fields {fanout net} \
   > $reports/synth_hold_bc.rpt
 report_tns -max > $reports/synth_tns.rpt
+
+# The netlist comes out of Yosys with nets of a few hundred loads, such as a RAM address
+# bit that reaches every macro of a line buffer, and an unbuffered net like that alone
+# costs several nanoseconds. Placement buffers them, so we also time the design after the
+# resizer's pre-placement buffering, in memory only.
+repair_design -pre_placement
+summarize $summary "buffered_" [find_timing_paths -path_delay max -group_path_count 1 -scenes WC]
+close $summary
+report_checks -path_delay max -scenes WC -group_path_count 5 -format full \
+  -fields {fanout net} > $reports/synth_setup_buffered_wc.rpt
