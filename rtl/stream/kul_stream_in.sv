@@ -327,7 +327,6 @@ module kul_stream_in
   beat_t rd_data;
   logic stage_valid_q;
   logic stage_read_q;
-  logic stage_chroma_q;
   logic stage_last_q;
   logic [CountWidth-1:0] out_count;
   logic room;
@@ -373,16 +372,14 @@ module kul_stream_in
       rd_line_slot_q <= 1'b0;
       stage_valid_q <= 1'b0;
       stage_read_q <= 1'b0;
-      stage_chroma_q <= 1'b0;
       stage_last_q <= 1'b0;
     end else if (pic_start_i) begin
       busy_q <= 1'b0;
       stage_valid_q <= 1'b0;
     end else begin
-      stage_valid_q  <= step_fire;
-      stage_read_q   <= rd_en;
-      stage_chroma_q <= (step_q >= 5'(LumaLines));
-      stage_last_q   <= (step_q == 5'(MbBeats - 1));
+      stage_valid_q <= step_fire;
+      stage_read_q  <= rd_en;
+      stage_last_q  <= (step_q == 5'(MbBeats - 1));
       if (start) begin
         busy_q <= 1'b1;
         step_q <= '0;
@@ -409,28 +406,34 @@ module kul_stream_in
     .rdata_o(rd_data)
   );
 
-  // Replication of the last column, on the beat as it leaves the RAM
-  function automatic beat_t clamp_luma(input beat_t pixels, input logic signed [13:0] last);
-    beat_t result;
+  // Replication of the last column. Each byte lane of the staged beat takes its source byte
+  // from a register set in the read cycle, because the column limit depends only on the
+  // macroblock, and deriving it after the RAM put a fanout of about 200 on the read path.
+  function automatic logic [15:0][3:0] lane_sources(input logic chroma,
+                                                    input logic signed [13:0] last_luma,
+                                                    input logic signed [12:0] last_chroma);
+    logic [15:0][3:0] sources;
     for (int i = 0; i < 16; i++) begin
-      int index;
-      index = i;
-      if (int'(last) < index) index = int'(last[3:0]);
-      result[8*i+:8] = pixels[8*index+:8];
+      int column;
+      int pair;
+      column = i;
+      if (int'(last_luma) < column) column = int'(last_luma[3:0]);
+      pair = i / 2;
+      if (int'(last_chroma) < pair) pair = int'(last_chroma[2:0]);
+      sources[i] = chroma ? 4'(2 * pair + i % 2) : 4'(column);
     end
-    return result;
+    return sources;
   endfunction
 
-  function automatic beat_t clamp_chroma(input beat_t pairs, input logic signed [12:0] last);
-    beat_t result;
-    for (int i = 0; i < 8; i++) begin
-      int index;
-      index = i;
-      if (int'(last) < index) index = int'(last[2:0]);
-      result[16*i+:16] = pairs[16*index+:16];
+  logic [15:0][3:0] lane_source_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_source_q <= '0;
+    end else begin
+      lane_source_q <= lane_sources(step_q >= 5'(LumaLines), last_column, last_pair);
     end
-    return result;
-  endfunction
+  end
 
   typedef struct packed {
     mb_token_t token;
@@ -443,12 +446,8 @@ module kul_stream_in
   always_comb begin
     push_entry.token = token_q;
     push_entry.beat.last = stage_last_q;
-    if (!stage_read_q) begin
-      push_entry.beat.data = '0;
-    end else if (stage_chroma_q) begin
-      push_entry.beat.data = clamp_chroma(rd_data, last_pair);
-    end else begin
-      push_entry.beat.data = clamp_luma(rd_data, last_column);
+    for (int i = 0; i < 16; i++) begin
+      push_entry.beat.data[8*i+:8] = stage_read_q ? rd_data[8*lane_source_q[i]+:8] : 8'd0;
     end
   end
 
