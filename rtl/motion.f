@@ -7,4 +7,6 @@ rtl/motion/kul_fme_satd.sv
 rtl/motion/kul_fme_chroma.sv
 rtl/motion/kul_fme_search.sv
 rtl/motion/kul_fme_out.sv
+rtl/motion/kul_fme_address.sv
+rtl/motion/kul_fme_neighbours.sv
 rtl/motion/kul_fme.sv

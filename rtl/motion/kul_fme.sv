@@ -33,9 +33,6 @@ module kul_fme
   output mb_beat_t    out_beat_o
 );
 
-  localparam int unsigned ColWidth = (Cfg.max_width_mbs > 1) ? unsigned'($clog2(
-      Cfg.max_width_mbs
-  )) : 32'd1;
   localparam int unsigned RegionSize = 22;
 
   typedef struct packed {
@@ -169,90 +166,35 @@ module kul_fme
 
   assign last_part = (part_q == num_parts);
 
-  // Row store of final vectors and the saved upper-left entry
+  // Neighbour vectors and the skip vector
   logic [1:0] nb_step_q;
-  row_entry_t rs_entry;
-  ref_mv_t up2_q;
-  ref_mv_t up3_q;
-  ref_mv_t up_right2_q;
-  ref_mv_t up_left3_q;
-  ref_mv_t saved_up3_q;
-
-  kul_mv_rowstore #(
-    .Cfg(Cfg)
-  ) u_rowstore (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .final_valid_i(final_valid_i),
-    .final_i      (final_i),
-    .rd_valid_i   ((state_q == StNeighbours) && (nb_step_q != 2'd2)),
-    .rd_col_i     ((nb_step_q == '0) ? ColWidth'(cur_x) : ColWidth'(cur_x + 8'd1)),
-    .rd_entry_o   (rs_entry)
-  );
-
-  // Left estimate and mode decision notice
-  part_e left_part_q;
-  mv_t [3:0] left_mv_q;
-  logic md_seen_q;
-  md_notice_t md_q;
   mb_nb_t nb;
-  logic [MbXWidth:0] width_mbs;
-
-  assign width_mbs = pic_i.width_mbs;
-
-  always_comb begin
-    logic left_ok;
-    logic up_ok;
-    left_ok = avail_left(cur_q.token);
-    up_ok = avail_up(cur_q.token, width_mbs);
-    nb.left1 = '{avail: left_ok, inter: 1'b1, mv: quad_mv(left_part_q, left_mv_q, 1)};
-    nb.left3 = '{avail: left_ok, inter: 1'b1, mv: quad_mv(left_part_q, left_mv_q, 3)};
-    nb.up2 = '{avail: up_ok, inter: up2_q.inter, mv: up2_q.mv};
-    nb.up3 = '{avail: up_ok, inter: up3_q.inter, mv: up3_q.mv};
-    nb.up_right2 = '{
-        avail: avail_up_right(cur_q.token, width_mbs),
-        inter: up_right2_q.inter,
-        mv: up_right2_q.mv
-    };
-    nb.up_left3 = '{
-        avail: avail_up_left(cur_q.token, width_mbs),
-        inter: up_left3_q.inter,
-        mv: up_left3_q.mv
-    };
-    for (int unsigned q = 0; q < 3; q++) begin
-      nb.cur[q] = quad_mv(cur_q.part, refined_q, q);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      md_seen_q <= 1'b0;
-      md_q <= '0;
-    end else if (pic_start_i) begin
-      md_seen_q <= 1'b0;
-    end else if (md_valid_i) begin
-      md_seen_q <= 1'b1;
-      md_q <= md_i;
-    end
-  end
-
-  // Skip vector, A from the left mode decision
-  nb_mv_t skip_a;
-  nb_mv_t skip_c;
   mv_t skip_mv;
   logic skip_in_range;
   logic skip_ready;
 
-  always_comb begin
-    skip_a.avail = nb.left1.avail;
-    skip_a.inter = !md_q.intra;
-    skip_a.mv = md_q.intra ? '0 : md_q.mv[1];
-    skip_c = nb.up_right2.avail ? nb.up_right2 : nb.up_left3;
-    skip_mv = pskip_mv(skip_a, nb.up2, skip_c);
-    skip_in_range = (skip_mv.x >= -12'sd259) && (skip_mv.x <= 12'sd255) &&
-        (skip_mv.y >= -12'sd131) && (skip_mv.y <= 12'sd127);
-    skip_ready = !nb.left1.avail || (md_seen_q && (md_q.addr + mb_addr_t'(1) == cur_q.token.addr));
-  end
+  kul_fme_neighbours #(
+    .Cfg(Cfg)
+  ) u_neighbours (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .pic_start_i    (pic_start_i),
+    .width_mbs_i    (pic_i.width_mbs),
+    .final_valid_i  (final_valid_i),
+    .final_i        (final_i),
+    .md_valid_i     (md_valid_i),
+    .md_i           (md_i),
+    .token_i        (cur_q.token),
+    .part_i         (cur_q.part),
+    .refined_i      (refined_q),
+    .step_valid_i   (state_q == StNeighbours),
+    .step_i         (nb_step_q),
+    .left_write_i   ((state_q == StDone) && pic_i.p_pic),
+    .nb_o           (nb),
+    .skip_mv_o      (skip_mv),
+    .skip_in_range_o(skip_in_range),
+    .skip_ready_o   (skip_ready)
+  );
 
   // Region loads and chroma reads
   logic [5:0] rd_count_q;
@@ -262,50 +204,28 @@ module kul_fme
   mv_t rd_mv_q;
   logic [5:0] rd_rows;
   logic rd_fire;
-  logic signed [12:0] luma_x0;
-  logic signed [12:0] luma_y0;
-  logic signed [12:0] chroma_x0;
-  logic signed [12:0] chroma_y0;
   logic signed [MbXWidth+1:0] rd_col;
   logic signed [12:0] rd_row;
   logic [4:0] rd_offset;
-  logic signed [MbXWidth+1:0] col_limit;
   logic [1:0] rd_part_q;
-  logic [4:0] rd_part_x;
-  logic [4:0] rd_part_y;
   logic prefetched_q;
 
-  assign rd_part_x = ((geometry == Part8x16) || (geometry == Part8x8)) ?
-      {1'b0, rd_part_q[0], 3'b0} : 5'd0;
-  assign rd_part_y = (geometry == Part16x8) ? {1'b0, rd_part_q[0], 3'b0} :
-      (geometry == Part8x8) ? {1'b0, rd_part_q[1], 3'b0} : 5'd0;
-
   assign rd_fire = rd_active_q;
-  assign col_limit = signed'({2'b00, cur_x}) + 10'sd3;
 
-  always_comb begin
-    logic signed [12:0] base_x;
-    logic signed [12:0] base_y;
-    logic signed [MbXWidth+1:0] strip;
-    base_x = signed'({1'b0, cur_x, 4'b0000}) + signed'(13'(rd_part_x));
-    base_y = signed'({1'b0, cur_y, 4'b0000}) + signed'(13'(rd_part_y));
-    luma_x0 = base_x + 13'(rd_mv_q.x >>> 2) - 13'sd3;
-    luma_y0 = base_y + 13'(rd_mv_q.y >>> 2) - 13'sd3;
-    chroma_x0 = (base_x >>> 1) + 13'(rd_mv_q.x >>> 3);
-    chroma_y0 = (base_y >>> 1) + 13'(rd_mv_q.y >>> 3);
-    if (rd_chroma_q) begin
-      strip = (MbXWidth + 2)'(chroma_x0 >>> 3);
-      rd_col = (strip > col_limit) ? col_limit : strip;
-      rd_row = chroma_y0 + signed'(13'(rd_count_q));
-      rd_offset = 5'(unsigned'(chroma_x0 - 13'(rd_col <<< 3)));
-    end else begin
-      strip = (MbXWidth + 2)'(luma_x0 >>> 4);
-      rd_col = (strip > col_limit) ? col_limit : strip;
-      rd_row = luma_y0 + signed'(13'(rd_count_q));
-      rd_offset = 5'(unsigned'(luma_x0 - 13'(rd_col <<< 4)));
-    end
-    rd_rows = rd_chroma_q ? (6'(part_h >> 1) + 6'd1) : (6'(part_h) + 6'd6);
-  end
+  kul_fme_address u_address (
+    .cur_x_i (cur_x),
+    .cur_y_i (cur_y),
+    .chroma_i(rd_chroma_q),
+    .mv_i    (rd_mv_q),
+    .part_i  (geometry),
+    .index_i (rd_part_q),
+    .height_i(part_h),
+    .count_i (rd_count_q),
+    .col_o   (rd_col),
+    .row_o   (rd_row),
+    .offset_o(rd_offset),
+    .rows_o  (rd_rows)
+  );
 
   // Read alignment to the returning data
   logic [WinRdLatency-1:0] ret_valid_q;
@@ -498,13 +418,6 @@ module kul_fme
       part_cost_q <= '0;
       pred_mv_q <= '0;
       nb_step_q <= '0;
-      up2_q <= '0;
-      up3_q <= '0;
-      up_right2_q <= '0;
-      up_left3_q <= '0;
-      saved_up3_q <= '0;
-      left_part_q <= Part16x16;
-      left_mv_q <= '0;
       rd_active_q <= 1'b0;
       rd_count_q <= '0;
       rd_chroma_q <= 1'b0;
@@ -542,14 +455,7 @@ module kul_fme
         end
         StNeighbours: begin
           nb_step_q <= nb_step_q + 2'd1;
-          if (nb_step_q == 2'd1) begin
-            up2_q <= '{inter: rs_entry.inter, mv: rs_entry.q2};
-            up3_q <= '{inter: rs_entry.inter, mv: rs_entry.q3};
-            up_left3_q <= saved_up3_q;
-            saved_up3_q <= '{inter: rs_entry.inter, mv: rs_entry.q3};
-          end
           if (nb_step_q == 2'd2) begin
-            up_right2_q <= '{inter: rs_entry.inter, mv: rs_entry.q2};
             state_q <= StLoad;
           end
         end
@@ -651,10 +557,6 @@ module kul_fme
             res_q <= '0;
             res_q.token <= cur_q.token;
           end
-          if (pic_i.p_pic) begin
-            left_part_q <= cur_q.part;
-            left_mv_q   <= refined_q;
-          end
         end
         default: state_q <= StIdle;
       endcase
@@ -706,10 +608,6 @@ module kul_fme
   region_offset_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni) rd_fire &&
       !rd_chroma_q |-> (32'(rd_offset) + RegionSize <= WinPixels))
     else $error("kul_fme: luma region outside the three strips");
-  left_is_previous : assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StSkipWait)
-      && skip_ready && nb.left1.avail |-> md_seen_q && (md_q.addr + mb_addr_t'(1) ==
-      cur_q.token.addr))
-    else $error("kul_fme: skip built without the left notice");
 `endif
 // verilog_format: on
 
