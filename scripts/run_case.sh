@@ -220,10 +220,26 @@ if [ -x "$model" ]; then
   fi
 fi
 
+# An abort placed on a restart needs the restart's cycle, which a first run of the same
+# case and seed finds
+abort_cycle=()
+if [ "$(value abort_on)" = restart ]; then
+  timeout "${KUL_CASE_TIMEOUT:-3600}" "$sim" +case="$case_file" +input="$input" \
+    +outdir="$dir/rtl" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +restart_probe > "$dir/rtl/probe.log" 2>&1
+  restart_cycle=$(awk '/^PROBE restart_cycle/ { print $3; exit }' "$dir/rtl/tb.log" 2>/dev/null)
+  if [ -z "$restart_cycle" ]; then
+    problem "the first run found no restart to abort on (see $dir/rtl/probe.log)"
+  else
+    echo "  $name: abort placed on the restart at cycle $restart_cycle"
+    abort_cycle=(+abort_cycle="$restart_cycle")
+  fi
+fi
+
 # RTL testbench
 timeout "${KUL_CASE_TIMEOUT:-3600}" "$sim" +case="$case_file" +input="$input" \
   +outdir="$dir/rtl" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 "${trace[@]}" \
-  > "$dir/rtl/sim.log" 2>&1
+  "${abort_cycle[@]}" > "$dir/rtl/sim.log" 2>&1
 status=$?
 grep -E 'P pictures average|first divergence' "$dir/rtl/sim.log" | sed "s/^/  $name: /"
 if [ $status -ne 0 ] || ! grep -q '^TB PASS' "$dir/rtl/tb.log" 2>/dev/null; then
@@ -267,7 +283,8 @@ else
     problem "reconstruction before the error differs from the model"
   fi
   mkdir -p "$dir/model_tail"
-  sed -e "s/^frames .*/frames $((frames - error_picture))/" "$case_file" > "$dir/tail.case"
+  sed -e "s/^frames .*/frames $((frames - error_picture))/" -e '/^error_picture/d' "$case_file" \
+    > "$dir/tail.case"
   dd if="$input" of="$dir/tail.nv12" bs=$((width * height * 3 / 2)) skip="$error_picture" \
     status=none
   if ! "$model" "$dir/tail.case" "$dir/tail.nv12" "$dir/model_tail" >> "$log" 2>&1; then
@@ -275,6 +292,28 @@ else
   elif ! cmp -i $((error_picture * frame_bytes)):0 "$dir/rtl/recon.yuv" \
     "$dir/model_tail/recon.yuv" >> "$log" 2>&1; then
     problem "reconstruction after the error differs from the model"
+  fi
+fi
+
+# A stopped picture is the model's attempt at it cut after one of its macroblocks, checked
+# in the cases that ask for it. The last 16 bytes are compared with the cut, because
+# closing the slice early changes them. With a full ring the bytes end where the ring was
+# full, so only the prefix is compared.
+stops=$dir/model/stops.txt
+if [ "$(value stopped_check)" = 1 ]; then
+  if [ ! -f "$dir/rtl/stopped.bin" ]; then
+    problem "no stopped picture received"
+  else
+    size=$(stat -c %s "$dir/rtl/stopped.bin")
+    tail_hex=$(tail -c 16 "$dir/rtl/stopped.bin" | od -An -v -tx1 | tr -d ' \n')
+    cut=$(awk -v n="$size" -v t="$tail_hex" '$3 == n && $4 == t { print $2; exit }' "$stops")
+    [ "$(value abort_on)" = ring_full ] && cut=${cut:-"(not checked, the ring was full)"}
+    if [ -z "$cut" ] || ! cmp -n $((size > 16 ? size - 16 : 0)) "$dir/rtl/stopped.bin" \
+      "$dir/model/stopped_model.264" >> "$log" 2>&1; then
+      problem "stopped picture of $size bytes is not the model's picture cut after a macroblock"
+    else
+      echo "  $name: stopped picture of $size bytes, cut after macroblock $cut"
+    fi
   fi
 fi
 

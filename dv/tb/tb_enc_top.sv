@@ -9,11 +9,27 @@ module tb_enc_top;
   localparam longint unsigned ReconBase = 64'h34_0000_0000;
   localparam longint unsigned ReconStride = 64'h0100_0000;
   localparam longint unsigned RingBase = 64'h56_0000_0000;
+  localparam longint unsigned RingRebase = 64'h56_0010_0000;
   localparam int unsigned ReconBuffers = 3;
 
   // Abort timing: the wait before the abort and the bound from the abort write to the record
   localparam longint unsigned AbortDelayPerMb = 1000;
   localparam longint unsigned AbortRecordBound = 20_000;
+
+  // Stall counters: source rows withheld in picture 1, the ring not read in picture 2, and
+  // the window counter of picture 3 at the lowest read latency against picture 4 at 200
+  localparam int StallRowsPicture = 1;
+  localparam int StallRingPicture = 2;
+  localparam int FastMemoryPicture = 3;
+  localparam int SlowMemoryPicture = 4;
+
+  // What an abort waits for before it is written
+  localparam int AbortOnRows = 0;
+  localparam int AbortOnRingFull = 1;
+  localparam int AbortOnRestart = 2;
+
+  // Cycles from the start of an APB write to the cycle it completes
+  localparam longint unsigned ApbWriteLead = 2;
 
   // Register map
   localparam logic [11:0] RegId = 12'h000;
@@ -49,6 +65,12 @@ module tb_enc_top;
   localparam logic [11:0] RegDoneInfo = 12'h098;
   localparam logic [11:0] RegPerfCycles = 12'h0A0;
   localparam logic [11:0] RegPerfMbs = 12'h0A4;
+  localparam logic [11:0] RegPerfSrcStall = 12'h0AC;
+  localparam logic [11:0] RegPerfRingStall = 12'h0B0;
+  localparam logic [11:0] RegPerfWinStall = 12'h0B4;
+  localparam logic [11:0] RegRingThreshold = 12'h0C0;
+  localparam logic [11:0] RegSliceEndPtr = 12'h0C4;
+  localparam logic [11:0] RegSliceCount = 12'h0C8;
 
   // Case settings
   typedef struct {
@@ -83,6 +105,14 @@ module tb_enc_top;
     longint refuse_cpb_size;
     int abort_picture;
     int abort_rows;
+    int abort_on;
+    int abort_restart;
+    int stream_error_picture;
+    int ring_rebase;
+    int slice_irq;
+    int ring_threshold;
+    int stall_rows;
+    int stall_ring;
   } case_t;
 
   case_t cfg;
@@ -216,7 +246,15 @@ module tb_enc_top;
         error_picture: 0,
         refuse_cpb_size: 0,
         abort_picture: -1,
-        abort_rows: 0
+        abort_rows: 0,
+        abort_on: AbortOnRows,
+        abort_restart: 1,
+        stream_error_picture: 0,
+        ring_rebase: 0,
+        slice_irq: 0,
+        ring_threshold: 0,
+        stall_rows: 0,
+        stall_ring: 0
     };
     ok = 1'b0;
     fd = $fopen(case_path, "r");
@@ -271,6 +309,21 @@ module tb_enc_top;
         "refuse_cpb_size": cfg.refuse_cpb_size = parse_int(value);
         "abort_picture": cfg.abort_picture = parse_int(value);
         "abort_rows": cfg.abort_rows = parse_int(value);
+        "abort_on": begin
+          case (value)
+            "rows": cfg.abort_on = AbortOnRows;
+            "ring_full": cfg.abort_on = AbortOnRingFull;
+            "restart": cfg.abort_on = AbortOnRestart;
+            default: fail($sformatf("abort_on %s is not rows, ring_full or restart", value));
+          endcase
+        end
+        "abort_restart": cfg.abort_restart = parse_int(value);
+        "stream_error_picture": cfg.stream_error_picture = parse_int(value);
+        "ring_rebase": cfg.ring_rebase = parse_int(value);
+        "slice_irq": cfg.slice_irq = parse_int(value);
+        "ring_threshold": cfg.ring_threshold = parse_int(value);
+        "stall_rows": cfg.stall_rows = parse_int(value);
+        "stall_ring": cfg.stall_ring = parse_int(value);
         default: ;
       endcase
     end
@@ -300,7 +353,15 @@ module tb_enc_top;
   function automatic bit is_idr(int pic);
     return pic == 0 || (cfg.idr_period > 0 && pic % cfg.idr_period == 0) ||
         (cfg.error_picture > 0 && pic == cfg.error_picture) ||
+        (cfg.stream_error_picture > 0 && pic == cfg.stream_error_picture) ||
         (cfg.abort_picture > 0 && pic == cfg.abort_picture);
+  endfunction
+
+  // The picture that an error or abort stops, before the stop
+  function automatic int stop_picture();
+    if (cfg.error_picture > 0) return cfg.error_picture;
+    if (cfg.stream_error_picture > 0) return cfg.stream_error_picture;
+    return cfg.abort_picture;
   endfunction
 
   // Register access
@@ -358,6 +419,9 @@ module tb_enc_top;
   endtask
 
   // Pictures pushed, done records collected
+  bit stall_mode = 1'b0;
+  bit one_at_a_time = 1'b0;
+  bit error_pending = 1'b0;
   bit abort_pending = 1'b0;
   bit abort_sent = 1'b0;
   int pushed = 0;
@@ -382,21 +446,28 @@ module tb_enc_top;
               2'b00,
               6'(cfg.qp),
               7'h0,
-              1'(is_idr(pic) && !(abort_pending && pic == cfg.abort_picture))
+              1'(is_idr(
+                  pic
+              ) && !(abort_pending && pic == cfg.abort_picture) && !(
+                  error_pending && cfg.stream_error_picture > 0 && pic == cfg.stream_error_picture))
               });
     write_reg(RegCtrl, 32'h1);
     push_cycle[pic] = cycle;
 
     // Pictures queued behind the one to be aborted leave the camera on its tag, because a
     // later tag would release every row of it
-    if (cfg.rows_paced == 0 && !(abort_pending && pic > cfg.abort_picture)) begin
+    if (cfg.rows_paced == 0 && !(abort_pending && pic > cfg.abort_picture) &&
+        !(stall_mode && pic == StallRowsPicture)) begin
       @(negedge clk);
-      src_tag  = 4'(pic % 16);
-      src_rows = 12'(abort_pending && pic == cfg.abort_picture ? cfg.abort_rows : cfg.height);
+      src_tag = 4'(pic % 16);
+      src_rows = 12'(abort_pending && pic == cfg.abort_picture && cfg.abort_on == AbortOnRows ?
+                     cfg.abort_rows : cfg.height);
     end
   endtask
 
   // Bitstream ring
+  longint unsigned ring_base = RingBase;
+  bit ring_hold = 1'b0;
   longint unsigned ring_read = 0;
   longint unsigned stream_bytes = 0;
   longint unsigned last_drain_cycle = 0;
@@ -404,6 +475,7 @@ module tb_enc_top;
 
   task automatic drain_ring();
     logic [31:0] write_ptr;
+    if (ring_hold) return;
     read_reg(RegRingWrPtr, write_ptr);
     if (write_ptr >= 32'(cfg.ring_size)) begin
       fail($sformatf("RING_WR_PTR %0d outside the ring", write_ptr));
@@ -411,7 +483,7 @@ module tb_enc_top;
     end
     if (write_ptr == 32'(ring_read)) return;
     while (32'(ring_read) != write_ptr) begin
-      ring_bytes.push_back(u_mem.read_byte(RingBase + ring_read));
+      ring_bytes.push_back(u_mem.read_byte(ring_base + ring_read));
       ring_read = (ring_read + 1) % cfg.ring_size;
       stream_bytes++;
     end
@@ -443,13 +515,17 @@ module tb_enc_top;
   endtask
 
   // Done records
-  bit error_pending = 1'b0;
+  int stopped_fd = 0;
+  byte unsigned stream_all[$];
+  longint unsigned record_ends[$];
+  longint unsigned early_before = 0;
   longint unsigned expected_offset = 0;
   longint unsigned record_bytes = 0;
   longint unsigned p_cycles = 0;
   int p_pictures = 0;
 
   task automatic collect_done(output bit any);
+    logic [31:0] data;
     logic [31:0] status;
     logic [31:0] bytes;
     logic [31:0] offset;
@@ -457,6 +533,7 @@ module tb_enc_top;
     longint unsigned seen;
     longint unsigned cycles;
     any = 1'b0;
+    if (ring_hold) return;
     read_reg(RegStatus, status);
     seen = cycle;
     if (status[10:8] == 0) return;
@@ -475,7 +552,7 @@ module tb_enc_top;
     if (done_cycle.exists(collected - 1) && done_cycle[collected-1] > push_cycle[collected]) begin
       cycles = seen - done_cycle[collected-1];
     end
-    if (info[1:0] != 2'd0 && !(info[1:0] == 2'd1 && error_pending && collected == cfg.error_picture)
+    if (info[1:0] != 2'd0 && !(info[1:0] == 2'd1 && error_pending && collected == stop_picture())
         && !(info[1:0] == 2'd2 && abort_sent && collected == cfg.abort_picture)) begin
       fail($sformatf("picture %0d ended with status %0d", collected, info[1:0]));
     end
@@ -487,6 +564,10 @@ module tb_enc_top;
     record_bytes += bytes;
 
     // Bytes of a stopped picture are kept apart from the stream
+    if (info[1:0] == 2'd1 || info[1:0] == 2'd2) begin
+      $fdisplay(log_fd, "STOPPED picture %0d status %0d bytes %0d", collected, info[1:0], bytes);
+      if (stopped_fd == 0) stopped_fd = $fopen({out_dir, "/stopped.bin"}, "wb");
+    end
     if (longint'(bytes) > ring_bytes.size()) begin
       fail($sformatf(
            "picture %0d has %0d bytes, only %0d read from the ring",
@@ -497,7 +578,9 @@ module tb_enc_top;
     end
     for (longint unsigned i = 0; i < longint'(bytes) && ring_bytes.size() != 0; i++) begin
       byte unsigned value = ring_bytes.pop_front();
+      if (info[1:0] == 2'd0) stream_all.push_back(value);
       if (info[1:0] == 2'd0) $fwrite(stream_fd, "%c", value);
+      else if (stopped_fd != 0) $fwrite(stopped_fd, "%c", value);
       if (info[1:0] == 2'd2 && i < 4 && value != (i == 3 ? 8'h01 : 8'h00)) begin
         fail($sformatf("aborted picture %0d does not start with a start code", collected));
       end
@@ -514,6 +597,21 @@ module tb_enc_top;
       p_cycles += cycles;
       p_pictures++;
     end
+    if (info[1:0] == 2'd0) record_ends.push_back(stream_all.size());
+    if (info[1:0] == 2'd0 && cfg.slice_irq != 0) begin
+      read_reg(RegSliceCount, data);
+      $fdisplay(log_fd,
+                "picture %0d: SLICE_COUNT %0d, %0d bytes read on SLICE_DONE before the record",
+                collected, data[15:0], early_bytes - early_before);
+      if (data[15:0] > 1 && early_bytes == early_before) begin
+        fail($sformatf(
+             "picture %0d has %0d slices and none was read before its record", collected, data[15:0]
+             ));
+      end
+      early_before = early_bytes;
+    end
+    if (info[1:0] == 2'd0 && (cfg.stall_rows > 0 || cfg.stall_ring > 0))
+      check_stall_counters(collected);
     if (info[1:0] == 2'd0) begin
       dump_recon(collected);
       collected++;
@@ -640,12 +738,31 @@ module tb_enc_top;
            "STATUS %h before the abort, expected %0d queued commands", data, pushed - collected - 1
            ));
     end
+    clear_irq_before_abort();
+    send_abort(0);
+  endtask
+
+  task automatic clear_irq_before_abort();
     write_reg(RegIrqStatus, 32'hFFFF_FFFF);
     @(posedge clk);
     #1;
     if (irq) fail("irq_o high after IRQ_STATUS was cleared");
+  endtask
 
+  // Abort, then the record within the bound. With at_cycle set, the write completes in
+  // that cycle. The stop waits on neither held rows nor the ring.
+  task automatic send_abort(longint unsigned at_cycle);
+    logic [31:0] data;
+    logic [ 2:0] records_before;
+    read_reg(RegStatus, data);
+    records_before = data[10:8];
     abort_record_cycle = 0;
+    if (at_cycle != 0) begin
+      if (cycle + ApbWriteLead > at_cycle) begin
+        fail($sformatf("abort for cycle %0d started too late, at cycle %0d", at_cycle, cycle));
+      end
+      while (cycle + ApbWriteLead < at_cycle) @(posedge clk);
+    end
     write_reg(RegCtrl, 32'h2);
     abort_cycle = cycle;
     abort_pending = 1'b0;
@@ -653,11 +770,10 @@ module tb_enc_top;
     $fdisplay(log_fd, "abort at cycle %0d, %0d cycles after picture %0d was pushed", abort_cycle,
               abort_cycle - push_cycle[cfg.abort_picture], cfg.abort_picture);
 
-    // The stop waits on neither the held rows nor the ring
     do begin
       read_reg(RegStatus, data);
-    end while (data[10:8] == 0 && cycle - abort_cycle < 4 * AbortRecordBound);
-    if (data[10:8] == 0 || abort_record_cycle == 0) begin
+    end while (data[10:8] == records_before && cycle - abort_cycle < 4 * AbortRecordBound);
+    if (data[10:8] == records_before || abort_record_cycle == 0) begin
       fail($sformatf("no record within %0d cycles of the abort", 4 * AbortRecordBound));
     end else begin
       $fdisplay(log_fd, "abort record after %0d cycles", abort_record_cycle - abort_cycle);
@@ -668,6 +784,324 @@ module tb_enc_top;
              AbortRecordBound
              ));
       end
+    end
+  endtask
+
+  // Pictures started and slice restarts. The picture start and the restart strobe are read
+  // inside the top by hierarchical reference, only to time the abort and the bitstream error
+  // that a case places on a restart.
+  int pictures_started = 0;
+  int stop_restarts = 0;
+  bit restart_probe = 1'b0;
+  longint unsigned abort_target = 0;
+  longint unsigned stop_restart_cycle = 0;
+  longint unsigned abort_write_cycle = 0;
+  bit abort_met_restart = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pictures_started = 0;
+    end else begin
+      if (u_dut.pic_start) begin
+        pictures_started++;
+        if (abort_pending && cfg.abort_on == AbortOnRingFull &&
+            pictures_started == cfg.abort_picture + 1) begin
+          ring_hold = 1'b1;
+          $fdisplay(log_fd, "ring no longer read from cycle %0d", cycle);
+        end
+      end
+      if (u_dut.restart_valid) begin
+        $fdisplay(log_fd, "restart of macroblock %0d in picture %0d at cycle %0d",
+                  u_dut.restart_addr, pictures_started - 1, cycle);
+        if ((abort_pending || error_pending) && pictures_started - 1 == stop_picture()) begin
+          stop_restarts++;
+          if (stop_restarts == cfg.abort_restart) on_stop_restart();
+        end
+      end
+      if (apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite &&
+          apb_req.paddr == RegCtrl && apb_req.pwdata[1]) begin
+        abort_write_cycle = cycle;
+        abort_met_restart = u_dut.restart_valid;
+      end
+    end
+  end
+
+  task automatic on_stop_restart();
+    stop_restart_cycle = cycle;
+    if (restart_probe && abort_pending && cfg.abort_on == AbortOnRestart) begin
+      $fdisplay(log_fd, "PROBE restart_cycle %0d", cycle);
+      finish_run();
+    end
+    if (error_pending && cfg.stream_error_picture > 0) begin
+      u_mem.set_error_range(ring_base, ring_base + longint'(cfg.ring_size));
+      $fdisplay(log_fd, "bitstream writes answered with errors from cycle %0d", cycle);
+    end
+  endtask
+
+  // Abort in the cycle of a restart found by an earlier run of the same case and seed
+  task automatic abort_on_restart();
+    clear_irq_before_abort();
+    send_abort(abort_target);
+    $fdisplay(log_fd, "abort write completed at cycle %0d, restart strobe %0d", abort_write_cycle,
+              abort_met_restart);
+    if (abort_write_cycle != abort_target || !abort_met_restart) begin
+      fail($sformatf(
+           "abort completed at cycle %0d without the restart strobe, restart expected at %0d",
+           abort_write_cycle,
+           abort_target
+           ));
+    end
+  endtask
+
+  // Abort while the ring is full and software does not read it
+  task automatic abort_on_ring_full();
+    logic [31:0] write_ptr;
+    logic [31:0] last_ptr = '1;
+    longint unsigned free_bytes = 0;
+    longint unsigned stable_since = cycle;
+    do begin
+      repeat (200) @(posedge clk);
+      read_reg(RegRingWrPtr, write_ptr);
+      free_bytes = (ring_read + longint'(cfg.ring_size) - longint'(write_ptr) - 1) % cfg.ring_size;
+      if (write_ptr != last_ptr) stable_since = cycle;
+      last_ptr = write_ptr;
+    end while ((free_bytes >= 16 || cycle - stable_since < 2000) &&
+               cycle < push_cycle[cfg.abort_picture] + 4 * AbortRecordBound * longint'(num_mbs));
+    if (free_bytes >= 16)
+      fail($sformatf("ring not full before the abort, %0d bytes free", free_bytes));
+    $fdisplay(log_fd, "ring full at cycle %0d, write pointer %0d, %0d bytes free", cycle,
+              write_ptr, free_bytes);
+    clear_irq_before_abort();
+    send_abort(0);
+    ring_hold = 1'b0;
+  endtask
+
+  // New ring after a picture: a busy write is refused, an idle one clears both pointers
+  bit ring_rebased = 1'b0;
+  bit ring_busy_tried = 1'b0;
+
+  task automatic try_busy_ring_write();
+    logic [31:0] data;
+    logic slverr;
+    read_reg(RegStatus, data);
+    if (!data[0] || data[10:8] != 0) return;
+    ring_busy_tried = 1'b1;
+    u_apb.write(RegRingSize, 32'(cfg.ring_size), slverr);
+    if (!slverr) fail("RING_SIZE write accepted while BUSY");
+    read_reg(RegError, data);
+    if (data != 32'h20)
+      fail($sformatf("ERROR %h after the busy ring write, expected RING_BUSY", data));
+    write_reg(RegError, 32'hFFFF_FFFF);
+    write_reg(RegIrqStatus, 32'h8);
+    $fdisplay(log_fd, "ring write refused while picture %0d is busy", collected);
+  endtask
+
+  task automatic rebase_ring();
+    logic [31:0] data;
+    do begin
+      drain_ring();
+      read_reg(RegStatus, data);
+    end while (data[0] || data[6:4] != 0);
+    drain_ring();
+    ring_base = RingRebase;
+    write_reg(RegRingBaseLo, RingRebase[31:0]);
+    write_reg(RegRingBaseHi, {24'h0, RingRebase[39:32]});
+    read_reg(RegRingWrPtr, data);
+    if (data != 0) fail($sformatf("RING_WR_PTR %0d after the RING_BASE write", data));
+    read_reg(RegRingRdPtr, data);
+    if (data != 0) fail($sformatf("RING_RD_PTR %0d after the RING_BASE write", data));
+    ring_read = 0;
+    expected_offset = 0;
+    ring_rebased = 1'b1;
+    $fdisplay(log_fd, "ring moved to %h before picture %0d", RingRebase, pushed);
+  endtask
+
+  // Bytes from the read pointer up to a ring offset, taken as software would take them
+  task automatic take_ring_bytes(logic [31:0] upto);
+    while (32'(ring_read) != upto) begin
+      ring_bytes.push_back(u_mem.read_byte(ring_base + ring_read));
+      ring_read = (ring_read + 1) % cfg.ring_size;
+      stream_bytes++;
+    end
+    write_reg(RegRingRdPtr, upto);
+    last_drain_cycle = cycle;
+    progress_cycle   = cycle;
+  endtask
+
+  // Slices read on SLICE_DONE while their picture is coded. Every slice end is kept as a
+  // stream offset, and a start code must follow it unless the picture ends there.
+  longint unsigned slice_end_offsets[$];
+  longint unsigned early_bytes = 0;
+  int slice_reads = 0;
+  int slice_reads_busy = 0;
+
+  task automatic read_slices();
+    logic [31:0] data;
+    logic [31:0] end_ptr;
+    logic [31:0] write_ptr;
+    logic [31:0] count;
+    longint unsigned to_end;
+    longint unsigned to_write;
+    read_reg(RegIrqStatus, data);
+    if (!data[5]) return;
+    write_reg(RegIrqStatus, 32'h20);
+    read_reg(RegStatus, data);
+    read_reg(RegSliceEndPtr, end_ptr);
+    read_reg(RegSliceCount, count);
+    read_reg(RegRingWrPtr, write_ptr);
+    to_end   = (longint'(end_ptr) + cfg.ring_size - ring_read) % cfg.ring_size;
+    to_write = (longint'(write_ptr) + cfg.ring_size - ring_read) % cfg.ring_size;
+    if (to_end > to_write) begin
+      fail($sformatf("SLICE_END_PTR %0d beyond RING_WR_PTR %0d", end_ptr, write_ptr));
+      return;
+    end
+    if (to_end == 0) return;
+    take_ring_bytes(end_ptr);
+    early_bytes += to_end;
+    slice_end_offsets.push_back(stream_bytes);
+    slice_reads++;
+    if (data[0]) slice_reads_busy++;
+    $fdisplay(log_fd, "slice end at ring offset %0d, SLICE_COUNT %0d, %0d bytes, busy %0d",
+              end_ptr, count[15:0], to_end, data[0]);
+  endtask
+
+  task automatic check_slice_ends(const ref byte unsigned stream[$],
+                                  const ref longint unsigned record_ends[$]);
+    foreach (slice_end_offsets[i]) begin
+      longint unsigned at = slice_end_offsets[i];
+      bit at_record_end = 1'b0;
+      foreach (record_ends[k]) if (record_ends[k] == at) at_record_end = 1'b1;
+      if (!at_record_end && (at + 4 > stream.size() || stream[at] != 0 || stream[at+1] != 0 ||
+                             stream[at+2] != 0 || stream[at+3] != 1)) begin
+        fail($sformatf("no start code after the slice end at stream offset %0d", at));
+      end
+    end
+    if (slice_reads_busy == 0) fail("no slice was read while its picture was coded");
+    $fdisplay(log_fd, "%0d slices read on SLICE_DONE, %0d of them while BUSY, %0d bytes",
+              slice_reads, slice_reads_busy, early_bytes);
+  endtask
+
+  // Ring read only on RING_LEVEL, except for the rest of a picture at its record
+  int level_irqs = 0;
+
+  task automatic read_on_level();
+    logic [31:0] data;
+    logic [31:0] write_ptr;
+    longint unsigned level;
+    read_reg(RegIrqStatus, data);
+    if (!data[6]) return;
+    write_reg(RegIrqStatus, 32'h40);
+    read_reg(RegRingWrPtr, write_ptr);
+    level = (longint'(write_ptr) + cfg.ring_size - ring_read) % cfg.ring_size;
+    level_irqs++;
+    if (level < longint'(cfg.ring_threshold)) begin
+      fail($sformatf(
+           "RING_LEVEL set with %0d bytes in the ring, threshold %0d", level, cfg.ring_threshold));
+    end
+    $fdisplay(log_fd, "RING_LEVEL at cycle %0d with %0d bytes in the ring", cycle, level);
+    take_ring_bytes(write_ptr);
+  endtask
+
+  // Stall counters of one picture against the testbench's own counts
+  longint unsigned ring_write_cycle = 0;
+  longint unsigned window_stalls[int];
+
+  // Write data follows the order of the write addresses, so each beat is matched to its burst
+  bit write_to_ring[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_to_ring.delete();
+    end else begin
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        write_to_ring.push_back(inside_region(
+                                longint'(axi_req.aw.addr), 16, ring_base, longint'(cfg.ring_size)));
+      end
+      if (axi_req.w_valid && axi_rsp.w_ready && write_to_ring.size() != 0) begin
+        if (write_to_ring[0]) ring_write_cycle = cycle;
+        if (axi_req.w.last) void'(write_to_ring.pop_front());
+      end
+    end
+  end
+
+  task automatic clear_stall_counters();
+    write_reg(RegPerfSrcStall, 32'h0);
+    write_reg(RegPerfRingStall, 32'h0);
+    write_reg(RegPerfWinStall, 32'h0);
+  endtask
+
+  task automatic withhold_rows(int pic);
+    @(negedge clk);
+    src_tag  = 4'(pic % 16);
+    src_rows = '0;
+    repeat (cfg.stall_rows) @(negedge clk);
+    src_rows = 12'(cfg.height);
+  endtask
+
+  longint unsigned ring_stall_expected = 0;
+
+  task automatic hold_ring_full();
+    logic [31:0] write_ptr;
+    longint unsigned free_bytes;
+    ring_hold = 1'b1;
+    do begin
+      repeat (100) @(posedge clk);
+      read_reg(RegRingWrPtr, write_ptr);
+      free_bytes = (ring_read + longint'(cfg.ring_size) - longint'(write_ptr) - 1) % cfg.ring_size;
+    end while (free_bytes >= 16 &&
+               cycle < push_cycle[StallRingPicture] + 200 * longint'(num_mbs) * 40);
+    if (free_bytes >= 16) fail("ring never filled in the ring stall picture");
+    repeat (cfg.stall_ring) @(posedge clk);
+    ring_hold = 1'b0;
+    ring_stall_expected = cycle - ring_write_cycle;
+    drain_ring();
+    ring_stall_expected += ApbWriteLead;
+  endtask
+
+  task automatic check_stall_counters(int pic);
+    logic [31:0] src;
+    logic [31:0] ring;
+    logic [31:0] window;
+    read_reg(RegPerfSrcStall, src);
+    read_reg(RegPerfRingStall, ring);
+    read_reg(RegPerfWinStall, window);
+    window_stalls[pic] = window;
+    $fdisplay(log_fd, "STALL picture %0d source %0d ring %0d window %0d", pic, src, ring, window);
+    case (pic)
+      StallRowsPicture: begin
+        if (src > cfg.stall_rows || src + cfg.stall_rows / 50 + 100 < cfg.stall_rows) begin
+          fail($sformatf("PERF_SRC_STALL %0d with rows withheld for %0d cycles", src, cfg.stall_rows
+               ));
+        end
+      end
+      StallRingPicture: begin
+        $fdisplay(log_fd, "ring full for %0d cycles by the AXI port", ring_stall_expected);
+        if (ring_stall_expected < cfg.stall_ring) fail("ring stall shorter than the hold");
+        if (ring > ring_stall_expected + ring_stall_expected / 50 + 100 ||
+            ring + ring_stall_expected / 50 + 100 < ring_stall_expected) begin
+          fail($sformatf("PERF_RING_STALL %0d, ring full for %0d cycles", ring, ring_stall_expected
+               ));
+        end
+      end
+      SlowMemoryPicture: begin
+        if (window_stalls.exists(
+                FastMemoryPicture
+            ) && window <= window_stalls[FastMemoryPicture]) begin
+          fail($sformatf(
+               "PERF_WIN_STALL %0d at 200 cycles of latency, %0d at the lowest",
+               window,
+               window_stalls[FastMemoryPicture]
+               ));
+        end
+      end
+      default: ;
+    endcase
+    // The rows of a new tag are raised just after the push, so a few stall cycles are normal
+    if (pic != StallRowsPicture && src > 16) begin
+      fail($sformatf("PERF_SRC_STALL %0d with every row there", src));
+    end
+    if (pic != StallRingPicture && ring > 16) begin
+      fail($sformatf("PERF_RING_STALL %0d with the ring read", ring));
     end
   endtask
 
@@ -768,7 +1202,7 @@ module tb_enc_top;
 
   function automatic bit write_allowed(longint unsigned addr, longint unsigned bytes);
     longint unsigned recon_size = 384 * longint'(num_mbs);
-    if (inside_region(addr, bytes, RingBase, longint'(cfg.ring_size))) return 1'b1;
+    if (inside_region(addr, bytes, ring_base, longint'(cfg.ring_size))) return 1'b1;
     for (int buffer = 0; buffer < ReconBuffers; buffer++) begin
       if (inside_region(addr, bytes, recon_base(buffer), recon_size)) return 1'b1;
     end
@@ -840,6 +1274,7 @@ module tb_enc_top;
                real'(p_cycles) / (p_pictures * num_mbs));
     end
     if (stream_fd != 0) $fclose(stream_fd);
+    if (stopped_fd != 0) $fclose(stopped_fd);
     if (recon_fd != 0) $fclose(recon_fd);
     $display("tb_enc_top: %s, %0d errors", errors == 0 ? "PASS" : "FAIL", errors);
     if (errors != 0) $fatal(1, "tb_enc_top: %0d errors", errors);
@@ -862,10 +1297,12 @@ module tb_enc_top;
     if (data != 32'h0) fail($sformatf("RING_WR_PTR reads %h after reset", data));
 
     // Ring and interrupts
+    ring_base = RingBase;
     write_reg(RegRingBaseLo, RingBase[31:0]);
     write_reg(RegRingBaseHi, {24'h0, RingBase[39:32]});
     write_reg(RegRingSize, 32'(cfg.ring_size));
     write_reg(RegIrqEnable, 32'h1F);
+    if (cfg.ring_threshold > 0) write_reg(RegRingThreshold, 32'(cfg.ring_threshold));
   endtask
 
   // Everything collected before a reset is dropped, and the sequence starts again
@@ -956,11 +1393,32 @@ module tb_enc_top;
     end
     if (cfg.abort_picture >= 0) begin
       if (cfg.rows_paced != 0 || cfg.reset_at != 0 || cfg.error_picture > 0 ||
-          cfg.abort_picture < 1 || cfg.abort_picture >= cfg.frames || cfg.abort_rows < 0 ||
-          cfg.abort_rows % 16 != 0 || cfg.abort_rows + 16 > cfg.height) begin
+          cfg.stream_error_picture > 0 || cfg.abort_picture < 1 ||
+          cfg.abort_picture >= cfg.frames || (cfg.abort_on == AbortOnRows &&
+          (cfg.abort_rows < 0 || cfg.abort_rows % 16 != 0 || cfg.abort_rows + 16 > cfg.height))) begin
         fail("abort_picture needs a later picture, rows short of the height and no other stop");
       end
+      if (cfg.abort_on == AbortOnRestart && cfg.slice_max == 0)
+        fail("abort_on restart needs slice_max");
       abort_pending = 1'b1;
+    end
+    if (cfg.stream_error_picture > 0) begin
+      if (cfg.rows_paced != 0 || cfg.reset_at != 0 || cfg.error_picture > 0 ||
+          cfg.stream_error_picture >= cfg.frames || cfg.slice_max == 0) begin
+        fail("stream_error_picture needs a later picture, slice_max and no other stop");
+      end
+      error_pending = 1'b1;
+    end
+    stall_mode = cfg.stall_rows > 0 || cfg.stall_ring > 0;
+    one_at_a_time = stall_mode || cfg.slice_irq != 0;
+    if (stall_mode && (cfg.frames <= SlowMemoryPicture || cfg.stall_rows <= 0 ||
+                       cfg.stall_ring <= 0 || cfg.rows_paced != 0 || cfg.reset_at != 0)) begin
+      fail("stall counters need five pictures, stall_rows and stall_ring, and no pacing or reset");
+    end
+    restart_probe = $test$plusargs("restart_probe");
+    void'($value$plusargs("abort_cycle=%d", abort_target));
+    if (cfg.abort_on == AbortOnRestart && abort_pending && !restart_probe && abort_target == 0) begin
+      fail("abort_on restart needs +abort_cycle from a run with +restart_probe");
     end
     if ($value$plusargs("err_addr=%h", error_address)) begin
       u_mem.set_error_range(error_address, error_address + 16);
@@ -989,17 +1447,48 @@ module tb_enc_top;
         restart_outputs();
         reset_and_setup();
       end
-      if (pushed < cfg.frames && pushed - collected < ReconBuffers) begin
+      if (cfg.ring_rebase > 0 && !ring_rebased && pushed == cfg.ring_rebase) begin
+        if (!ring_busy_tried) try_busy_ring_write();
+        if (collected == pushed) rebase_ring();
+      end
+      if (pushed < cfg.frames && pushed - collected < ReconBuffers &&
+          !(cfg.ring_rebase > 0 && !ring_rebased && pushed == cfg.ring_rebase) &&
+          !(one_at_a_time && pushed != collected)) begin
+        if (stall_mode) begin
+          clear_stall_counters();
+          if (pushed == FastMemoryPicture) begin
+            u_mem.set_read_latency(1, 1);
+            u_mem.set_quiet();
+          end
+          if (pushed == SlowMemoryPicture) u_mem.set_read_latency(200, 200);
+          if (pushed == StallRowsPicture) begin
+            @(negedge clk);
+            src_tag  = 4'(pushed % 16);
+            src_rows = '0;
+          end
+        end
         push_picture(pushed);
         pushed++;
         any = 1'b1;
+        if (stall_mode && pushed - 1 == StallRowsPicture) begin
+          repeat (cfg.stall_rows) @(negedge clk);
+          src_rows = 12'(cfg.height);
+        end
+        if (stall_mode && pushed - 1 == StallRingPicture) hold_ring_full();
       end
-      if (abort_pending && collected == cfg.abort_picture &&
+      if (abort_pending && cfg.abort_on == AbortOnRingFull && ring_hold) abort_on_ring_full();
+      if (abort_pending && cfg.abort_on == AbortOnRestart && abort_target != 0 &&
+          cycle + 200 >= abort_target) begin
+        abort_on_restart();
+      end
+      if (abort_pending && cfg.abort_on == AbortOnRows && collected == cfg.abort_picture &&
           pushed == (cfg.frames < cfg.abort_picture + ReconBuffers ?
                      cfg.frames : cfg.abort_picture + ReconBuffers)) begin
         abort_mid_picture();
       end
-      if (cycle - last_drain_cycle >= longint'(cfg.ring_drain_delay)) drain_ring();
+      if (cfg.slice_irq != 0) read_slices();
+      else if (cfg.ring_threshold > 0) read_on_level();
+      else if (cycle - last_drain_cycle >= longint'(cfg.ring_drain_delay)) drain_ring();
       collect_done(ok);
       if (!ok && !any) repeat (8) @(posedge clk);
     end
@@ -1022,6 +1511,16 @@ module tb_enc_top;
     $fdisplay(log_fd, "PERF_CYCLES %0d", data);
     if (ring_bytes.size() != 0)
       fail($sformatf("%0d bytes in the ring after the last record", ring_bytes.size()));
+    if (abort_pending || error_pending)
+      fail($sformatf("picture %0d was never stopped", stop_picture()));
+    if (cfg.ring_rebase > 0 && (!ring_rebased || !ring_busy_tried))
+      fail("ring not moved as the case asks");
+    if (cfg.slice_irq != 0) check_slice_ends(stream_all, record_ends);
+    if (cfg.ring_threshold > 0) begin
+      $fdisplay(log_fd, "%0d RING_LEVEL interrupts at threshold %0d", level_irqs,
+                cfg.ring_threshold);
+      if (level_irqs == 0) fail("RING_LEVEL never set");
+    end
     if (stream_bytes != record_bytes) begin
       fail($sformatf("%0d bytes read from the ring, %0d in done records", stream_bytes, record_bytes
            ));
