@@ -30,6 +30,17 @@ encoder settings, and ``scripts/run_case.sh`` runs it:
    emulated in any NAL payload (``kul_stream_check``), and the testbench's own CPB
    checker, which works from the received bytes alone, sees no underflow or overflow.
 
+A picture stopped by an abort or an AXI error is checked against the model too. The
+model codes that picture first as the testbench pushed it and records, for every
+macroblock, the size and the last 16 bytes of the picture cut after that macroblock. In
+the cases that set ``stopped_check``, the bytes received for the stopped picture must
+equal one of these cuts (only their beginning when the ring was full at the stop). The
+picture is then coded again as the recovery IDR picture of the expected stream. A
+case can place an abort in the cycle of a slice restart. The testbench watches the top's
+restart strobe by hierarchical reference only for this timing. A first run with the same
+seed finds the cycle of the restart, and a second run completes the CTRL write in that
+cycle and fails if the strobe is not high there.
+
 With ``KUL_STAGES=1`` the stage monitor (``kul_stage_monitor``) compares every channel
 between the units with the model's stage traces and names the first unit that
 diverges, with the picture, the macroblock and the field.
