@@ -152,7 +152,9 @@ slice_alpha_c0_offset_div2                DEBLOCK register, when the filter is o
 slice_beta_offset_div2                    DEBLOCK register, when the filter is on
 ========================================  =============================================
 
-SliceQP is the QP in the token of the slice's first macroblock.
+SliceQP is the QP in the token of the slice's first macroblock. An IDR picture that a
+stop ends counts for ``idr_pic_id``, so the IDR picture that recovery pushes takes the
+next value.
 
 Slice data follows the standard's syntax for CAVLC. A P slice writes ``mb_skip_run``
 before every coded macroblock and, when the slice ends in skipped macroblocks, once more

@@ -263,13 +263,14 @@ for file in stream.264 recon.yuv; do
     problem "$file missing"
   fi
 done
-if [ -z "$error_picture" ]; then
-  for file in stream.264 recon.yuv; do
-    if [ -s "$dir/rtl/$file" ] && ! cmp "$dir/rtl/$file" "$dir/model/$file" >> "$log" 2>&1; then
-      problem "$file differs from the model ($(cmp "$dir/rtl/$file" "$dir/model/$file" 2>&1 | head -1))"
-    fi
-  done
-else
+# The model codes a stopped picture's attempt and its recovery IDR picture as well, so the
+# whole stream is compared in every case
+for file in stream.264 recon.yuv; do
+  if [ -s "$dir/rtl/$file" ] && ! cmp "$dir/rtl/$file" "$dir/model/$file" >> "$log" 2>&1; then
+    problem "$file differs from the model ($(cmp "$dir/rtl/$file" "$dir/model/$file" 2>&1 | head -1))"
+  fi
+done
+if [ -n "$error_picture" ]; then
   # Pictures before the error match the model; the IDR sequence after it matches a
   # second model run on the remaining pictures, in reconstruction only because
   # idr_pic_id carries on across the error.
