@@ -75,6 +75,7 @@ module kul_rc_mb
     MbWait,
     MbDiff,
     MbShift,
+    MbEarly,
     MbSlices,
     MbNeed,
     MbTriple,
@@ -172,6 +173,7 @@ module kul_rc_mb
   base_t base_q;
   base9_t base9_q;
   need_t slices_q;
+  need_t early_closes_q;
   need_t need_q;
   need3_t need3_q;
   mb_addr_t restarts_q;
@@ -233,6 +235,7 @@ module kul_rc_mb
       base_q <= '0;
       base9_q <= '0;
       slices_q <= '0;
+      early_closes_q <= '0;
       need_q <= '0;
       need3_q <= '0;
       budget_q <= '0;
@@ -308,6 +311,12 @@ module kul_rc_mb
           end
           base9_q <= base9_t'(base_q) + (base9_t'(base_q) << 3);
           budget_over_q <= !early_q && (budget_q >= budget_t'(target_i));
+          mb_state_q <= MbEarly;
+        end
+
+        // The variable shift gets a cycle of its own ahead of the slice sum
+        MbEarly: begin
+          early_closes_q <= early_closes;
           mb_state_q <= MbSlices;
         end
         MbSlices: begin
@@ -315,7 +324,7 @@ module kul_rc_mb
             slices_q <= need_t'(rows_i) - 1'b1;
           end else if (slice_limit) begin
             slices_q <= need_t'(req_restarts_q) + need_t'(SliceSpare) + need_t'(tail_slices_q)
-                + early_closes;
+                + early_closes_q;
           end else begin
             slices_q <= '0;
           end
