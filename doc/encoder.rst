@@ -411,8 +411,8 @@ always an IDR command, and at it the sequence state is set::
    acc        = 0
 
 Every other picture, IDR or P, continues the sequence. The CPB model runs on across IDR
-pictures, so ``F``, ``acc`` and the QP history of the pictures below are carried, in the
-frame encoder and the intra-only build alike. An IDR picture inside a sequence only
+pictures, so ``F``, ``acc`` and the history that the picture QP below is derived from
+are carried, in the frame encoder and the intra-only build alike. An IDR picture inside a sequence only
 resets the picture counters of the stream (``frame_num``, ``cpb_removal_delay``).
 
 Before every picture except the first of the sequence, the fullness rises::
