@@ -128,6 +128,11 @@ module kul_enc_intra_top
     .halted_i     (halted),
     .busy_i       (busy),
     .dma_error_i  (1'b0),
+    .slice_done_i   (1'b0),
+    .slice_end_ptr_i('0),
+    .src_stall_i    (1'b0),
+    .ring_stall_i   (1'b0),
+    .win_stall_i    (1'b0),
     .ring_reset_o (),
     .irq_o        (irq_o)
   );

@@ -159,6 +159,11 @@ module kul_enc_top
     .halted_i     (halted),
     .busy_i       (busy),
     .dma_error_i  (dma_error),
+    .slice_done_i   (1'b0),
+    .slice_end_ptr_i('0),
+    .src_stall_i    (1'b0),
+    .ring_stall_i   (1'b0),
+    .win_stall_i    (1'b0),
     .ring_reset_o (),
     .irq_o        (irq_o)
   );
@@ -254,7 +259,8 @@ module kul_enc_top
     .out_valid_o  (src_valid),
     .out_ready_i  (src_ready),
     .out_token_o  (src_token),
-    .out_beat_o   (src_beat)
+    .out_beat_o   (src_beat),
+    .src_stall_o  ()
   );
 
   // Lock-step fork into the search stage
