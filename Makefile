@@ -16,10 +16,9 @@ VBASE := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # The code that runs once at start-up is compiled without optimization
 VFLAGS := $(VBASE) -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0
 # Unit testbenches run for seconds, while optimizing their generated C++ takes many
-# minutes, so they compile without optimization. Each generated file is compiled on its
-# own, so that a mutant's build takes the unchanged ones from ccache.
-UNIT_VFLAGS := $(VBASE) --output-groups 0 -CFLAGS "-O0" -MAKEFLAGS OPT_FAST=-O0 \
-  -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+# minutes, so they compile without optimization
+UNIT_VFLAGS := $(VBASE) -CFLAGS "-O0" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
+  -MAKEFLAGS OPT_GLOBAL=-O0
 MODEL_SRC := $(wildcard dv/model/*.c)
 
 .PHONY: all lint elab test unit top top_intra model mutants synth pnr formal clean ci regress
