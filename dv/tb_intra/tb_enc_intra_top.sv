@@ -7,6 +7,12 @@ module tb_enc_intra_top;
   localparam int unsigned CommandsAhead = 2;
   localparam int unsigned AbortWait = 20000;
 
+  // When the abort is written after its input line: once a slice is leaving, right after a
+  // slice's last beat, or at once
+  localparam int AbortWhenOpen = 0;
+  localparam int AbortWhenRowEnd = 1;
+  localparam int AbortWhenNow = 2;
+
   // Register map
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegCtrl = 12'h004;
@@ -55,6 +61,7 @@ module tb_enc_intra_top;
     int reset_at;
     int abort_picture;
     int abort_line;
+    int abort_when;
     int refusals;
   } case_t;
 
@@ -219,6 +226,7 @@ module tb_enc_intra_top;
         reset_at: 0,
         abort_picture: -1,
         abort_line: 0,
+        abort_when: AbortWhenOpen,
         refusals: 0
     };
     ok = 1'b0;
@@ -262,6 +270,14 @@ module tb_enc_intra_top;
         "reset_at": cfg.reset_at = parse_int(value);
         "abort_picture": cfg.abort_picture = parse_int(value);
         "abort_line": cfg.abort_line = parse_int(value);
+        "abort_when": begin
+          case (value)
+            "open": cfg.abort_when = AbortWhenOpen;
+            "row_end": cfg.abort_when = AbortWhenRowEnd;
+            "now": cfg.abort_when = AbortWhenNow;
+            default: fail($sformatf("abort_when %s is not open, row_end or now", value));
+          endcase
+        end
         "refusals": cfg.refusals = parse_int(value);
         default: ;
       endcase
@@ -741,7 +757,24 @@ module tb_enc_intra_top;
       // The abort waits a while for a slice on the way out, so that the cut is exercised
       if (abort_requested && !abort_written) begin
         if (abort_deadline == 0) abort_deadline = cycle + AbortWait;
-        if (u_monitor.packet_open() || cycle >= abort_deadline) request_abort();
+        case (cfg.abort_when)
+          AbortWhenRowEnd: begin
+            // The monitor closes the packet one edge after its last beat
+            bit closed;
+            closed = 1'b0;
+            while (!closed && cycle < abort_deadline) begin
+              @(posedge clk);
+              if (bs_req.tvalid && bs_rsp.tready && bs_req.tlast) begin
+                @(posedge clk);
+                closed = !u_monitor.packet_open();
+              end
+            end
+            if (!closed) fail("no slice ended before the abort");
+            request_abort();
+          end
+          AbortWhenNow: request_abort();
+          default: if (u_monitor.packet_open() || cycle >= abort_deadline) request_abort();
+        endcase
       end
       if (next_push < cfg.frames && next_push - accounted < CommandsAhead &&
           !(abort_written && abort_open)) begin
