@@ -515,8 +515,11 @@ module kul_fme
           part_q <= '0;
           if (skip_ready) begin
             if (skip_in_range) begin
+              // The skip pass never uses the first region row, and for a skip vector below
+              // -32 samples that row lies above the strip, so the load starts at row 1
               state_q <= StSkipLoad;
               rd_active_q <= 1'b1;
+              rd_count_q <= 6'd1;
               rd_chroma_q <= 1'b0;
               rd_skip_q <= 1'b1;
               rd_part_q <= '0;

@@ -76,6 +76,9 @@ module tb_kul_fme;
   int notice_delay_max;
   int sweep;
   bit serial;
+  // Skip vector of every macroblock with all three neighbours, when edge_skip is set
+  bit edge_skip;
+  mv_t edge_mv;
 
   // Progress and coverage
   int cycle;
@@ -521,6 +524,10 @@ module tb_kul_fme;
       n.mv[3]   = n.mv[1];
       return n;
     end
+    if (edge_skip) begin
+      n.mv = {4{edge_mv}};
+      return n;
+    end
     n.intra = ($urandom_range(5) == 0);
     if ($urandom_range(7) == 0) begin
       n.mv = '0;
@@ -545,6 +552,11 @@ module tb_kul_fme;
         r.mv[q].x = mv_comp_t'(s * 200);
         r.mv[q].y = mv_comp_t'(s * 100);
       end
+      return r;
+    end
+    if (edge_skip) begin
+      r.mb_type = MbP16x16;
+      r.mv = {4{edge_mv}};
       return r;
     end
     kind = $urandom_range(9);
@@ -874,6 +886,8 @@ module tb_kul_fme;
     int two_slices[$];
     int luma_count;
     int chroma_count;
+    int edge_rows[5] = '{-131, -130, -129, -128, 127};
+    int edge_cols[5] = '{-259, 255, 3, -258, 254};
     one_slice = {0};
     two_slices = {0, 9};
     errors = 0;
@@ -890,6 +904,8 @@ module tb_kul_fme;
     notice_wait = 0;
     sweep = 0;
     serial = 0;
+    edge_skip = 0;
+    edge_mv = '0;
     logging = 0;
     replay = 0;
     other_buffer = -1;
@@ -979,6 +995,16 @@ module tb_kul_fme;
       $display("TEST fme_skip_zero_cases FAIL");
       errors++;
     end
+
+    // Skip vectors at the ends of the vertical range, whose region starts above the
+    // strip rows that the refine lock covers
+    edge_skip = 1;
+    foreach (edge_rows[i]) begin
+      edge_mv.y = mv_comp_t'(edge_rows[i]);
+      edge_mv.x = mv_comp_t'(edge_cols[i]);
+      run_picture($sformatf("fme_skip_edge_%0d", i), 4, 4, 1, 0, 20, 40, -1, one_slice);
+    end
+    edge_skip = 0;
 
     if (errors == 0) begin
       $display("TEST fme_all PASS");
