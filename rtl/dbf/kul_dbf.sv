@@ -21,6 +21,7 @@ module kul_dbf
   input  logic        pic_start_i,
   // Tied low by default, because an unconnected input simulates as a random value
   input  logic        stop_i = 1'b0,
+  input  epoch_t      epoch_i = '0,
   input  logic        in_valid_i,
   output logic        in_ready_o,
   input  mb_rec_t     in_rec_i,
@@ -60,6 +61,8 @@ module kul_dbf
   logic in_handshake;
   logic in_first;
   logic in_last;
+  logic drop_in;
+  logic drop_in_q;
   dbf_info_t head;
   logic head_valid;
   logic head_done;
@@ -93,7 +96,14 @@ module kul_dbf
   end
 
   assign in_first = (beat_q == '0);
-  assign in_ready_o = pic_active_q && (stopped_q || !in_first || (keep < CountWidth'(DbfSlots)));
+
+  // A macroblock of an older epoch that is not yet committed was cut by a slice restart, and its
+  // new copy follows it. We take it and drop it at once, because holding it in a slot could fill
+  // the queue with copies that wait for a commit only the new copy can bring.
+  assign drop_in = in_first ?
+      ((in_info.epoch != epoch_i) && ({1'b0, in_info.addr} >= commit_count_q)) : drop_in_q;
+  assign in_ready_o = pic_active_q &&
+      (stopped_q || drop_in || !in_first || (keep < CountWidth'(DbfSlots)));
   assign in_handshake = in_valid_i && in_ready_o;
   assign in_last = in_beat_i.last;
   assign fill_slot = in_first ? rd_ptr_q + SlotWidth'(keep) : fill_slot_q;
@@ -103,7 +113,7 @@ module kul_dbf
     .Width(AxiDataWidth)
   ) u_slots (
     .clk_i  (clk_i),
-    .we_i   (in_handshake && !stopped_q),
+    .we_i   (in_handshake && !stopped_q && !drop_in),
     .waddr_i({fill_slot, beat_q}),
     .wdata_i(in_beat_i.data),
     .re_i   (slot_re),
@@ -131,6 +141,7 @@ module kul_dbf
       count_q <= '0;
       beat_q <= '0;
       fill_slot_q <= '0;
+      drop_in_q <= 1'b0;
       commit_count_q <= '0;
       commit_epoch_q <= '0;
       epoch_base_q <= '0;
@@ -154,13 +165,16 @@ module kul_dbf
       // Input
       if (in_handshake) begin
         beat_q <= in_last ? '0 : beat_q + 5'd1;
-        if (in_first && !stopped_q) begin
+        if (in_first) begin
+          drop_in_q <= drop_in;
+        end
+        if (in_first && !stopped_q && !drop_in) begin
           slot_info_q[fill_slot] <= in_info;
           fill_slot_q <= fill_slot;
         end
       end
-      count_q <= ((in_handshake && in_first) ? keep : count_q) +
-          CountWidth'(in_handshake && in_last) - CountWidth'(pop);
+      count_q <= ((in_handshake && in_first && !drop_in) ? keep : count_q) +
+          CountWidth'(in_handshake && in_last && !drop_in) - CountWidth'(pop);
       if (pop) begin
         rd_ptr_q <= rd_ptr_q + SlotWidth'(1);
       end

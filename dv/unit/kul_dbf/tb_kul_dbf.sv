@@ -23,6 +23,8 @@ module tb_kul_dbf;
   dma_wr_req_t dma_req;
   dma_wr_rsp_t dma_rsp;
   logic pic_done;
+  epoch_t epoch = '0;
+  bit restart_early = 1'b0;
 
   kul_dbf #(
     .Cfg(EncCfg)
@@ -31,6 +33,7 @@ module tb_kul_dbf;
     .rst_ni        (rst_n),
     .pic_i         (pic),
     .pic_start_i   (pic_start),
+    .epoch_i       (epoch),
     .in_valid_i    (in_valid),
     .in_ready_o    (in_ready),
     .in_rec_i      (in_rec),
@@ -442,10 +445,14 @@ module tb_kul_dbf;
     make_records(kind, qp_lo, qp_hi);
     build_expected();
     t0 = cycle;
+    epoch = 3'd0;
     for (int n = 0; n < w * h; n++) begin
       if (n == restart_at) begin
-        // Stale copies of the next few macroblocks are sent and never committed
+        // Stale copies of the next few macroblocks are sent and never committed. The restart
+        // reaches the unit after them (slot replacement) or before them (drop at the input).
+        if (restart_early) epoch = 3'd1;
         for (int k = n; k < n + 3 && k < w * h; k++) send_mb(k, 3'd0, 1'b1);
+        epoch = 3'd1;
         if ($urandom_range(1)) commit_q.push_back('{addr: n, epoch: 1});
         else begin
           send_mb(n, 3'd1, 1'b0);
@@ -525,6 +532,9 @@ module tb_kul_dbf;
     run_picture("dbf_one_row", 5, 1, 0, 0, 0, 0, 1, 0, 26, 45, -1);
     run_picture("dbf_single_mb", 1, 1, 0, 0, 0, 0, 2, 1, 30, 45, -1);
     run_picture("dbf_restart", 5, 3, 0, 0, 0, 0, 1, 0, 26, 45, 7);
+    restart_early = 1'b1;
+    run_picture("dbf_restart_early", 5, 3, 0, 0, 0, 0, 1, 0, 26, 45, 6);
+    restart_early = 1'b0;
     reset_mid_picture(4, 3, 7);
     run_picture("dbf_after_reset", 4, 3, 0, 0, 0, 0, 1, 0, 26, 45, -1);
     commit_lag_max = 200;
