@@ -5,9 +5,12 @@ out=${1:-build/lint}
 mkdir -p "$out"
 status=0
 
+# Statement reordering is an optimization that checks nothing, and on the unrolled search
+# array of kul_ime_sad it takes minutes, so lint leaves it out
 lint_build() {
   local name=$1 list=$2 top=$3
-  if verilator --lint-only -Wall -Wno-fatal rtl/lint_waivers.vlt -f "$list" --top-module "$top" \
+  if verilator --lint-only -Wall -Wno-fatal -fno-reorder rtl/lint_waivers.vlt -f "$list" \
+      --top-module "$top" \
       > "$out/$name.verilator.log" 2>&1 && ! grep -q '^%Warning\|^%Error' "$out/$name.verilator.log"; then
     echo "TEST lint_verilator_$name PASS"
   else
