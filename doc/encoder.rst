@@ -437,7 +437,8 @@ The picture target and QP are::
 
    T0  = fb_q + ((F - (CPB_SIZE >> 1)) >>> 2)
    T0  = max(T0, fb_q >> 2)
-   T   = T0 << 1 for an I picture, T0 for a P picture
+   T   = T0 << 1 for an IDR picture that starts the sequence or follows a P picture,
+         otherwise T0
    t_mb = (T * recip) >> 24
    QPpic = the command QP for the first picture of the sequence, otherwise
            clip3(QP_MIN, QP_MAX, avgQP_prev + clip3(-2, 2, (b_prev - T_prev) >>> s_prev))
@@ -447,7 +448,9 @@ where ``b_prev``, ``T_prev`` and ``avgQP_prev`` belong to the previous picture f
 picture, and to the previous IDR picture of the sequence for an IDR picture. An IDR picture
 costs several P pictures at the same QP, so we start it from how the last IDR picture
 went rather than from the P picture just before it. In the intra-only build the two are
-the same picture. The shift makes one QP step of the picture a miss of between a
+the same picture. An IDR picture that follows another IDR picture gets a single
+picture's share, so a run of them, as in the intra-only build, spends the rate rather
+than twice the rate. The shift makes one QP step of the picture a miss of between a
 sixteenth and an eighth of the target, which is fine enough that the fullness settles
 close to half the CPB.
 

@@ -99,6 +99,7 @@ module kul_rc
   logic op_started_q;
   logic rc_on;
   logic first_pic_q;
+  logic prev_idr_q;
   logic seq_valid_q;
   logic pic_ready_q;
   logic seq_ready_q;
@@ -237,12 +238,16 @@ module kul_rc
   // Picture arithmetic
   full_t half_cpb;
   logic frame_wrap;
+  logic double_target;
   logic [16:0] acc_sum;
   full_t t0_floor;
   full_t bits_shifted;
   full_t excess_bytes;
 
   assign half_cpb = full_t'(pic_i.cmd.seq.cpb_size[31:1]);
+
+  // Only an IDR picture after a P picture, or at a sequence start, gets a double target
+  assign double_target = !pic_i.p_pic && (first_pic_q || !prev_idr_q);
   assign acc_sum = 17'(acc_q) + 17'(frame_rem_q);
   assign frame_wrap = (acc_sum >= 17'(pic_i.cmd.seq.fps_num));
   assign t0_floor = full_t'(frame_bits_q[FrameBitsWidth-1:2]);
@@ -254,6 +259,7 @@ module kul_rc
       state_q <= RcIdle;
       op_started_q <= 1'b0;
       first_pic_q <= 1'b1;
+      prev_idr_q <= 1'b0;
       seq_valid_q <= 1'b0;
       pic_ready_q <= 1'b0;
       seq_ready_q <= 1'b0;
@@ -386,7 +392,7 @@ module kul_rc
             state_q <= RcClamp;
           end
           RcClamp: begin
-            target_q <= target_t'(((t0_q > t0_floor) ? t0_q : t0_floor) << !pic_i.p_pic);
+            target_q <= target_t'(((t0_q > t0_floor) ? t0_q : t0_floor) << double_target);
             state_q  <= RcMulTarget;
           end
           RcMulTarget: begin
@@ -477,6 +483,7 @@ module kul_rc
               adjust_idr_q <= adjust_prev_q;
             end
             first_pic_q <= 1'b0;
+            prev_idr_q <= !pic_i.p_pic;
             filler_valid_q <= 1'b1;
             if (!rc_on) begin
               filler_q <= '0;

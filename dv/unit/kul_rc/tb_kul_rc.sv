@@ -134,6 +134,8 @@ module tb_kul_rc;
   int m_avg_idr;
   int m_qp_pic;
   bit m_first;
+  bit m_prev_idr;
+  int m_single_idr;
 
   function automatic int bitlen(input longint value);
     int length;
@@ -196,7 +198,12 @@ module tb_kul_rc;
     m_force_full = m_full;
     t0 = m_fb_q + ((m_full - half) >>> 2);
     t0 = max2(t0, m_fb_q >> 2);
-    m_target = p.p_pic ? t0 : (t0 << 1);
+    if (p.p_pic || (!m_first && m_prev_idr)) begin
+      m_target = t0;
+      if (!p.p_pic) m_single_idr++;
+    end else begin
+      m_target = t0 << 1;
+    end
     m_mb_target = mul_shift24(m_target, m_recip);
     if (!p.cmd.seq.rc_enable) begin
       m_qp_pic = int'(p.cmd.frame.qp);
@@ -296,9 +303,10 @@ module tb_kul_rc;
     longint rise;
     longint excess;
     longint filler;
-    filler  = 0;
-    under   = 0;
+    filler = 0;
+    under = 0;
     average = int'(mul_shift24(sum_qp, m_recip));
+    m_prev_idr = !p.p_pic;
     if (!p.cmd.seq.rc_enable) return 0;
     m_full = m_full - bits;
     under  = (m_full < 0);
@@ -998,6 +1006,7 @@ module tb_kul_rc;
     pic_t p;
     longint half;
     int qp_from_p;
+    int single_before;
     errors_before = errors;
     s = make_seq(1, 1_000_000, 500_000, 30, 1, 10, 45, 4);
     half = 250_000;
@@ -1032,6 +1041,16 @@ module tb_kul_rc;
         )))
         fail("IDR and P histories give the same QP, the case cannot tell them apart");
     end
+
+    // Back-to-back IDR pictures get a single picture's target
+    single_before = m_single_idr;
+    for (int i = 0; i < 3; i++) begin
+      p = make_pic(s, 11, 9, 1, 30);
+      p.cmd.frame.seq_start = 1'b0;
+      bits_mode = 0;
+      run_pic(p, 1000);
+    end
+    if (m_single_idr - single_before != 2) fail("back-to-back IDR pictures with a double target");
 
     // A new sequence starts over
     p = make_pic(s, 11, 9, 1, 33);
