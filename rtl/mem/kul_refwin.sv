@@ -29,7 +29,8 @@ module kul_refwin
   input  win_req_t    search_req_i,
   output win_rsp_t    search_rsp_o,
   input  win_req_t    refine_req_i,
-  output win_rsp_t    refine_rsp_o
+  output win_rsp_t    refine_rsp_o,
+  output logic        win_stall_o
 );
 
   localparam int NumSlots = int'(Cfg.win_slots);
@@ -432,6 +433,10 @@ module kul_refwin
     .rewind_o         (refine_rewind),
     .rewind_ack_i     (refine_rewind_ack)
   );
+
+  // Lock wait of either client
+  assign win_stall_o = (search_req_i.lock_valid && !search_rsp_o.lock_ready) ||
+      (refine_req_i.lock_valid && !refine_rsp_o.lock_ready);
 
   // Verible splits the $stable calls of these assertions, so they keep their own layout
   // verilog_format: off

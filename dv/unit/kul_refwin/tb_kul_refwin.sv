@@ -29,6 +29,7 @@ module tb_kul_refwin;
   dma_rd_rsp_t dma_rsp;
   win_req_t win_req [NumClients];
   win_rsp_t win_rsp [NumClients];
+  logic win_stall;
 
   always #5 clk = !clk;
 
@@ -44,7 +45,8 @@ module tb_kul_refwin;
     .search_req_i(win_req[0]),
     .search_rsp_o(win_rsp[0]),
     .refine_req_i(win_req[1]),
-    .refine_rsp_o(win_rsp[1])
+    .refine_rsp_o(win_rsp[1]),
+    .win_stall_o (win_stall)
   );
 
   // Reference picture: W x H macroblocks, luma and interleaved chroma
@@ -59,6 +61,7 @@ module tb_kul_refwin;
   int unsigned reads_min = 8;
   int unsigned reads_max = 40;
   int unsigned hold_cycles = 0;
+  bit edge_reads = 1'b0;
   bit running = 1'b0;
 
   int unsigned failures = 0;
@@ -235,6 +238,22 @@ module tb_kul_refwin;
     end
   end
 
+  // Stall output: a lock request of either client waiting for its grant
+  longint unsigned stall_cycles = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n) begin
+      automatic bit waiting = 1'b0;
+      for (int c = 0; c < NumClients; c++) begin
+        if (win_req[c].lock_valid && !win_rsp[c].lock_ready) waiting = 1'b1;
+      end
+      if (win_stall !== waiting) begin
+        fail($sformatf("win_stall_o %b with lock wait %b", win_stall, waiting));
+      end
+      if (waiting) stall_cycles++;
+    end
+  end
+
   // Expected read
   function automatic logic [WinPixels-1:0][7:0] expected_read(int col, int row, bit chroma_read);
     logic [WinPixels-1:0][7:0] data;
@@ -337,6 +356,13 @@ module tb_kul_refwin;
               automatic int row = chroma_read ? 8 * y - 17 + int'($urandom % 42) :
                   16 * y - 35 + int'($urandom % 86);
               automatic read_t entry;
+              // The outermost strips and rows that a lock allows, as a skip or refine
+              // region at the ends of the vector range reads them
+              if (edge_reads) begin
+                col = ($urandom % 2) ? x - Reach : x + Reach - 2;
+                if (chroma_read) row = ($urandom % 2) ? 8 * y - 17 : 8 * y + 24;
+                else row = ($urandom % 2) ? 16 * y - 35 : 16 * y + 50;
+              end
               // Valid in the cycle after this edge, data WinRdLatency cycles later
               entry.due = tick[c] + longint'(WinRdLatency) + 1;
               entry.data = expected_read(col, row, chroma_read);
@@ -557,6 +583,15 @@ module tb_kul_refwin;
     end
     report("refwin_reset", base_failures);
 
+    // Reads of both clients at the outermost strips and rows of every lock, on a CIF picture
+    base_failures = failures;
+    edge_reads = 1'b1;
+    start_picture(22, 18);
+    wait_picture(2_000_000);
+    check_single_fetch();
+    edge_reads = 1'b0;
+    report("refwin_edge_rows", base_failures);
+
     // Lock wait at 200 cycles of read latency with 330 cycles a macroblock
     base_failures = failures;
     u_memory.latency_min = 200;
@@ -575,6 +610,12 @@ module tb_kul_refwin;
              real'(lock_wait[0]) / real'(lock_count[0]), real'(lock_wait[1]) /
              real'(lock_count[1]));
     report("refwin_pace", base_failures);
+
+    // The stall output was checked in every cycle, and it must have been seen high
+    base_failures = failures;
+    $display("refwin_stall: %0d cycles with a lock request waiting", stall_cycles);
+    if (stall_cycles == 0) fail("win_stall_o never asserted");
+    report("refwin_stall", base_failures);
 
     $display("refwin: %0d reads checked", read_count);
     if (failures != 0) $fatal(1, "tb_kul_refwin: %0d failures", failures);
