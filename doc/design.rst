@@ -163,6 +163,17 @@ picture row (``row``, chroma rows when ``chroma`` is set), and the 48 bytes retu
 ``WinRdLatency`` cycles later, leftmost first. A chroma read returns 24 Cb/Cr pairs.
 Reads have no backpressure.
 
+A read must also stay inside the strip rows of the locked macroblock row. The refine
+stage loads 22 luma rows for a 16-row partition, starting three rows above the integer
+part of the vector, so a search vector of -32 samples starts at row ``16y - 35``. A skip
+vector goes down to -131 quarter samples, whose integer part is -33. The skip pass uses
+the region only from its second row on, so we start the skip load there and it never
+reads above the strip.
+
+``kul_refwin`` asserts ``win_stall_o`` in every cycle in which a lock request of either
+client waits for ``lock_ready``. A register can count these cycles to show how long the
+window holds back the search and refine stages.
+
 DMA clients
 -----------
 
