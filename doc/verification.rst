@@ -30,6 +30,13 @@ encoder settings, and ``scripts/run_case.sh`` runs it:
    emulated in any NAL payload (``kul_stream_check``), and the testbench's own CPB
    checker, which works from the received bytes alone, sees no underflow or overflow.
 
+The stream checker's CPB model runs on across IDR pictures and starts again only at the
+first picture and after a stop, as the encoder's does, and it recomputes the
+``initial_cpb_removal_delay`` of every buffering period from its own fullness. A case
+with ``perf_target`` holds the target for every P picture, and ``run_case.sh`` prints the
+worst picture and the average. The case keys ``axi_ready`` and ``axi_gap`` set the
+memory model's backpressure, also together with a fixed read latency (``rdlat``).
+
 A picture stopped by an abort or an AXI error is checked against the model too. The
 model codes that picture first as the testbench pushed it and records, for every
 macroblock, the size and the last 16 bytes of the picture cut after that macroblock. In
@@ -54,6 +61,10 @@ for every row, the cycles from its last input beat to its slice's ``tlast``, whi
 stay within two row times. A case with the key ``build intra`` runs this testbench, and
 ``run_case.sh`` compares the received bytes with the model's (``kul_model --intra``) and
 the decoder's output with the model's reconstruction.
+
+``dv/model/selfcheck.sh BUILD`` runs ffmpeg's decoder on every stream of a set of model
+runs and the stream checker on the rate-controlled ones. ``selfcheck.sh BUILD hd`` runs
+60 pictures of 1920x1080 at 20 Mbit/s.
 
 Unit testbenches
 ----------------
