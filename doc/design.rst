@@ -60,6 +60,57 @@ what they no longer hold. A restart costs the time of the macroblocks in flight,
 committed macroblock and ends the picture, and the record is written once every issued
 AXI transaction has completed.
 
+Slice size check
+~~~~~~~~~~~~~~~~
+
+``kul_nal`` checks the size of the slice at every ``FieldMbEnd``. Each item it builds
+goes to the size tracker ``kul_nal_size`` and to the item queue ``kul_nal_hold`` (256
+items in a RAM) in front of the packer. The tracker runs the packer's byte and
+emulation-prevention count on the items as they arrive, four bytes a cycle. The queue
+hands the packer only items that a check has accepted, so the packer and the ring writer
+never see a byte that may still be taken back, and the ring position needs no
+checkpoint of its own.
+
+At ``FieldMbEnd`` the tracker packs out the whole bytes and builds the closing bits of
+the slice: the partial byte, the pending ``mb_skip_run`` when the macroblock is skipped,
+and the trailing bits. These are at most five bytes. Their emulation-prevention bytes
+are counted against the two bytes before them, which gives the size of the slice NAL unit
+as if the slice ended after the macroblock. The check takes about six cycles, and
+``kul_nal`` takes no field meanwhile.
+
+A macroblock that fits is accepted. The tracker saves its state as the checkpoint, the
+queue moves its accepted pointer up to its write pointer, and the macroblock is committed.
+The checkpoint holds:
+
+========================  ==============================================================
+State                     Content
+========================  ==============================================================
+Partial byte              The bits after the last whole byte (0 to 7) and their count,
+                          which is also the bit position for the trailing bits
+Zero count                How many zero bytes end the output (0 to 2)
+NAL bytes                 Bytes of the slice NAL unit so far, header byte and
+                          emulation-prevention bytes included
+Skip run                  The pending ``mb_skip_run``, kept by the sequencer
+Held commit               The address of a skipped macroblock whose commit waits
+========================  ==============================================================
+
+A macroblock that does not fit is rejected. The tracker goes back to the checkpoint, the
+queue drops its items by moving the write pointer back to the accepted pointer, and
+``kul_nal`` writes the pending ``mb_skip_run``, the trailing bits and a slice-end mark.
+It then pulses ``restart_valid`` with the macroblock's address and drops every field
+until a ``FieldSliceStart`` of the next epoch. A slice header is held in the queue until
+its first macroblock is accepted, which never fails because the first macroblock of a
+slice is never restarted.
+
+After a stop, ``kul_nal`` waits for the item in flight, rolls the queue back to the last
+accepted item and closes the slice as for a restart. A slice that has no accepted
+macroblock yet disappears with its header. The picture is then flushed without the
+picture bit count for ``kul_rc`` and without filler. The ring writer writes what it can.
+Once the stop is seen, the first beat that finds no ring space is dropped together with
+every byte after it, so the record counts exactly the bytes that were written. Every
+field that reaches ``kul_nal`` from then on is dropped, and a picture start clears the
+field packer of ``kul_ec``.
+
 Channels
 --------
 
@@ -110,7 +161,7 @@ keeps its four prediction-mode flags and remainders in entries 0 to 3.
 
 ``kul_ec`` sends ``kul_nal`` bit fields of up to 32 bits, right-aligned. A
 ``FieldSliceStart`` field (length 0) opens a slice with ``first_mb_in_slice`` in bits
-15:0 and the slice QP in bits 21:16. Data fields follow. ``FieldMbEnd`` (length 0, the
+15:0, the slice QP in bits 21:16 and the epoch in bits 24:22. Data fields follow. ``FieldMbEnd`` (length 0, the
 macroblock address in bits 15:0 and its epoch in bits 18:16) closes each macroblock,
 including each skipped one, so ``kul_nal`` can commit it. ``kul_ec`` holds back the
 ``FieldMbEnd`` of a skipped macroblock until it knows whether the slice ends there, and
@@ -145,6 +196,12 @@ accepted into the slice. ``bits`` counts the bits that ``kul_ec`` emitted for th
 macroblock (a pending ``mb_skip_run`` is counted with the macroblock that writes it,
 slice headers and trailing bits are not counted). ``kul_rc`` uses commits for the QP
 feedback and ``kul_dbf`` filters only committed macroblocks.
+
+With a slice limit, the commit of a skipped macroblock that came without bits waits for
+the check of the next macroblock, because a restart there makes ``kul_nal`` write the
+final ``mb_skip_run``, whose bits then belong to the skipped macroblock. So a check can
+send two commits in consecutive cycles, the held one first. Without a slice limit every
+macroblock commits at its own check. Commits are always in address order.
 
 Reference window
 ----------------

@@ -258,7 +258,10 @@ picture continues in the same beat.
 
 A write to RING_BASE_LO, RING_BASE_HI or RING_SIZE sets both pointers and SLICE_END_PTR
 to 0. Such a write, while BUSY is set or a command is queued, is refused with ``pslverr``
-and RING_BUSY. A RING_RD_PTR write of a value not below RING_SIZE is refused with
+and RING_BUSY, and then changes neither pointer, so a picture in progress goes on writing
+at its own position in the old ring. After an accepted write the next picture starts at
+offset 0 of the new ring, and no bytes of the last beat of the previous picture are
+written again. A RING_RD_PTR write of a value not below RING_SIZE is refused with
 ``pslverr`` and INVALID_CMD.
 
 When the last byte of a slice has its write response, SLICE_END_PTR takes the ring
@@ -327,6 +330,16 @@ picture (status 1 or 2 with the bytes written), writes a record of status 3 for 
 queued command and empties the queue, sets HALTED and IDR_REQUIRED and raises
 DMA_ERROR or ABORTED. A write of 1 to CTRL.RESUME clears HALTED. The next command must
 be IDR. An abort while idle only sets IDR_REQUIRED.
+
+The bytes of a stopped picture start at its DONE_OFFSET like those of any picture. They
+hold the parameter sets and slices that were complete when the stop came, and the open
+slice is closed after the last committed macroblock with its ``rbsp_trailing_bits``, so
+every NAL unit in them is whole. A slice without a committed macroblock is left out, and
+no filler follows. When the ring is full after the stop, the encoder does not wait. The
+first 16-byte beat that finds no free space is dropped together with every byte after
+it, DONE_BYTES counts only the bytes written, and the next picture starts right after
+them. The slices of the stopped picture that had no write response when bytes were
+dropped do not set SLICE_DONE.
 
 Requests that meet
 ------------------

@@ -60,7 +60,8 @@ module kul_ec
     SeqResidual,
     SeqSkipLast,
     SeqMbEnd,
-    SeqSliceEnd
+    SeqSliceEnd,
+    SeqDrop
   } seq_e;
 
   function automatic logic has_blocks(input mb_type_e mb_type, input logic [5:0] cbp);
@@ -350,6 +351,7 @@ module kul_ec
   syntax_t mb_q;
   seq_e seq_q;
   logic slice_open_q;
+  epoch_t slice_epoch_q;
   logic held_q;
   mb_addr_t held_addr_q;
   epoch_t held_epoch_q;
@@ -392,6 +394,17 @@ module kul_ec
 
   assign chunk_free = !chunk_valid_q || chunk_ready;
   assign head_starts = emit_valid && (emit_head.token.addr == emit_head.token.slice_first);
+
+  // Work of an older epoch belongs to macroblocks that a restart or a stop dropped
+  logic held_stale;
+  logic slice_stale;
+  logic head_stale;
+  logic mb_stale;
+
+  assign held_stale = held_q && (held_epoch_q != epoch_i);
+  assign slice_stale = slice_open_q && (slice_epoch_q != epoch_i);
+  assign head_stale = emit_valid && (emit_head.token.epoch != epoch_i);
+  assign mb_stale = (seq_q != SeqIdle) && (seq_q != SeqDrop) && (mb_q.token.epoch != epoch_i);
 
   function automatic chunk_t data_chunk(input code_t first, input code_t second);
     chunk_t chunk;
@@ -530,13 +543,15 @@ module kul_ec
     pairs_after = pairs_left_q & ~(HeaderPairs'(1) << pair_next);
   end
 
-  assign engine_ready = (seq_q == SeqResidual) && chunk_free;
+  assign engine_ready = chunk_free && !pic_start_i &&
+      (((seq_q == SeqResidual) && !mb_stale) || (seq_q == SeqDrop));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_q <= SeqIdle;
       mb_q <= '0;
       slice_open_q <= 1'b0;
+      slice_epoch_q <= '0;
       held_q <= 1'b0;
       held_addr_q <= '0;
       held_epoch_q <= '0;
@@ -545,19 +560,37 @@ module kul_ec
       chunk_valid_q <= 1'b0;
       chunk_q <= '0;
     end else if (pic_start_i) begin
-      seq_q <= SeqIdle;
+      // A stopped picture can end while the engine still holds chunks of a dropped
+      // macroblock, and they must not reach the next picture
+      if ((seq_q == SeqDrop) || (mb_stale && has_blocks(mb_q.mb_type, mb_q.cbp) &&
+          (seq_q inside {SeqStart, SeqBody, SeqHeader, SeqAlign, SeqResidual}))) begin
+        seq_q <= SeqDrop;
+      end else begin
+        seq_q <= SeqIdle;
+      end
       slice_open_q <= 1'b0;
       held_q <= 1'b0;
       skip_run_q <= '0;
-      if (chunk_ready) chunk_valid_q <= 1'b0;
+      chunk_valid_q <= 1'b0;
     end else begin
       if (chunk_ready) chunk_valid_q <= 1'b0;
 
-      if (chunk_free) begin
+      if (chunk_free && mb_stale) begin
+        seq_q <= (has_blocks(mb_q.mb_type, mb_q.cbp) &&
+            (seq_q inside {SeqStart, SeqBody, SeqHeader, SeqAlign, SeqResidual})) ? SeqDrop : SeqIdle;
+      end else if (chunk_free) begin
         case (seq_q)
           SeqIdle: begin
             if (emit_valid) begin
-              if (held_q && head_starts && skip_run_q != '0) begin
+              if (held_stale) begin
+                held_q <= 1'b0;
+                skip_run_q <= '0;
+              end else if (slice_stale) begin
+                slice_open_q <= 1'b0;
+              end else if (head_stale) begin
+                mb_q <= emit_head;
+                if (has_blocks(emit_head.mb_type, emit_head.cbp)) seq_q <= SeqDrop;
+              end else if (held_q && head_starts && skip_run_q != '0) begin
                 // The slice ended in skipped macroblocks, whose run goes with the last one
                 chunk_valid_q <= 1'b1;
                 chunk_q <= data_chunk('0, ue_code(skip_run_q));
@@ -580,8 +613,10 @@ module kul_ec
           SeqStart: begin
             if (mb_q.token.addr == mb_q.token.slice_first) begin
               chunk_valid_q <= 1'b1;
-              chunk_q <= marker_chunk(FieldSliceStart, {10'd0, mb_q.token.qp, mb_q.token.addr});
+              chunk_q <= marker_chunk(FieldSliceStart,
+                                      {7'd0, mb_q.token.epoch, mb_q.token.qp, mb_q.token.addr});
               slice_open_q <= 1'b1;
+              slice_epoch_q <= mb_q.token.epoch;
               skip_run_q <= '0;
             end
             seq_q <= SeqBody;
@@ -647,23 +682,28 @@ module kul_ec
                 (9'(mb_q.token.x) + 9'd1 == pic_i.width_mbs))) ? SeqSliceEnd : SeqIdle;
           end
 
-          default: begin
+          SeqSliceEnd: begin
             chunk_valid_q <= 1'b1;
             chunk_q <= marker_chunk(FieldSliceEnd, '0);
             slice_open_q <= 1'b0;
             seq_q <= SeqIdle;
+          end
+
+          default: begin
+            if (engine_valid && engine_mb_last) seq_q <= SeqIdle;
           end
         endcase
       end
     end
   end
 
-  assign emit_pop = (seq_q == SeqIdle) && chunk_free && emit_valid && !held_q &&
-      !(head_starts && slice_open_q) && !pic_start_i;
+  assign emit_pop = (seq_q == SeqIdle) && chunk_free && emit_valid && !pic_start_i &&
+      !held_stale && !slice_stale && (head_stale || (!held_q && !(head_starts && slice_open_q)));
 
   kul_ec_pack u_pack (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .clear_i    (pic_start_i),
     .in_valid_i (chunk_valid_q),
     .in_ready_o (chunk_ready),
     .in_i       (chunk_q),
@@ -680,7 +720,7 @@ module kul_ec
       blk_valid_i && !blk_ready_o |=> blk_valid_i && $stable(blk_i))
     else $error("kul_ec: block changed under backpressure");
   out_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
+      out_valid_o && !out_ready_i && !pic_start_i |=> out_valid_o && $stable(out_o))
     else $error("kul_ec: field changed under backpressure");
   pcm_blocks_only_for_pcm : assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_q == SeqResidual && engine_valid |-> has_blocks(mb_q.mb_type, mb_q.cbp))

@@ -1,11 +1,13 @@
 // Packs chunks of up to 72 bits into 32-bit fields. A marker first flushes the bits
-// held, then leaves as a field of its own, so no field spans a macroblock boundary.
+// held, then leaves as a field of its own, so no field spans a macroblock boundary. A
+// picture start clears what a stopped picture left behind.
 module kul_ec_pack
   import kul_pkg::*;
   import kul_cavlc_pkg::*;
 (
   input  logic       clk_i,
   input  logic       rst_ni,
+  input  logic       clear_i,
   input  logic       in_valid_i,
   output logic       in_ready_o,
   input  chunk_t     in_i,
@@ -42,6 +44,8 @@ module kul_ec_pack
     if (!rst_ni) begin
       acc_q <= '0;
       count_q <= '0;
+    end else if (clear_i) begin
+      count_q <= '0;
     end else begin
       if (take_data) begin
         acc_q <= (acc_q << in_i.len) | AccWidth'(in_i.bits);
@@ -59,6 +63,8 @@ module kul_ec_pack
     if (!rst_ni) begin
       out_valid_o <= 1'b0;
       out_o <= '0;
+    end else if (clear_i) begin
+      out_valid_o <= 1'b0;
     end else if (out_free) begin
       out_valid_o <= emit_full || emit_partial || emit_marker;
       if (emit_full) begin
@@ -75,7 +81,7 @@ module kul_ec_pack
 
 `ifndef SYNTHESIS
   out_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
+      out_valid_o && !out_ready_i && !clear_i |=> out_valid_o && $stable(out_o))
     else $error("kul_ec_pack: field changed under backpressure");
   count_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(count_q) <= AccWidth - 1)

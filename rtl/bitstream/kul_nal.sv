@@ -1,7 +1,9 @@
 // NAL assembler. A header sequencer writes the parameter sets, the SEI and each slice
-// header as bit items and passes the slice data fields of kul_ec between them. Items are
-// packed into bytes with emulation prevention and start codes, and the ring writer puts
-// them in the bitstream ring. Each macroblock is committed at its FieldMbEnd.
+// header as bit items and passes the slice data fields of kul_ec between them. At every
+// FieldMbEnd the size tracker tells whether the slice still fits, and the macroblock is
+// either committed or rolled back and the slice closed before it, so that kul_mb_ctrl can
+// issue it again as the first of a new slice. Accepted items are packed into bytes with
+// emulation prevention and start codes, and the ring writer puts them in the ring.
 module kul_nal
   import kul_pkg::*;
   import kul_cavlc_pkg::*;
@@ -18,6 +20,7 @@ module kul_nal
   input  logic        pic_start_i,
   input  epoch_t      epoch_i,
   input  logic        stop_i,
+  input  logic        ring_reset_i,
   output logic        restart_valid_o,
   output mb_addr_t    restart_addr_o,
   output axis_bs_req_t bs_req_o,
@@ -39,15 +42,22 @@ module kul_nal
   input  dma_wr_rsp_t dma_rsp_i,
   output logic        pic_done_o,
   output logic [31:0] pic_bytes_o,
-  output logic [31:0] pic_offset_o
+  output logic [31:0] pic_offset_o,
+  output logic        slice_done_o,
+  output logic [31:0] slice_end_ptr_o,
+  output logic        ring_stall_o
 );
 
-  localparam logic [1:0] CtlData = 2'd0;
-  localparam logic [1:0] CtlNalStart = 2'd1;
-  localparam logic [1:0] CtlMark = 2'd2;
-  localparam logic [1:0] CtlFlush = 2'd3;
+  localparam logic [2:0] CtlData = 3'd0;
+  localparam logic [2:0] CtlNalStart = 3'd1;
+  localparam logic [2:0] CtlMark = 3'd2;
+  localparam logic [2:0] CtlFlush = 3'd3;
+  localparam logic [2:0] CtlSliceEnd = 3'd4;
+  localparam logic [2:0] CtlCheck = 3'd5;
+  localparam int unsigned RunWidth = 17;
+  localparam int unsigned HoldWidth = 3 + 32 + 6;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     NalIdle,
     NalSps,
     NalPps,
@@ -55,6 +65,11 @@ module kul_nal
     NalSei,
     NalFields,
     NalSlice,
+    NalCheck,
+    NalCommit,
+    NalStop,
+    NalClose,
+    NalDrop,
     NalMark,
     NalMarkWait,
     NalFillerWait,
@@ -62,13 +77,16 @@ module kul_nal
     NalFillerBody,
     NalFillerTail,
     NalFlush,
+    NalSliceEnd,
     NalSliceFlush,
     NalDoneWait
   } state_e;
 
+  // An item with keep set accepts every item before it, the others wait for a check
   typedef struct packed {
     logic used;
-    logic [1:0] ctl;
+    logic keep;
+    logic [2:0] ctl;
     logic [31:0] bits;
     logic [5:0] len;
   } item_t;
@@ -82,6 +100,26 @@ module kul_nal
   qp_t slice_qp_q;
   logic [31:0] filler_left_q;
 
+  // Slice state at the last accepted macroblock
+  logic slice_used_q;
+  logic [RunWidth-1:0] run_q;
+  logic held_q;
+  mb_addr_t held_addr_q;
+  epoch_t held_epoch_q;
+
+  // Macroblock under check
+  mb_addr_t check_addr_q;
+  epoch_t check_epoch_q;
+  logic check_skip_q;
+  logic [15:0] check_bits_q;
+
+  // Restart and stop
+  logic restart_q;
+  mb_addr_t restart_addr_q;
+  epoch_t want_epoch_q;
+  logic stop_seen_q;
+  logic close_step_q;
+
   logic item_valid_q;
   item_t item_q;
   logic item_ready;
@@ -90,6 +128,7 @@ module kul_nal
   logic mark;
   logic [31:0] mark_bytes;
   logic pack_idle;
+  logic hold_empty;
   logic fill_valid;
   logic fill_ready;
   logic [4:0] fill_count;
@@ -105,21 +144,26 @@ module kul_nal
     for (int i = 0; i < 33; i++) begin
       if (plus_one[i]) length = 6'(i + 1);
     end
-    return '{used: 1'b1, ctl: CtlData, bits: plus_one[31:0], len: 6'(2 * length - 6'd1)};
+    return '{used: 1'b1, keep: 1'b1, ctl: CtlData, bits: plus_one[31:0],
+             len: 6'(2 * length - 6'd1)};
   endfunction
 
   function automatic item_t se_item(input logic signed [15:0] value);
     code_t code;
     code = se_code(value);
-    return '{used: 1'b1, ctl: CtlData, bits: code.bits, len: code.len};
+    return '{used: 1'b1, keep: 1'b1, ctl: CtlData, bits: code.bits, len: code.len};
   endfunction
 
   function automatic item_t fixed_item(input logic [31:0] bits, input int unsigned len);
-    return '{used: 1'b1, ctl: CtlData, bits: bits, len: 6'(len)};
+    return '{used: 1'b1, keep: 1'b1, ctl: CtlData, bits: bits, len: 6'(len)};
   endfunction
 
   function automatic item_t nal_item(input logic [7:0] header);
-    return '{used: 1'b1, ctl: CtlNalStart, bits: 32'(header), len: 6'd0};
+    return '{used: 1'b1, keep: 1'b1, ctl: CtlNalStart, bits: 32'(header), len: 6'd0};
+  endfunction
+
+  function automatic item_t ctl_item(input logic [2:0] ctl);
+    return '{used: 1'b1, keep: 1'b1, ctl: ctl, bits: '0, len: 6'd0};
   endfunction
 
   // Sequence parameters derived from the picture context
@@ -239,23 +283,94 @@ module kul_nal
   // Fields from kul_ec
   logic field_take;
   item_t field_item;
+  logic mb_skipped;
+  logic [RunWidth-1:0] check_run;
+  logic [15:0] slice_max;
+  logic hold_skips;
+
+  assign mb_skipped = pic_i.p_pic && (mb_bits_q == '0);
+  assign check_run = mb_skipped ? run_q + RunWidth'(1) : '0;
+  assign slice_max = (Cfg.intra_only != 0) ? '0 : pic_i.cmd.seq.slice_max_bytes;
+
+  // Only a slice limit can move a skip run's last code into the commit before it
+  assign hold_skips = (slice_max != '0);
 
   always_comb begin
     field_item = '0;
-    if (in_i.kind == FieldData) begin
-      if (in_i.len != '0) begin
-        field_item = '{used: 1'b1, ctl: CtlData, bits: in_i.bits, len: in_i.len};
-      end else if (bit_pos_q != '0) begin
-        // pcm_alignment_zero_bit up to the byte boundary
-        field_item = fixed_item('0, 32'(trailing_len));
+    case (in_i.kind)
+      FieldData: begin
+        if (in_i.len != '0) begin
+          field_item = '{used: 1'b1, keep: 1'b0, ctl: CtlData, bits: in_i.bits, len: in_i.len};
+        end else if (bit_pos_q != '0) begin
+          // pcm_alignment_zero_bit up to the byte boundary
+          field_item = fixed_item('0, 32'(trailing_len));
+          field_item.keep = 1'b0;
+        end
       end
-    end else if (in_i.kind == FieldSliceEnd) begin
-      field_item = trailing;
-    end
+      FieldMbEnd: begin
+        field_item = '{used: 1'b1, keep: 1'b0, ctl: CtlCheck, bits: 32'(check_run), len: 6'd0};
+      end
+      FieldSliceEnd: field_item = trailing;
+      default: ;
+    endcase
   end
 
-  assign field_take = (state_q == NalFields) && in_valid_i && item_free;
-  assign in_ready_o = (state_q == NalFields) && item_free;
+  // Everything is dropped once a stop is seen, and before the new epoch's first slice
+  assign field_take = (state_q == NalFields) && in_valid_i && item_free && !stop_seen_q;
+  assign in_ready_o = ((state_q == NalFields) && item_free) || (state_q == NalDrop) ||
+      stop_seen_q;
+
+  // Size check
+  logic size_ready;
+  logic size_valid;
+  logic [31:0] size;
+  logic [2:0] saved_bit_pos;
+  logic hold_ready;
+  logic to_size;
+  logic to_hold;
+  logic fits;
+  logic stop_act;
+  logic accept;
+  logic reject;
+  logic rollback;
+
+  assign to_size = (item_q.ctl == CtlData) || (item_q.ctl == CtlNalStart) ||
+      (item_q.ctl == CtlCheck);
+  assign to_hold = (item_q.ctl != CtlCheck);
+  assign item_ready = (!to_size || size_ready) && (!to_hold || hold_ready);
+
+  assign stop_act = stop_i && !stop_seen_q &&
+      (state_q inside {NalSeiWait, NalFields, NalCheck, NalDrop, NalFillerWait});
+  assign fits = (slice_max == '0) || (size <= 32'(slice_max)) || (check_addr_q == first_mb_q);
+  assign accept = (state_q == NalCheck) && size_valid && fits && !stop_act;
+  assign reject = (state_q == NalCheck) && size_valid && !fits && !stop_act;
+  assign rollback = reject || ((state_q == NalStop) && !item_valid_q);
+
+  kul_nal_size u_size (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (item_valid_q && to_size && (!to_hold || hold_ready)),
+    .in_ready_o  (size_ready),
+    .in_kind_i   ((item_q.ctl == CtlCheck) ? 2'd2 : (item_q.ctl == CtlNalStart) ? 2'd1 : 2'd0),
+    .in_bits_i   (item_q.bits),
+    .in_len_i    (item_q.len),
+    .in_run_i    (item_q.bits[RunWidth-1:0]),
+    .size_valid_o(size_valid),
+    .size_o      (size),
+    .accept_i    (accept),
+    .restore_i   (reject),
+    .bit_pos_o   (saved_bit_pos)
+  );
+
+  item_t run_item;
+
+  assign run_item = ue_item(32'(run_q));
+
+  // Commit of a macroblock
+  function automatic commit_t commit_of(input mb_addr_t addr, input epoch_t epoch,
+                                        input logic [15:0] bits);
+    return '{addr: addr, epoch: epoch, bits: bits};
+  endfunction
 
   // Sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -268,6 +383,22 @@ module kul_nal
       first_mb_q <= '0;
       slice_qp_q <= '0;
       filler_left_q <= '0;
+      slice_used_q <= 1'b0;
+      run_q <= '0;
+      held_q <= 1'b0;
+      held_addr_q <= '0;
+      held_epoch_q <= '0;
+      check_addr_q <= '0;
+      check_epoch_q <= '0;
+      check_skip_q <= 1'b0;
+      check_bits_q <= '0;
+      restart_q <= 1'b0;
+      restart_addr_q <= '0;
+      want_epoch_q <= '0;
+      stop_seen_q <= 1'b0;
+      close_step_q <= '0;
+      restart_valid_o <= 1'b0;
+      restart_addr_o <= '0;
       item_valid_q <= 1'b0;
       item_q <= '0;
       commit_valid_o <= 1'b0;
@@ -276,161 +407,323 @@ module kul_nal
       pic_bytes_o <= '0;
     end else begin
       commit_valid_o <= 1'b0;
+      restart_valid_o <= 1'b0;
       pic_done_o <= 1'b0;
       if (item_ready) item_valid_q <= 1'b0;
 
-      case (state_q)
-        NalIdle: begin
-          if (pic_start_i) begin
-            step_q <= '0;
-            last_mb_q <= 1'b0;
-            mb_bits_q <= '0;
-            if (idr) state_q <= NalSps;
-            else if (rc) state_q <= NalSeiWait;
-            else state_q <= NalFields;
-          end
-        end
-
-        NalSps, NalPps, NalSei, NalSlice: begin
-          if (item_free) begin
-            item_valid_q <= item.used;
-            item_q <= item;
-            if (item.used) begin
-              bit_pos_q <= (item.ctl == CtlNalStart) ? 3'd0 : bit_pos_q + 3'(item.len);
-            end
-            step_q <= step_q + 5'd1;
-            if (last_step) begin
+      if (stop_act) begin
+        stop_seen_q <= 1'b1;
+        case (state_q)
+          NalFields, NalCheck: state_q <= NalStop;
+          default: state_q <= NalFlush;
+        endcase
+      end else begin
+        case (state_q)
+          NalIdle: begin
+            if (pic_start_i) begin
               step_q <= '0;
-              case (state_q)
-                NalSps: state_q <= NalPps;
-                NalPps: state_q <= rc ? NalSeiWait : NalFields;
-                default: state_q <= NalFields;
+              last_mb_q <= 1'b0;
+              mb_bits_q <= '0;
+              slice_used_q <= 1'b0;
+              run_q <= '0;
+              held_q <= 1'b0;
+              restart_q <= 1'b0;
+              stop_seen_q <= 1'b0;
+              if (idr) state_q <= NalSps;
+              else if (rc) state_q <= NalSeiWait;
+              else state_q <= NalFields;
+            end
+          end
+
+          NalSps, NalPps, NalSei, NalSlice: begin
+            if (item_free) begin
+              item_valid_q <= item.used;
+              item_q <= item;
+              // A slice header waits for the first macroblock, so a stop can take it back
+              if (state_q == NalSlice) item_q.keep <= 1'b0;
+              if (item.used) begin
+                bit_pos_q <= (item.ctl == CtlNalStart) ? 3'd0 : bit_pos_q + 3'(item.len);
+              end
+              step_q <= step_q + 5'd1;
+              if (last_step) begin
+                step_q <= '0;
+                case (state_q)
+                  NalSps: state_q <= NalPps;
+                  NalPps: state_q <= rc ? NalSeiWait : NalFields;
+                  default: state_q <= NalFields;
+                endcase
+              end
+            end
+          end
+
+          NalSeiWait: begin
+            if (rc_seq_ready_i) state_q <= NalSei;
+          end
+
+          NalFields: begin
+            if (field_take) begin
+              item_valid_q <= field_item.used;
+              item_q <= field_item;
+              if (field_item.used && field_item.ctl == CtlData) begin
+                bit_pos_q <= bit_pos_q + 3'(field_item.len);
+              end
+              case (in_i.kind)
+                // The I_PCM alignment request counts the zeros it produces
+                FieldData: mb_bits_q <= mb_bits_q + 16'(field_item.len);
+                FieldSliceStart: begin
+                  first_mb_q <= in_i.bits[15:0];
+                  slice_qp_q <= in_i.bits[21:16];
+                  slice_used_q <= 1'b0;
+                  run_q <= '0;
+                  step_q <= '0;
+                  state_q <= NalSlice;
+                end
+                FieldMbEnd: begin
+                  check_addr_q <= in_i.bits[15:0];
+                  check_epoch_q <= in_i.bits[18:16];
+                  check_skip_q <= mb_skipped;
+                  check_bits_q <= mb_bits_q;
+                  mb_bits_q <= '0;
+                  state_q <= NalCheck;
+                end
+                default: begin
+                  slice_used_q <= 1'b0;
+                  run_q <= '0;
+                  step_q <= '0;
+                  state_q <= NalSliceEnd;
+                end
               endcase
             end
           end
-        end
 
-        NalSeiWait: begin
-          if (rc_seq_ready_i) state_q <= NalSei;
-        end
-
-        NalFields: begin
-          if (field_take) begin
-            item_valid_q <= field_item.used;
-            item_q <= field_item;
-            if (field_item.used) bit_pos_q <= bit_pos_q + 3'(field_item.len);
-            case (in_i.kind)
-              // The I_PCM alignment request counts the zeros it produces
-              FieldData: mb_bits_q <= mb_bits_q + 16'(field_item.len);
-              FieldSliceStart: begin
-                first_mb_q <= in_i.bits[15:0];
-                slice_qp_q <= in_i.bits[21:16];
-                step_q <= '0;
-                state_q <= NalSlice;
-              end
-              FieldMbEnd: begin
+          NalCheck: begin
+            if (accept) begin
+              slice_used_q <= 1'b1;
+              run_q <= check_skip_q ? run_q + RunWidth'(1) : '0;
+              if (32'(check_addr_q) + 32'd1 == 32'(pic_i.num_mbs)) last_mb_q <= 1'b1;
+              state_q <= NalFields;
+              if (held_q) begin
                 commit_valid_o <= 1'b1;
-                commit_o <= '{addr: in_i.bits[15:0], epoch: in_i.bits[18:16], bits: mb_bits_q};
-                mb_bits_q <= '0;
-                if (32'(in_i.bits[15:0]) + 32'd1 == 32'(pic_i.num_mbs)) last_mb_q <= 1'b1;
+                commit_o <= commit_of(held_addr_q, held_epoch_q, '0);
               end
-              default: begin
-                if (Cfg.intra_only != 0) state_q <= NalSliceFlush;
-                else if (last_mb_q) state_q <= NalMark;
+              if (check_skip_q && hold_skips) begin
+                held_q <= 1'b1;
+                held_addr_q <= check_addr_q;
+                held_epoch_q <= check_epoch_q;
+              end else if (held_q) begin
+                held_q <= 1'b0;
+                state_q <= NalCommit;
+              end else begin
+                commit_valid_o <= 1'b1;
+                commit_o <= commit_of(check_addr_q, check_epoch_q, check_bits_q);
               end
-            endcase
+            end else if (reject) begin
+              bit_pos_q <= saved_bit_pos;
+              restart_q <= 1'b1;
+              restart_addr_q <= check_addr_q;
+              close_step_q <= 1'b0;
+              step_q <= '0;
+              state_q <= NalClose;
+            end
           end
-        end
 
-        NalMark: begin
-          if (item_free) begin
-            item_valid_q <= 1'b1;
-            item_q <= '{used: 1'b1, ctl: CtlMark, bits: '0, len: '0};
-            state_q <= NalMarkWait;
+          NalCommit: begin
+            commit_valid_o <= 1'b1;
+            commit_o <= commit_of(check_addr_q, check_epoch_q, check_bits_q);
+            state_q <= NalFields;
           end
-        end
 
-        NalMarkWait: begin
-          if (mark) state_q <= NalFillerWait;
-        end
-
-        NalFillerWait: begin
-          if (filler_valid_i) begin
-            filler_left_q <= filler_bytes_i - 32'd6;
-            step_q <= '0;
-            state_q <= (filler_bytes_i >= 32'd6) ? NalFiller : NalFlush;
+          NalStop: begin
+            if (!item_valid_q) begin
+              restart_q <= 1'b0;
+              close_step_q <= 1'b0;
+              if (slice_used_q) begin
+                bit_pos_q <= saved_bit_pos;
+                state_q <= NalClose;
+              end else begin
+                bit_pos_q <= '0;
+                state_q <= NalFlush;
+              end
+            end
           end
-        end
 
-        NalFiller: begin
-          if (item_free) begin
-            item_valid_q <= 1'b1;
-            item_q <= nal_item(8'h0c);
-            state_q <= (filler_left_q != '0) ? NalFillerBody : NalFillerTail;
+          // The pending mb_skip_run goes with the last macroblock of the slice
+          NalClose: begin
+            if (item_free) begin
+              if (!close_step_q) begin
+                if (run_q != '0) begin
+                  item_valid_q <= 1'b1;
+                  item_q <= run_item;
+                  bit_pos_q <= bit_pos_q + 3'(run_item.len);
+                  if (held_q) begin
+                    commit_valid_o <= 1'b1;
+                    commit_o <= commit_of(held_addr_q, held_epoch_q, 16'(run_item.len));
+                  end
+                end
+                held_q <= 1'b0;
+                close_step_q <= 1'b1;
+              end else begin
+                item_valid_q <= 1'b1;
+                item_q <= trailing;
+                slice_used_q <= 1'b0;
+                run_q <= '0;
+                state_q <= NalSliceEnd;
+              end
+            end
           end
-        end
 
-        NalFillerBody: begin
-          if (fill_valid && fill_ready) begin
-            filler_left_q <= filler_left_q - 32'(fill_count);
-            if (filler_left_q == 32'(fill_count)) state_q <= NalFillerTail;
+          NalSliceEnd: begin
+            if (item_free) begin
+              item_valid_q <= 1'b1;
+              item_q <= ctl_item(CtlSliceEnd);
+              bit_pos_q <= '0;
+              if (stop_seen_q) begin
+                state_q <= NalFlush;
+              end else if (restart_q) begin
+                restart_q <= 1'b0;
+                restart_valid_o <= 1'b1;
+                restart_addr_o <= restart_addr_q;
+                want_epoch_q <= epoch_i + 1'b1;
+                state_q <= NalDrop;
+              end else if (Cfg.intra_only != 0) begin
+                state_q <= NalSliceFlush;
+              end else begin
+                state_q <= last_mb_q ? NalMark : NalFields;
+              end
+            end
           end
-        end
 
-        NalFillerTail: begin
-          if (item_free) begin
-            item_valid_q <= 1'b1;
-            item_q <= fixed_item(32'h80, 8);
-            state_q <= NalFlush;
+          // Fields of the dropped epoch, up to the first slice of the new one
+          NalDrop: begin
+            if (in_valid_i && in_i.kind == FieldSliceStart && in_i.bits[24:22] == want_epoch_q) begin
+              first_mb_q <= in_i.bits[15:0];
+              slice_qp_q <= in_i.bits[21:16];
+              slice_used_q <= 1'b0;
+              run_q <= '0;
+              mb_bits_q <= '0;
+              step_q <= '0;
+              state_q <= NalSlice;
+            end
           end
-        end
 
-        NalSliceFlush: begin
-          if (item_free) begin
-            item_valid_q <= 1'b1;
-            item_q <= '{used: 1'b1, ctl: CtlFlush, bits: '0, len: '0};
-            state_q <= last_mb_q ? NalMark : NalFields;
+          NalMark: begin
+            if (item_free) begin
+              item_valid_q <= 1'b1;
+              item_q <= ctl_item(CtlMark);
+              state_q <= NalMarkWait;
+            end
           end
-        end
 
-        NalFlush: begin
-          if (item_free) begin
-            item_valid_q <= 1'b1;
-            item_q <= '{used: 1'b1, ctl: CtlFlush, bits: '0, len: '0};
-            state_q <= NalDoneWait;
+          NalMarkWait: begin
+            if (mark) state_q <= NalFillerWait;
           end
-        end
 
-        default: begin
-          if (flush_done) begin
-            pic_done_o <= 1'b1;
-            pic_bytes_o <= flush_bytes;
-            state_q <= NalIdle;
+          NalFillerWait: begin
+            if (filler_valid_i) begin
+              filler_left_q <= filler_bytes_i - 32'd6;
+              step_q <= '0;
+              state_q <= (filler_bytes_i >= 32'd6) ? NalFiller : NalFlush;
+            end
           end
-        end
-      endcase
+
+          NalFiller: begin
+            if (item_free) begin
+              item_valid_q <= 1'b1;
+              item_q <= nal_item(8'h0c);
+              state_q <= (filler_left_q != '0) ? NalFillerBody : NalFillerTail;
+            end
+          end
+
+          NalFillerBody: begin
+            if (fill_valid && fill_ready) begin
+              filler_left_q <= filler_left_q - 32'(fill_count);
+              if (filler_left_q == 32'(fill_count)) state_q <= NalFillerTail;
+            end
+          end
+
+          NalFillerTail: begin
+            if (item_free) begin
+              item_valid_q <= 1'b1;
+              item_q <= fixed_item(32'h80, 8);
+              state_q <= NalFlush;
+            end
+          end
+
+          NalSliceFlush: begin
+            if (item_free) begin
+              item_valid_q <= 1'b1;
+              item_q <= ctl_item(CtlFlush);
+              state_q <= last_mb_q ? NalMark : NalFields;
+            end
+          end
+
+          NalFlush: begin
+            if (item_free) begin
+              item_valid_q <= 1'b1;
+              item_q <= ctl_item(CtlFlush);
+              state_q <= NalDoneWait;
+            end
+          end
+
+          default: begin
+            if (flush_done) begin
+              pic_done_o <= 1'b1;
+              pic_bytes_o <= flush_bytes;
+              state_q <= NalIdle;
+            end
+          end
+        endcase
+      end
     end
   end
 
   // The filler body bypasses the packer once its header bytes have left it
-  assign fill_valid = (state_q == NalFillerBody) && !item_valid_q && pack_idle;
+  assign fill_valid = (state_q == NalFillerBody) && !item_valid_q && hold_empty && pack_idle;
   assign fill_count = (filler_left_q >= 32'd16) ? 5'd16 : 5'(filler_left_q);
+
+  // Accepted items
+  logic held_valid;
+  logic held_ready;
+  logic [HoldWidth-1:0] held_data;
+  logic [2:0] pack_ctl;
+  logic [31:0] pack_bits;
+  logic [5:0] pack_len;
+
+  kul_nal_hold #(
+    .Depth(256),
+    .Width(HoldWidth)
+  ) u_hold (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (item_valid_q && to_hold && (!to_size || size_ready)),
+    .in_ready_o (hold_ready),
+    .in_data_i  ({item_q.ctl, item_q.bits, item_q.len}),
+    .in_keep_i  (item_q.keep),
+    .accept_i   (accept),
+    .rollback_i (rollback),
+    .out_valid_o(held_valid),
+    .out_ready_i(held_ready),
+    .out_data_o (held_data),
+    .empty_o    (hold_empty)
+  );
+
+  assign {pack_ctl, pack_bits, pack_len} = held_data;
 
   // Bytes
   logic bytes_valid;
   logic bytes_ready;
   logic [3:0] bytes_count;
   logic [7:0][7:0] bytes;
-  logic [1:0] bytes_ctl;
+  logic [2:0] bytes_ctl;
 
   kul_nal_pack u_pack (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (item_valid_q),
-    .in_ready_o (item_ready),
-    .in_ctl_i   (item_q.ctl),
-    .in_bits_i  (item_q.bits),
-    .in_len_i   (item_q.len),
+    .in_valid_i (held_valid),
+    .in_ready_o (held_ready),
+    .in_ctl_i   (pack_ctl),
+    .in_bits_i  (pack_bits),
+    .in_len_i   (pack_len),
     .out_valid_o(bytes_valid),
     .out_ready_i(bytes_ready),
     .out_count_o(bytes_count),
@@ -438,9 +731,6 @@ module kul_nal
     .out_ctl_o  (bytes_ctl),
     .idle_o     (pack_idle)
   );
-
-  assign restart_valid_o = 1'b0;
-  assign restart_addr_o = '0;
 
   if (Cfg.intra_only != 0) begin : g_stream
     kul_nal_stream #(
@@ -470,6 +760,9 @@ module kul_nal
     );
     assign ring_wr_ptr_o = '0;
     assign dma_req_o = '0;
+    assign slice_done_o = 1'b0;
+    assign slice_end_ptr_o = '0;
+    assign ring_stall_o = 1'b0;
   end else begin : g_ring
     kul_nal_ring #(
       .Cfg         (Cfg),
@@ -479,6 +772,8 @@ module kul_nal
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .pic_start_i  (pic_start_i),
+      .stop_i       (stop_i),
+      .ring_reset_i (ring_reset_i),
       .in_valid_i   (bytes_valid),
       .in_ready_o   (bytes_ready),
       .in_count_i   (bytes_count),
@@ -495,7 +790,10 @@ module kul_nal
       .mark_o       (mark),
       .mark_bytes_o (mark_bytes),
       .flush_done_o (flush_done),
-      .flush_bytes_o(flush_bytes)
+      .flush_bytes_o(flush_bytes),
+      .slice_done_o (slice_done_o),
+      .slice_end_o  (slice_end_ptr_o),
+      .stall_o      (ring_stall_o)
     );
     assign bs_req_o = '0;
   end
@@ -505,7 +803,7 @@ module kul_nal
 
 `ifndef SYNTHESIS
   in_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_i))
+      in_valid_i && !in_ready_o && !pic_start_i |=> in_valid_i && $stable(in_i))
     else $error("kul_nal: field changed under backpressure");
   field_length : assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i |-> in_i.len <= 6'd32)
@@ -513,6 +811,12 @@ module kul_nal
   start_when_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
       pic_start_i |-> state_q == NalIdle)
     else $error("kul_nal: picture start while a picture is open");
+  restart_inside_slice : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reject |-> slice_used_q && check_addr_q != first_mb_q)
+    else $error("kul_nal: restart of a slice's first macroblock");
+  check_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      field_take && in_i.kind == FieldMbEnd |-> in_i.bits[18:16] == epoch_i || stop_i)
+    else $error("kul_nal: macroblock of an older epoch reached the check");
   filler_size : assert property (@(posedge clk_i) disable iff (!rst_ni)
       filler_valid_i && state_q == NalFillerWait |->
       filler_bytes_i == '0 || filler_bytes_i >= 32'd6)

@@ -7,22 +7,20 @@ module kul_nal_pack
   input  logic        rst_ni,
   input  logic        in_valid_i,
   output logic        in_ready_o,
-  input  logic [1:0]  in_ctl_i,
+  input  logic [2:0]  in_ctl_i,
   input  logic [31:0] in_bits_i,
   input  logic [5:0]  in_len_i,
   output logic        out_valid_o,
   input  logic        out_ready_i,
   output logic [3:0]  out_count_o,
   output logic [7:0][7:0] out_bytes_o,
-  output logic [1:0]  out_ctl_o,
+  output logic [2:0]  out_ctl_o,
   output logic        idle_o
 );
 
   // Item controls, shared with kul_nal
-  localparam logic [1:0] CtlData = 2'd0;
-  localparam logic [1:0] CtlNalStart = 2'd1;
-  localparam logic [1:0] CtlMark = 2'd2;
-  localparam logic [1:0] CtlFlush = 2'd3;
+  localparam logic [2:0] CtlData = 3'd0;
+  localparam logic [2:0] CtlNalStart = 3'd1;
 
   localparam int unsigned AccWidth = 96;
 

@@ -2,7 +2,8 @@
 // beats queue for the DMA once the ring has room for them, and consecutive beats are
 // grouped into commands of up to eight. Filler bytes come in on their own port, up to a
 // beat a cycle. A flush writes the partial beat with its strobes and leaves it in the
-// window, so the next picture continues in the same beat.
+// window, so the next picture continues in the same beat. After a stop, bytes that find
+// no ring space are dropped together with everything after them.
 module kul_nal_ring
   import kul_pkg::*;
 #(
@@ -13,11 +14,13 @@ module kul_nal_ring
   input  logic            clk_i,
   input  logic            rst_ni,
   input  logic            pic_start_i,
+  input  logic            stop_i,
+  input  logic            ring_reset_i,
   input  logic            in_valid_i,
   output logic            in_ready_o,
   input  logic [3:0]      in_count_i,
   input  logic [7:0][7:0] in_bytes_i,
-  input  logic [1:0]      in_ctl_i,
+  input  logic [2:0]      in_ctl_i,
   input  logic            fill_valid_i,
   output logic            fill_ready_o,
   input  logic [4:0]      fill_count_i,
@@ -29,13 +32,18 @@ module kul_nal_ring
   output logic            mark_o,
   output logic [31:0]     mark_bytes_o,
   output logic            flush_done_o,
-  output logic [31:0]     flush_bytes_o
+  output logic [31:0]     flush_bytes_o,
+  output logic            slice_done_o,
+  output logic [31:0]     slice_end_o,
+  output logic            stall_o
 );
 
-  localparam logic [1:0] CtlData = 2'd0;
-  localparam logic [1:0] CtlMark = 2'd2;
-  localparam logic [1:0] CtlFlush = 2'd3;
+  localparam logic [2:0] CtlData = 3'd0;
+  localparam logic [2:0] CtlMark = 3'd2;
+  localparam logic [2:0] CtlFlush = 3'd3;
+  localparam logic [2:0] CtlSliceEnd = 3'd4;
   localparam int unsigned MaxBurst = 8;
+  localparam int unsigned SliceDepth = 4;
   localparam int unsigned BeatDepth = 16;
   localparam int unsigned Outstanding = (Cfg.wr_outstanding > 0) ? Cfg.wr_outstanding : 2;
 
@@ -44,11 +52,22 @@ module kul_nal_ring
     strb_t strb;
   } beat_entry_t;
 
+  // Stream counts run on across pictures and ring ends, so slice ends compare without wrap
+  typedef struct packed {
+    logic [31:0] end_ptr;
+    logic [31:0] end_count;
+  } track_t;
+
   typedef struct packed {
     addr_t addr;
     logic [7:0] len;
-    logic [31:0] end_ptr;
+    track_t track;
   } command_t;
+
+  typedef struct packed {
+    logic [31:0] ptr;
+    logic [31:0] stream;
+  } slice_end_t;
 
   logic [31:0] pos_q;
   logic [31:0] beat_offset_q;
@@ -56,7 +75,10 @@ module kul_nal_ring
   logic [31:0][7:0] window_q;
   logic [31:0] strobe_q;
   logic [31:0] pic_bytes_q;
+  logic [31:0] stream_q;
   logic flush_pending_q;
+  logic drop_q;
+  logic drop;
 
   logic open_q;
   logic [31:0] open_offset_q;
@@ -67,7 +89,7 @@ module kul_nal_ring
   beat_entry_t beat_in;
   command_t cmd_in;
   logic cur_valid;
-  logic [1:0] cur_ctl;
+  logic [2:0] cur_ctl;
   logic [4:0] cur_count;
   logic [15:0][7:0] cur_bytes;
   logic [4:0] lane;
@@ -83,6 +105,12 @@ module kul_nal_ring
   logic flush_close;
   logic cmd_push;
   logic [31:0] next_beat_offset;
+  logic slice_mark;
+  logic slice_in_ready;
+  logic slice_valid;
+  slice_end_t slice_head;
+  logic [31:0] written_q;
+  logic slice_written;
 
   function automatic logic [31:0] ring_add(input logic [31:0] offset, input logic [31:0] count,
                                            input logic [31:0] size);
@@ -104,17 +132,23 @@ module kul_nal_ring
   assign lane = {1'b0, pos_q[3:0]};
   assign lane_end = lane + cur_count;
   assign is_flush = cur_valid && (cur_ctl == CtlFlush);
-  assign need_push = (cur_valid && cur_ctl != CtlFlush && lane_end >= 5'd16) ||
-      (is_flush && strobe_q[15:0] != '0);
+  assign need_push = !drop_q && ((cur_valid && cur_ctl != CtlFlush && lane_end >= 5'd16) ||
+      (is_flush && strobe_q[15:0] != '0));
   assign push_bytes = 5'($countones(beat_in.strb));
 
   // Free bytes counted from the last byte handed to the DMA
   assign free_bytes = ring_add(ring_i.rd_ptr, ring_i.size - push_ptr_q - 32'd1, ring_i.size);
   assign can_push = beat_in_ready && cmd_in_ready && (free_bytes >= 32'(push_bytes));
+  assign stall_o = need_push && (free_bytes < 32'(push_bytes));
+
+  // A stopped picture gives up at the first beat without ring space
+  assign drop = stop_i && !drop_q && stall_o && beat_in_ready && cmd_in_ready;
+
   // A flush that finds the last beat already pushed still has to close the open command
   assign flush_close = is_flush && !need_push && open_q;
-  assign take = cur_valid && (!need_push || can_push) && !(is_flush && flush_pending_q) &&
-      !(flush_close && !cmd_in_ready);
+  assign take = cur_valid && !drop && (!need_push || can_push) &&
+      !(is_flush && flush_pending_q) && !(flush_close && !cmd_in_ready) &&
+      !(slice_mark && !slice_in_ready);
   assign push = take && need_push;
   assign in_ready_o = take && !fill_valid_i;
   assign fill_ready_o = take && fill_valid_i;
@@ -139,7 +173,8 @@ module kul_nal_ring
     beat_in.strb = merged_strobe[15:0];
     cmd_in.addr = ring_i.base + (open_q ? addr_t'(open_offset_q) : addr_t'(beat_offset_q));
     cmd_in.len = flush_close ? open_beats_q - 8'd1 : open_q ? open_beats_q : 8'd0;
-    cmd_in.end_ptr = is_flush ? pos_q : next_beat_offset;
+    cmd_in.track.end_ptr = is_flush ? pos_q : next_beat_offset;
+    cmd_in.track.end_count = is_flush ? stream_q : stream_q - 32'(lane) + 32'd16;
   end
 
   // Window and pointers
@@ -154,9 +189,26 @@ module kul_nal_ring
       open_q <= 1'b0;
       open_offset_q <= '0;
       open_beats_q <= '0;
+      stream_q <= '0;
+      drop_q <= 1'b0;
+    end else if (ring_reset_i) begin
+      pos_q <= '0;
+      beat_offset_q <= '0;
+      push_ptr_q <= '0;
+      strobe_q <= '0;
+    end else if (drop) begin
+      // Bytes taken but not handed to the DMA leave the picture
+      drop_q <= 1'b1;
+      pos_q <= push_ptr_q;
+      stream_q <= stream_q - ring_add(pos_q, ring_i.size - push_ptr_q, ring_i.size);
+      pic_bytes_q <= pic_bytes_q - ring_add(pos_q, ring_i.size - push_ptr_q, ring_i.size);
+      strobe_q <= '0;
     end else begin
-      if (pic_start_i) pic_bytes_q <= '0;
-      if (take && cur_ctl != CtlFlush) begin
+      if (pic_start_i) begin
+        pic_bytes_q <= '0;
+        drop_q <= 1'b0;
+      end
+      if (take && !drop_q && cur_ctl != CtlFlush) begin
         for (int i = 0; i < 16; i++) begin
           if (5'(i) < cur_count) begin
             window_q[lane+5'(i)] <= cur_bytes[i];
@@ -164,6 +216,7 @@ module kul_nal_ring
           end
         end
         pos_q <= ring_add(pos_q, 32'(cur_count), ring_i.size);
+        stream_q <= stream_q + 32'(cur_count);
         if (!pic_start_i) pic_bytes_q <= pic_bytes_q + 32'(cur_count);
       end
       if (push) begin
@@ -210,7 +263,7 @@ module kul_nal_ring
   command_t cmd_head;
   logic track_in_ready;
   logic track_valid;
-  logic [31:0] track_head;
+  track_t track_head;
   logic burst_in_ready;
   logic burst_valid;
   logic [7:0] burst_head;
@@ -271,7 +324,7 @@ module kul_nal_ring
   );
 
   kul_fifo #(
-    .data_t(logic [31:0]),
+    .data_t(track_t),
     .Depth (Outstanding)
   ) u_track (
     .clk_i      (clk_i),
@@ -279,7 +332,7 @@ module kul_nal_ring
     .clear_i    (1'b0),
     .in_valid_i (issue),
     .in_ready_o (track_in_ready),
-    .in_data_i  (cmd_head.end_ptr),
+    .in_data_i  (cmd_head.track),
     .out_valid_o(track_valid),
     .out_ready_i(dma_rsp_i.resp_valid),
     .out_data_o (track_head),
@@ -309,10 +362,43 @@ module kul_nal_ring
       pic_offset_o <= '0;
     end else begin
       if (send) sent_q <= (sent_q == burst_head) ? 8'd0 : sent_q + 8'd1;
-      if (dma_rsp_i.resp_valid && track_valid) ring_wr_ptr_o <= track_head;
+      if (ring_reset_i) ring_wr_ptr_o <= '0;
+      else if (dma_rsp_i.resp_valid && track_valid) ring_wr_ptr_o <= track_head.end_ptr;
       if (pic_start_i) pic_offset_o <= pos_q;
       if (take && is_flush) flush_pending_q <= 1'b1;
       else if (flush_done_o) flush_pending_q <= 1'b0;
+    end
+  end
+
+  // Slice ends wait for the write response that covers their last byte
+  assign slice_mark = cur_valid && (cur_ctl == CtlSliceEnd) && !drop_q;
+  assign slice_written = slice_valid && ($signed(written_q - slice_head.stream) >= 0);
+
+  kul_fifo #(
+    .data_t(slice_end_t),
+    .Depth (SliceDepth)
+  ) u_slices (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (drop || ring_reset_i),
+    .in_valid_i (take && slice_mark),
+    .in_ready_o (slice_in_ready),
+    .in_data_i  ('{ptr: pos_q, stream: stream_q}),
+    .out_valid_o(slice_valid),
+    .out_ready_i(slice_written),
+    .out_data_o (slice_head),
+    .count_o    ()
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+      slice_done_o <= 1'b0;
+      slice_end_o <= '0;
+    end else begin
+      if (dma_rsp_i.resp_valid && track_valid) written_q <= track_head.end_count;
+      slice_done_o <= slice_written;
+      if (slice_written) slice_end_o <= slice_head.ptr;
     end
   end
 

@@ -20,7 +20,7 @@ module kul_nal_stream
   output logic                     in_ready_o,
   input  logic         [ 3:0]      in_count_i,
   input  logic         [ 7:0][7:0] in_bytes_i,
-  input  logic         [ 1:0]      in_ctl_i,
+  input  logic         [ 2:0]      in_ctl_i,
   input  logic                     fill_valid_i,
   output logic                     fill_ready_o,
   input  logic         [ 4:0]      fill_count_i,
@@ -34,10 +34,10 @@ module kul_nal_stream
   output logic         [31:0]      flush_bytes_o
 );
 
-  localparam logic [1:0] CtlData = 2'd0;
-  localparam logic [1:0] CtlNalStart = 2'd1;
-  localparam logic [1:0] CtlMark = 2'd2;
-  localparam logic [1:0] CtlFlush = 2'd3;
+  localparam logic [2:0] CtlData = 3'd0;
+  localparam logic [2:0] CtlNalStart = 3'd1;
+  localparam logic [2:0] CtlMark = 3'd2;
+  localparam logic [2:0] CtlFlush = 3'd3;
   localparam int unsigned BufBytes = 32;
   localparam int unsigned ChunkBytes = 16;
   localparam int unsigned BeatBytes = AxisBsWidth / 8;
@@ -75,7 +75,7 @@ module kul_nal_stream
   logic load_cut;
   fill_t rest;
   logic cur_valid;
-  logic [1:0] cur_ctl;
+  logic [2:0] cur_ctl;
   fill_t cur_count;
   logic [ChunkBytes-1:0][7:0] cur_bytes;
   logic take;

@@ -8,10 +8,7 @@
 module kul_mb_ctrl
   import kul_pkg::*;
 #(
-  parameter cfg_t Cfg = EncCfg,
-  // Clear this only with a kul_nal that cannot end a picture early on stop_i. We then
-  // issue the rest of a stopped picture, which kul_fetch answers without source reads.
-  parameter bit DropOnStop = 1'b1
+  parameter cfg_t Cfg = EncCfg
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
@@ -150,7 +147,7 @@ module kul_mb_ctrl
   assign pop = cmd_valid_i && cmd_ready_o;
   assign stop = abort_i && !stopped_q && (state_q inside {StSetup, StStart, StWaitRc, StRun});
   assign restart = restart_valid_i && (state_q == StRun) && !stopped_q && !stop;
-  assign running = (state_q == StRun) && (!stopped_q || !DropOnStop);
+  assign running = (state_q == StRun) && !stopped_q;
   assign slice_limit = !IntraOnly && (pic_q.cmd.seq.slice_max_bytes != '0);
 
   // With a slice limit the QP of m is only asked for once m - D has committed. kul_rc
@@ -222,14 +219,14 @@ module kul_mb_ctrl
         StSetup: state_q <= StStart;
         StStart: state_q <= StWaitRc;
         StWaitRc: begin
-          if ((stopped_q || stop) && DropOnStop) begin
+          if (stopped_q || stop) begin
             state_q <= StStop;
           end else if (rc_pic_ready_i) begin
             state_q <= StRun;
           end
         end
         StRun: begin
-          if ((stopped_q || stop) && DropOnStop) begin
+          if (stopped_q || stop) begin
             state_q <= StStop;
           end else if (drained) begin
             state_q <= StDone;
@@ -439,7 +436,7 @@ module kul_mb_ctrl
       for (int i = 0; i < PlaceDepth; i++) begin
         place_q[i] <= '0;
       end
-    end else if (pic_start_o || ((stop || stopped_q) && DropOnStop)) begin
+    end else if (pic_start_o || stop || stopped_q) begin
       slot_q <= SlotEmpty;
       slice_first_q <= '0;
     end else if (restart) begin
@@ -492,7 +489,7 @@ module kul_mb_ctrl
     .check_start_i     (check_start),
     .check_addr_i      (slot_token_q.addr),
     .check_first_i     (slot_token_q.slice_first),
-    .cancel_i          (restart || (stop && DropOnStop)),
+    .cancel_i          (restart || stop),
     .check_done_o      (check_done),
     .check_close_o     (check_close),
     .committed_o       (committed)

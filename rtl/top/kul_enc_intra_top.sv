@@ -139,8 +139,7 @@ module kul_enc_intra_top
 
   // No deblocking unit reports a picture here, so that report is always in
   kul_mb_ctrl #(
-    .Cfg       (Cfg),
-    .DropOnStop(1'b1)
+    .Cfg(Cfg)
   ) u_mb_ctrl (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
@@ -329,6 +328,7 @@ module kul_enc_intra_top
     .pic_start_i     (pic_start),
     .epoch_i         (epoch),
     .stop_i          (stopped),
+    .ring_reset_i    (1'b0),
     .in_valid_i      (field_valid),
     .in_ready_o      (field_ready),
     .in_i            (field),
@@ -350,7 +350,10 @@ module kul_enc_intra_top
     .bs_rsp_i        (bs_rsp_i),
     .pic_done_o      (nal_pic_done),
     .pic_bytes_o     (nal_pic_bytes),
-    .pic_offset_o    (nal_pic_offset)
+    .pic_offset_o    (nal_pic_offset),
+    .slice_done_o    (),
+    .slice_end_ptr_o (),
+    .ring_stall_o    ()
   );
 
 `ifndef SYNTHESIS

@@ -22,10 +22,6 @@ module kul_enc_top
   output logic            irq_o
 );
 
-  // kul_nal cannot end a stopped picture early yet, so the rest of it is still issued
-  // and deblocked
-  localparam bit DropOnStop = 1'b0;
-
   logic rst_n;
 
   kul_reset_sync u_reset_sync (
@@ -43,6 +39,11 @@ module kul_enc_top
   done_rec_t done;
   ring_t ring;
   logic [31:0] ring_wr_ptr;
+  logic ring_reset;
+  logic slice_done;
+  logic [31:0] slice_end_ptr;
+  logic src_stall;
+  logic ring_stall;
   logic abort;
   logic resume;
   logic halted;
@@ -159,18 +160,17 @@ module kul_enc_top
     .halted_i     (halted),
     .busy_i       (busy),
     .dma_error_i  (dma_error),
-    .slice_done_i   (1'b0),
-    .slice_end_ptr_i('0),
-    .src_stall_i    (1'b0),
-    .ring_stall_i   (1'b0),
+    .slice_done_i   (slice_done),
+    .slice_end_ptr_i(slice_end_ptr),
+    .src_stall_i    (src_stall),
+    .ring_stall_i   (ring_stall),
     .win_stall_i    (1'b0),
-    .ring_reset_o (),
+    .ring_reset_o (ring_reset),
     .irq_o        (irq_o)
   );
 
   kul_mb_ctrl #(
-    .Cfg       (Cfg),
-    .DropOnStop(DropOnStop)
+    .Cfg(Cfg)
   ) u_mb_ctrl (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
@@ -260,7 +260,7 @@ module kul_enc_top
     .out_ready_i  (src_ready),
     .out_token_o  (src_token),
     .out_beat_o   (src_beat),
-    .src_stall_o  ()
+    .src_stall_o  (src_stall)
   );
 
   // Lock-step fork into the search stage
@@ -404,7 +404,8 @@ module kul_enc_top
     .pic_i           (pic),
     .pic_start_i     (pic_start),
     .epoch_i         (epoch),
-    .stop_i          (stopped && DropOnStop),
+    .stop_i          (stopped),
+    .ring_reset_i    (ring_reset),
     .restart_valid_o (restart_valid),
     .restart_addr_o  (restart_addr),
     .bs_req_o        (),
@@ -426,7 +427,10 @@ module kul_enc_top
     .dma_rsp_i       (bs_dma_rsp),
     .pic_done_o      (nal_pic_done),
     .pic_bytes_o     (nal_pic_bytes),
-    .pic_offset_o    (nal_pic_offset)
+    .pic_offset_o    (nal_pic_offset),
+    .slice_done_o    (slice_done),
+    .slice_end_ptr_o (slice_end_ptr),
+    .ring_stall_o    (ring_stall)
   );
 
   kul_dbf #(
@@ -442,7 +446,7 @@ module kul_enc_top
     .in_ready_o    (dbf_ready),
     .in_rec_i      (dbf_rec),
     .in_beat_i     (dbf_beat),
-    .stop_i        (stopped && DropOnStop),
+    .stop_i        (stopped),
     .commit_valid_i(commit_valid),
     .commit_i      (commit),
     .dma_req_o     (rec_dma_req),

@@ -30,6 +30,7 @@ module tb_kul_ec;
     .rst_ni     (rst_n),
     .pic_i      (pic),
     .pic_start_i(pic_start),
+    .epoch_i    (epoch),
     .rec_valid_i(rec_valid),
     .rec_ready_o(rec_ready),
     .rec_i      (rec),
@@ -94,6 +95,11 @@ module tb_kul_ec;
 
   mb_rec_t mbs[MaxMbs];
   coef_blk_t blocks[MaxMbs][$];
+
+  // Macroblocks of an older epoch, sent ahead of the picture and never coded
+  epoch_t epoch;
+  mb_rec_t stale_mbs[$];
+  coef_blk_t stale_blocks[$][$];
   int width_mbs;
   int height_mbs;
   int num_mbs;
@@ -506,13 +512,13 @@ module tb_kul_ec;
 
   // Inputs change at the falling edge, and ready is sampled there too
   task automatic drive_records();
-    for (int addr = 0; addr < num_mbs; addr++) begin
+    for (int addr = -stale_mbs.size(); addr < num_mbs; addr++) begin
       @(negedge clk);
       while ($urandom_range(0, 99) < valid_gap) begin
         rec_valid = 1'b0;
         @(negedge clk);
       end
-      rec = mbs[addr];
+      rec = (addr < 0) ? stale_mbs[addr+stale_mbs.size()] : mbs[addr];
       rec_valid = 1'b1;
       while (!rec_ready) @(negedge clk);
       @(posedge clk);
@@ -522,14 +528,16 @@ module tb_kul_ec;
   endtask
 
   task automatic drive_blocks();
-    for (int addr = 0; addr < num_mbs; addr++) begin
-      foreach (blocks[addr][k]) begin
+    coef_blk_t queue[$];
+    for (int addr = -stale_mbs.size(); addr < num_mbs; addr++) begin
+      queue = (addr < 0) ? stale_blocks[addr+stale_mbs.size()] : blocks[addr];
+      foreach (queue[k]) begin
         @(negedge clk);
         while ($urandom_range(0, 99) < valid_gap) begin
           blk_valid = 1'b0;
           @(negedge clk);
         end
-        blk = blocks[addr][k];
+        blk = queue[k];
         blk_valid = 1'b1;
         while (!blk_ready) @(negedge clk);
         @(posedge clk);
@@ -663,6 +671,7 @@ module tb_kul_ec;
     cycle = 0;
     monitor_on = 1'b1;
     rst_n = 1'b0;
+    epoch = '0;
     pic = '0;
     pic_start = 1'b0;
     rec_valid = 1'b0;
@@ -785,6 +794,30 @@ module tb_kul_ec;
       ready_gap = 0;
       report("random_pictures", all_pass);
     end
+
+    // Records of an older epoch are taken with their blocks and give no field
+    new_picture(5, 2, 1'b1);
+    valid_gap = 10;
+    ready_gap = 20;
+    epoch = 3'd1;
+    for (int addr = 0; addr < 4; addr++) begin
+      mbs[addr] = random_mb(addr + 3, 3, 20);
+      add_blocks(addr, 60, 0);
+      stale_mbs.push_back(mbs[addr]);
+      stale_blocks.push_back(blocks[addr]);
+    end
+    for (int addr = 0; addr < num_mbs; addr++) begin
+      mbs[addr] = random_mb(addr, (addr >= 4) ? 4 : 0, 24);
+      mbs[addr].token.epoch = epoch;
+      add_blocks(addr, 40, 0);
+    end
+    run_picture(pass);
+    report("older_epoch_dropped", pass);
+    stale_mbs = {};
+    stale_blocks = {};
+    epoch = '0;
+    valid_gap = 0;
+    ready_gap = 0;
 
     // Densest macroblock: 384 coefficients, measured over a run of such macroblocks
     begin

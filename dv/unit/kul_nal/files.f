@@ -1,5 +1,8 @@
 -f rtl/common.f
++incdir+dv/model
 rtl/bitstream/kul_cavlc_pkg.sv
+rtl/bitstream/kul_nal_size.sv
+rtl/bitstream/kul_nal_hold.sv
 rtl/bitstream/kul_nal_pack.sv
 rtl/bitstream/kul_nal_ring.sv
 rtl/bitstream/kul_nal.sv

@@ -2,6 +2,8 @@
 module tb_kul_nal;
   import kul_pkg::*;
 
+`include "kul_dpi.svh"
+
   localparam int RingSize = 256;
   localparam int Watchdog = 400_000;
 
@@ -27,6 +29,14 @@ module tb_kul_nal;
   logic pic_done;
   logic [31:0] pic_bytes;
   logic [31:0] pic_offset;
+  epoch_t epoch;
+  logic stop;
+  logic ring_reset;
+  logic restart_valid;
+  mb_addr_t restart_addr;
+  logic slice_done;
+  logic [31:0] slice_end_ptr;
+  logic ring_stall;
 
   kul_nal #(
     .Cfg(EncCfg)
@@ -35,6 +45,13 @@ module tb_kul_nal;
     .rst_ni          (rst_n),
     .pic_i           (pic),
     .pic_start_i     (pic_start),
+    .epoch_i         (epoch),
+    .stop_i          (stop),
+    .ring_reset_i    (ring_reset),
+    .restart_valid_o (restart_valid),
+    .restart_addr_o  (restart_addr),
+    .bs_req_o        (),
+    .bs_rsp_i        ('0),
     .in_valid_i      (in_valid),
     .in_ready_o      (in_ready),
     .in_i            (in_field),
@@ -52,7 +69,10 @@ module tb_kul_nal;
     .dma_rsp_i       (dma_rsp),
     .pic_done_o      (pic_done),
     .pic_bytes_o     (pic_bytes),
-    .pic_offset_o    (pic_offset)
+    .pic_offset_o    (pic_offset),
+    .slice_done_o    (slice_done),
+    .slice_end_ptr_o (slice_end_ptr),
+    .ring_stall_o    (ring_stall)
   );
 
   // Cycles in which a beat waits for the reader to free ring bytes
@@ -553,6 +573,378 @@ module tb_kul_nal;
     pass = (errors == 0);
   endtask
 
+  // ---------------------------------------------------------------------------------------
+  // Slice size limit: kul_ec and kul_mb_ctrl are played by the testbench, and the expected
+  // sizes come from the model's Exp-Golomb and emulation-prevention functions
+
+  int restarts_seen[$];
+  int slice_ends_seen[$];
+  int ring_ptr_behind;
+
+  always @(posedge clk) begin
+    if (rst_n && restart_valid) restarts_seen.push_back(int'(restart_addr));
+    if (rst_n && slice_done) begin
+      slice_ends_seen.push_back(int'(slice_end_ptr));
+      // The write pointer may be ahead by the bytes of the next slice, never behind
+      if ((int'(ring_wr_ptr) - int'(slice_end_ptr) + RingSize) % RingSize >= RingSize / 2) begin
+        ring_ptr_behind++;
+      end
+    end
+  end
+
+  function automatic string ue_string(int value);
+    byte code[64];
+    int length;
+    string text;
+    length = kul_ue_bits(value, code);
+    text = "";
+    for (int i = 0; i < length; i++) text = {text, code[i] ? "1" : "0"};
+    return text;
+  endfunction
+
+  function automatic string se_string(int value);
+    byte code[64];
+    int length;
+    string text;
+    length = kul_se_bits(value, code);
+    text = "";
+    for (int i = 0; i < length; i++) text = {text, code[i] ? "1" : "0"};
+    return text;
+  endfunction
+
+  // Header byte and slice header of a P slice, as the encoder specification lists them
+  function automatic string slice_head(int first, int qp);
+    string text;
+    text = {"01100001", ue_string(first), ue_string(0), ue_string(0),
+            bits_of(pic.frame_num, 4), "0", "0", "0", se_string(qp - 26),
+            ue_string(pic.cmd.seq.deblock_disable)};
+    if (!pic.cmd.seq.deblock_disable) begin
+      text = {text, se_string(pic.cmd.seq.alpha_offset_div2),
+              se_string(pic.cmd.seq.beta_offset_div2)};
+    end
+    return text;
+  endfunction
+
+  // NAL unit bytes of a closed slice, emulation prevention included
+  function automatic int closed_size(string text, output bit [7:0] rbsp[$]);
+    byte raw[4096];
+    byte out[6144];
+    string closed;
+    closed = {text, "1"};
+    while (closed.len() % 8 != 0) closed = {closed, "0"};
+    rbsp = {};
+    for (int i = 0; i < closed.len() / 8; i++) begin
+      bit [7:0] value;
+      for (int b = 0; b < 8; b++) value[7-b] = (closed[8*i+b] == "1");
+      raw[i] = value;
+      rbsp.push_back(value);
+    end
+    return kul_emulation_prevent(raw, closed.len() / 8, out);
+  endfunction
+
+  task automatic send_field(field_kind_e kind, bit [31:0] bits, int len);
+    @(negedge clk);
+    while ($urandom_range(0, 99) < 10) begin
+      in_valid = 1'b0;
+      @(negedge clk);
+    end
+    in_field.kind = kind;
+    in_field.bits = bits;
+    in_field.len = 6'(len);
+    in_valid = 1'b1;
+    @(posedge clk);
+    while (!in_ready) @(posedge clk);
+    @(negedge clk);
+    in_valid = 1'b0;
+  endtask
+
+  task automatic send_string(string text);
+    int at;
+    at = 0;
+    while (at < text.len()) begin
+      int len;
+      bit [31:0] value;
+      len = (text.len() - at > 32) ? 32 : text.len() - at;
+      value = '0;
+      for (int i = 0; i < len; i++) value = (value << 1) | 32'(text[at+i] == "1");
+      send_field(FieldData, value, len);
+      at += len;
+    end
+  endtask
+
+  task automatic run_limited(int mbs, int limit, int skip_percent, output bit pass);
+    string data[$];
+    bit skip[$];
+    string slice_text;
+    string slices_expected[$];
+    int commits_expected[$];
+    int restarts_expected[$];
+    int first;
+    int run;
+    int qp;
+    int m;
+    int start;
+    bit [7:0] au[$];
+    bit [7:0] rbsp[$];
+    int slice_index;
+    int largest;
+
+    errors = 0;
+    emulation_errors = 0;
+    commit_got = {};
+    commits_seen = 0;
+    restarts_seen = {};
+    slice_ends_seen = {};
+    ring_ptr_behind = 0;
+    done_seen = 1'b0;
+    filler_request = 0;
+
+    // Macroblock bits, with runs of zero bytes now and then
+    for (int i = 0; i < mbs; i++) begin
+      string text;
+      skip.push_back($urandom_range(0, 99) < skip_percent);
+      text = "";
+      if (!skip[i]) begin
+        int length;
+        length = $urandom_range(8, 300);
+        for (int b = 0; b < length; b++) begin
+          text = {text, ($urandom_range(0, 3) == 0) ? "1" : "0"};
+        end
+      end
+      data.push_back(text);
+    end
+
+    @(negedge clk);
+    pic.cmd.frame.idr = 1'b0;
+    pic.p_pic = 1'b1;
+    pic.cmd.seq.rc_enable = 1'b0;
+    pic.cmd.seq.slice_max_bytes = 16'(limit);
+    pic.num_mbs = 16'(mbs);
+    pic.frame_num = pic.frame_num + 1;
+    pic_start = 1'b1;
+    start = stream.size();
+    @(negedge clk);
+    pic_start = 1'b0;
+
+    qp = 30;
+    first = 0;
+    run = 0;
+    m = 0;
+    slice_text = "";
+    while (m < mbs) begin
+      string mb_text;
+      string trial;
+      int size;
+      bit last;
+      bit fits;
+      last = (m == mbs - 1);
+      if (m == first) begin
+        send_field(FieldSliceStart, {7'd0, epoch, 6'(qp), 16'(m)}, 0);
+        slice_text = slice_head(first, qp);
+        run = 0;
+      end
+
+      // kul_ec writes the run in front of a coded macroblock, and after the last one
+      if (!skip[m]) mb_text = {ue_string(run), data[m]};
+      else if (last) mb_text = ue_string(run + 1);
+      else mb_text = "";
+      send_string(mb_text);
+      send_field(FieldMbEnd, {13'd0, epoch, 16'(m)}, 0);
+
+      trial = {slice_text, mb_text};
+      if (skip[m] && !last) trial = {trial, ue_string(run + 1)};
+      size = closed_size(trial, rbsp);
+      fits = (m == first) || (size <= limit);
+      repeat (30) @(negedge clk);
+
+      if (!fits) begin
+        restarts_expected.push_back(m);
+        if (run != 0) begin
+          slice_text = {slice_text, ue_string(run)};
+          commits_expected[$] = ue_string(run).len();
+        end
+        slices_expected.push_back(slice_text);
+
+        // Leftovers of the dropped epoch, then the new slice at the same macroblock
+        epoch = epoch + 1'b1;
+        send_field(FieldData, 32'h5, 3);
+        send_field(FieldMbEnd, {13'd0, 3'(epoch - 1'b1), 16'(m + 1)}, 0);
+        send_field(FieldSliceEnd, '0, 0);
+        first = m;
+      end else begin
+        slice_text = {slice_text, mb_text};
+        commits_expected.push_back(mb_text.len());
+        run = (skip[m] && !last) ? run + 1 : 0;
+        m++;
+      end
+    end
+    send_field(FieldSliceEnd, '0, 0);
+    slices_expected.push_back(slice_text);
+
+    while (!done_seen) @(negedge clk);
+    while (ring.rd_ptr != ring_wr_ptr) @(negedge clk);
+    repeat (4) @(negedge clk);
+    for (int i = start; i < stream.size(); i++) au.push_back(stream[i]);
+    split_access_unit(au);
+
+    // Every slice against its expected bytes and the limit
+    expect_value("restarts", restarts_seen.size(), restarts_expected.size());
+    foreach (restarts_expected[i]) begin
+      if (i < restarts_seen.size()) expect_value("restart address", restarts_seen[i], restarts_expected[i]);
+    end
+    expect_value("slices", payloads.size(), slices_expected.size());
+    largest = 0;
+    slice_index = 0;
+    foreach (payloads[k]) begin
+      int size;
+      size = closed_size(slices_expected[k], rbsp);
+      if (payloads[k].size() != rbsp.size()) begin
+        errors++;
+        $display("tb_kul_nal: slice %0d has %0d bytes, expected %0d", k, payloads[k].size(), rbsp.size());
+      end else begin
+        foreach (rbsp[i]) begin
+          if (payloads[k][i] != rbsp[i]) begin
+            errors++;
+            $display("tb_kul_nal: slice %0d byte %0d is %h, expected %h", k, i, payloads[k][i], rbsp[i]);
+            break;
+          end
+        end
+      end
+      if (size > largest) largest = size;
+    end
+    expect_value("emulation", emulation_errors, 0);
+    expect_value("commits", commit_got.size(), commits_expected.size());
+    foreach (commits_expected[i]) begin
+      if (i < commit_got.size()) expect_value("commit bits", commit_got[i], commits_expected[i]);
+    end
+
+    // Slice ends: one per slice, at the ring offset after its last byte
+    expect_value("slice ends", slice_ends_seen.size(), slices_expected.size());
+    begin
+      int at;
+      int k;
+      at = start;
+      k = 0;
+      while (at < stream.size()) begin
+        int next;
+        next = at + 4;
+        while (next < stream.size() && !(next + 3 < stream.size() && stream[next] == 0 &&
+               stream[next+1] == 0 && stream[next+2] == 0 && stream[next+3] == 1)) next++;
+        if (k < slice_ends_seen.size()) expect_value("slice end", slice_ends_seen[k], next % RingSize);
+        k++;
+        at = next;
+      end
+    end
+    expect_value("slice end ahead of the write pointer", ring_ptr_behind, 0);
+    $display("tb_kul_nal: %0d macroblocks, limit %0d, %0d restarts, largest slice %0d bytes",
+             mbs, limit, restarts_seen.size(), largest);
+    pass = (errors == 0) && (restarts_seen.size() != 0);
+    pic.cmd.seq.slice_max_bytes = '0;
+  endtask
+
+  // A stop after a number of macroblocks: the open slice ends after the last committed one,
+  // and with the reader held off the bytes without ring space are dropped
+  task automatic run_stopped(int mbs, int stop_at, bit hold_reader, output bit pass);
+    string slice_text;
+    string mb_text;
+    int run;
+    int start;
+    int start_offset;
+    bit [7:0] au[$];
+    bit [7:0] rbsp[$];
+
+    errors = 0;
+    emulation_errors = 0;
+    commit_got = {};
+    done_seen = 1'b0;
+    @(negedge clk);
+    pic.cmd.frame.idr = 1'b0;
+    pic.p_pic = 1'b1;
+    pic.cmd.seq.rc_enable = 1'b0;
+    pic.num_mbs = 16'(mbs);
+    pic.frame_num = pic.frame_num + 1;
+    if (hold_reader) read_lag = 100;
+    pic_start = 1'b1;
+    start = stream.size();
+    start_offset = int'(ring_wr_ptr);
+    @(negedge clk);
+    pic_start = 1'b0;
+
+    send_field(FieldSliceStart, {7'd0, epoch, 6'd28, 16'd0}, 0);
+    slice_text = slice_head(0, 28);
+    run = 0;
+    for (int m = 0; m < stop_at; m++) begin
+      if ($urandom_range(0, 2) == 0) begin
+        mb_text = "";
+      end else begin
+        mb_text = ue_string(run);
+        for (int b = 0; b < (hold_reader ? $urandom_range(300, 600) : $urandom_range(8, 200)); b++) begin
+          mb_text = {mb_text, ($urandom_range(0, 2) == 0) ? "1" : "0"};
+        end
+      end
+      send_string(mb_text);
+      send_field(FieldMbEnd, {13'd0, epoch, 16'(m)}, 0);
+      slice_text = {slice_text, mb_text};
+      run = (mb_text.len() == 0) ? run + 1 : 0;
+      repeat (30) @(negedge clk);
+    end
+    if (run != 0) slice_text = {slice_text, ue_string(run)};
+
+    // The stop comes in the middle of the next macroblock
+    send_field(FieldData, 32'h0001_2345, 20);
+    stop = 1'b1;
+    epoch = epoch + 1'b1;
+    send_field(FieldData, 32'h0000_0007, 5);
+    send_field(FieldMbEnd, {13'd0, 3'(epoch - 1'b1), 16'(stop_at)}, 0);
+    while (!done_seen) @(negedge clk);
+    @(negedge clk);
+    stop = 1'b0;
+    read_lag = 0;
+    while (ring.rd_ptr != ring_wr_ptr) @(negedge clk);
+    repeat (4) @(negedge clk);
+    for (int i = start; i < stream.size(); i++) au.push_back(stream[i]);
+    expect_value("stopped picture bytes", bytes_done, au.size());
+    expect_value("stopped picture offset", offset_done, start_offset);
+    void'(closed_size(slice_text, rbsp));
+    if (hold_reader) begin
+      // A prefix of the slice, cut where a beat found no space
+      byte raw[4096];
+      byte coded[6144];
+      int coded_size;
+      foreach (rbsp[i]) raw[i] = rbsp[i];
+      coded_size = kul_emulation_prevent(raw, rbsp.size(), coded);
+      if (au.size() >= 4 + coded_size) begin
+        errors++;
+        $display("tb_kul_nal: %0d bytes written with the reader held", au.size());
+      end
+      foreach (au[i]) begin
+        bit [7:0] want;
+        want = (i < 3) ? 8'h00 : (i == 3) ? 8'h01 : coded[i-4];
+        if (au[i] != want) begin
+          errors++;
+          $display("tb_kul_nal: stopped picture byte %0d is %h, expected %h", i, au[i], want);
+          break;
+        end
+      end
+    end else begin
+      split_access_unit(au);
+      expect_value("stopped picture NAL units", payloads.size(), 1);
+      if (payloads.size() == 1) begin
+        expect_value("stopped slice bytes", payloads[0].size(), rbsp.size());
+        foreach (rbsp[i]) begin
+          if (i < payloads[0].size() && payloads[0][i] != rbsp[i]) begin
+            errors++;
+            $display("tb_kul_nal: stopped slice byte %0d is %h, expected %h", i, payloads[0][i], rbsp[i]);
+            break;
+          end
+        end
+      end
+      expect_value("emulation", emulation_errors, 0);
+    end
+    expect_value("stopped picture commits", commit_got.size(), stop_at);
+    pass = (errors == 0);
+  endtask
+
   int failures;
 
   task automatic report(string name, bit pass);
@@ -577,6 +969,9 @@ module tb_kul_nal;
     ring.base = 40'h10_0000;
     ring.size = RingSize;
     dma_rsp = '0;
+    epoch = '0;
+    stop = 1'b0;
+    ring_reset = 1'b0;
     current_left = 0;
     ready_gap = 10;
     read_lag = 0;
@@ -622,6 +1017,21 @@ module tb_kul_nal;
     report("ring_full_and_wrap", pass && full_stalls > 0);
     read_lag = 0;
     ready_gap = 10;
+
+    run_limited(60, 120, 30, pass);
+    report("slice_limit_restart", pass);
+
+    run_limited(80, 200, 70, pass);
+    report("slice_limit_skip_runs", pass);
+
+    run_stopped(30, 12, 1'b0, pass);
+    report("stop_closes_slice", pass);
+
+    run_stopped(30, 20, 1'b1, pass);
+    report("stop_with_full_ring", pass);
+
+    run_limited(40, 150, 30, pass);
+    report("picture_after_stop", pass);
 
     if (failures != 0) $fatal(1, "tb_kul_nal: %0d tests failed", failures);
     $finish;

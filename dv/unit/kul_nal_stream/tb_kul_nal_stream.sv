@@ -2,9 +2,9 @@
 module tb_kul_nal_stream;
   import kul_pkg::*;
 
-  localparam logic [1:0] CtlData = 2'd0;
-  localparam logic [1:0] CtlMark = 2'd2;
-  localparam logic [1:0] CtlFlush = 2'd3;
+  localparam logic [2:0] CtlData = 3'd0;
+  localparam logic [2:0] CtlMark = 3'd2;
+  localparam logic [2:0] CtlFlush = 3'd3;
   localparam int Watchdog = 2_000_000;
 
   logic clk;
@@ -14,7 +14,7 @@ module tb_kul_nal_stream;
   logic in_ready;
   logic [3:0] in_count;
   logic [7:0][7:0] in_bytes;
-  logic [1:0] in_ctl;
+  logic [2:0] in_ctl;
   logic fill_valid;
   logic fill_ready;
   logic [4:0] fill_count;
@@ -169,7 +169,7 @@ module tb_kul_nal_stream;
   endfunction
 
   // Inputs change on the falling edge, so the DUT samples them settled
-  task automatic send_chunk(bytes_t chunk, logic [1:0] ctl);
+  task automatic send_chunk(bytes_t chunk, logic [2:0] ctl);
     in_valid = 1'b1;
     in_ctl   = ctl;
     in_count = 4'(chunk.size());
@@ -180,7 +180,7 @@ module tb_kul_nal_stream;
     while ($urandom_range(3) == 0) @(negedge clk);
   endtask
 
-  task automatic send_control(logic [1:0] ctl);
+  task automatic send_control(logic [2:0] ctl);
     bytes_t none;
     send_chunk(none, ctl);
   endtask
