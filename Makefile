@@ -11,8 +11,10 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
+# Statement reordering is left out because it takes minutes on the unrolled search array
+# of kul_ime_sad and gains nothing measurable in simulation speed
 VBASE := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O2 -j $(NPROC)
+  --x-assign unique --x-initial unique -O2 -fno-reorder -j $(NPROC)
 # The code that runs once at start-up is compiled without optimization
 VFLAGS := $(VBASE) -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0
 # Unit testbenches run for seconds, while optimizing their generated C++ takes many
