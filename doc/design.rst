@@ -55,8 +55,9 @@ never see it. The interlock ignores finish notices of older epochs.
 
 After a restart at macroblock ``n``, issue resumes at ``n`` with ``slice_first = n``. The
 fetch and the reference window accept a token stream that goes back, and fetch again
-what they no longer hold. A restart costs the time of the macroblocks in flight, about
-2,500 cycles. After a stop, issue ends, ``kul_nal`` closes the open slice after the last
+what they no longer hold. A restart costs the time of the macroblocks in flight. At
+176x144 that is 2,500 to 3,200 cycles, taken as the difference between P pictures with
+one restart and without one in the ``slice_640`` and ``slice_700`` cases. After a stop, issue ends, ``kul_nal`` closes the open slice after the last
 committed macroblock and ends the picture, and the record is written once every issued
 AXI transaction has completed.
 
