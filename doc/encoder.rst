@@ -441,7 +441,7 @@ The picture target and QP are::
          otherwise T0
    t_mb = (T * recip) >> 24
    QPpic = the command QP for the first picture of the sequence, otherwise
-           clip3(QP_MIN, QP_MAX, avgQP_prev + clip3(-2, 2, (b_prev - T_prev) >>> s_prev))
+           clip3(QP_MIN, QP_MAX, avgQP_prev + clip3(-2, 4, (b_prev - T_prev) >>> s_prev))
            with s_prev = max(0, bitlen(T_prev) - 4)
 
 where ``b_prev``, ``T_prev`` and ``avgQP_prev`` belong to the previous picture for a P
@@ -452,7 +452,9 @@ the same picture. An IDR picture that follows another IDR picture gets a single
 picture's share, so a run of them, as in the intra-only build, spends the rate rather
 than twice the rate. The shift makes one QP step of the picture a miss of between a
 sixteenth and an eighth of the target, which is fine enough that the fullness settles
-close to half the CPB.
+close to half the CPB. QP may rise by 4 but fall only by 2 from picture to picture,
+because an overspend drains the CPB and must be repaid by later pictures, while an
+underspend is only topped up with filler.
 
 The QP of macroblock ``n`` is ``QPpic`` for ``n < D``. For ``n >= D`` it waits for the
 commit of macroblock ``n - D`` and is::

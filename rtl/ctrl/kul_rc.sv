@@ -125,9 +125,9 @@ module kul_rc
   bitlen_t target_len_q;
   qp_t qp_pic_q;
   qp_t avg_prev_q;
-  logic signed [2:0] adjust_prev_q;
+  logic signed [3:0] adjust_prev_q;
   qp_t avg_idr_q;
-  logic signed [2:0] adjust_idr_q;
+  logic signed [3:0] adjust_idr_q;
   full_t bits_over_q;
   full_t excess_q;
   logic [31:0] filler_q;
@@ -443,12 +443,13 @@ module kul_rc
           RcExcess: begin
             underflow_q <= (full_q < 0);
             excess_q <= full_q + full_t'(frame_bits_q) + full_t'(wrap_q);
-            if (bits_shifted > 2) begin
-              adjust_prev_q <= 3'sd2;
+            // QP rises by up to 4 and falls by up to 2
+            if (bits_shifted > 4) begin
+              adjust_prev_q <= 4'sd4;
             end else if (bits_shifted < -2) begin
-              adjust_prev_q <= -3'sd2;
+              adjust_prev_q <= -4'sd2;
             end else begin
-              adjust_prev_q <= 3'(bits_shifted);
+              adjust_prev_q <= 4'(bits_shifted);
             end
             state_q <= RcLimit;
           end

@@ -224,7 +224,7 @@ module tb_kul_rc;
         longint'(p.cmd.seq.qp_min),
         longint'(p.cmd.seq.qp_max),
         avg_before + clip3(
-          -2, 2, (bits_before - target_before) >>> s_prev)
+          -2, 4, (bits_before - target_before) >>> s_prev)
       ));
       if (fits_int(bits_before) && fits_int(target_before)) begin
         c_model_checks++;
@@ -1031,13 +1031,13 @@ module tb_kul_rc;
         10,
         45,
         m_avg_prev + clip3(
-          -2, 2, (m_bits_prev - m_target_prev) >>> max2(0, bitlen(m_target_prev) - 4))
+          -2, 4, (m_bits_prev - m_target_prev) >>> max2(0, bitlen(m_target_prev) - 4))
       ));
       if (round > 0 && qp_from_p == int'(clip3(
           10,
           45,
           m_avg_idr + clip3(
-            -2, 2, (m_bits_idr - m_target_idr) >>> max2(0, bitlen(m_target_idr) - 4))
+            -2, 4, (m_bits_idr - m_target_idr) >>> max2(0, bitlen(m_target_idr) - 4))
         )))
         fail("IDR and P histories give the same QP, the case cannot tell them apart");
     end
