@@ -44,6 +44,7 @@ module kul_enc_top
   logic [31:0] slice_end_ptr;
   logic src_stall;
   logic ring_stall;
+  logic win_stall;
   logic abort;
   logic resume;
   logic halted;
@@ -164,7 +165,7 @@ module kul_enc_top
     .slice_end_ptr_i(slice_end_ptr),
     .src_stall_i    (src_stall),
     .ring_stall_i   (ring_stall),
-    .win_stall_i    (1'b0),
+    .win_stall_i    (win_stall),
     .ring_reset_o (ring_reset),
     .irq_o        (irq_o)
   );
@@ -319,7 +320,8 @@ module kul_enc_top
     .search_req_i(search_win_req),
     .search_rsp_o(search_win_rsp),
     .refine_req_i(refine_win_req),
-    .refine_rsp_o(refine_win_rsp)
+    .refine_rsp_o(refine_win_rsp),
+    .win_stall_o (win_stall)
   );
 
   kul_fme #(
