@@ -449,6 +449,7 @@ module kul_enc_top
     .in_rec_i      (dbf_rec),
     .in_beat_i     (dbf_beat),
     .stop_i        (stopped),
+    .epoch_i       (epoch),
     .commit_valid_i(commit_valid),
     .commit_i      (commit),
     .dma_req_o     (rec_dma_req),
