@@ -99,7 +99,7 @@ Each figure names the make target that measured it, on the fixed seeds of the te
 | Average cycles per macroblock, 1280x720 P pictures, full search, 200-cycle read latency | at most 370 | 331.2 (`p720_fixed_qp`, two P pictures, fixed QP 26) | `make test` |
 | Average cycles per macroblock, 176x144 P pictures with rate control | | 368.2 (`rc_1mbps`), 370.7 (`static_1mbps`), 439.2 (`rc_20mbps`, filler included) | `make test` |
 | Integer search, cycles per macroblock | 330 | 321 | `make unit U=kul_ime` |
-| Refinement, cycles per macroblock (16x16 to 8x8) | 330 | 243 to 318 | `make unit U=kul_fme` |
+| Refinement, cycles per macroblock (16x16 to 8x8) | 330 | 242 to 317 | `make unit U=kul_fme` |
 | Reconstruction, cycles per macroblock (worst) | 330 | 254 | `make unit U=kul_rec` |
 | Intra estimation, cycles per macroblock | 330 | 236 to 246 | `make unit U=kul_ipe` |
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` |
@@ -165,7 +165,7 @@ All eight units have changed since, and the figures have not been repeated.
 - The unit testbenches were written by the units' designers with expected values from
   the reference model over DPI-C or from the standard, except those of `kul_regs` and
   `kul_fifo`. The top-level cases and the model were written without the RTL.
-- `kul_dbf_core.sv` and `kul_fme.sv` are past the 600-line split guide.
+- `kul_dbf_core.sv` is past the 600-line split guide.
 - With `KUL_STAGES=1` the stage monitor's picture numbers run one ahead of the model's
   traces after an error or an abort, so it cannot be used on `axi_error` or `abort_mid`.
 - `make ci` takes about 60 minutes on an 8-core machine (290 CPU-minutes), against the
