@@ -854,10 +854,11 @@ module tb_enc_top;
   endtask
 
   // Abort while the ring is full and software does not read it
-  task automatic abort_on_ring_full();
-    logic [31:0] write_ptr;
+  // Waits until RING_WR_PTR has not moved for a while with the ring unread, which the
+  // watchdog would otherwise count as a hang
+  task automatic wait_ring_stalled(output logic [31:0] write_ptr,
+                                   output longint unsigned free_bytes);
     logic [31:0] last_ptr = '1;
-    longint unsigned free_bytes = 0;
     longint unsigned stable_since = cycle;
     do begin
       repeat (200) @(posedge clk);
@@ -865,11 +866,18 @@ module tb_enc_top;
       free_bytes = (ring_read + longint'(cfg.ring_size) - longint'(write_ptr) - 1) % cfg.ring_size;
       if (write_ptr != last_ptr) stable_since = cycle;
       last_ptr = write_ptr;
-    end while ((free_bytes >= 16 || cycle - stable_since < 2000) &&
-               cycle < push_cycle[cfg.abort_picture] + 4 * AbortRecordBound * longint'(num_mbs));
-    if (free_bytes >= 16)
-      fail($sformatf("ring not full before the abort, %0d bytes free", free_bytes));
-    $fdisplay(log_fd, "ring full at cycle %0d, write pointer %0d, %0d bytes free", cycle,
+      progress_cycle = cycle;
+    end while ((free_bytes >= 16 || cycle - stable_since < 2000) && cycle - stable_since < 20_000);
+  endtask
+
+  task automatic abort_on_ring_full();
+    logic [31:0] write_ptr;
+    longint unsigned free_bytes;
+    wait_ring_stalled(write_ptr, free_bytes);
+    if (free_bytes >= 16) begin
+      fail($sformatf("ring writes stopped with %0d bytes free before the abort", free_bytes));
+    end
+    $fdisplay(log_fd, "ring stalled at cycle %0d, write pointer %0d, %0d bytes free", cycle,
               write_ptr, free_bytes);
     clear_irq_before_abort();
     send_abort(0);
@@ -1044,14 +1052,13 @@ module tb_enc_top;
     logic [31:0] write_ptr;
     longint unsigned free_bytes;
     ring_hold = 1'b1;
-    do begin
-      repeat (100) @(posedge clk);
-      read_reg(RegRingWrPtr, write_ptr);
-      free_bytes = (ring_read + longint'(cfg.ring_size) - longint'(write_ptr) - 1) % cfg.ring_size;
-    end while (free_bytes >= 16 &&
-               cycle < push_cycle[StallRingPicture] + 200 * longint'(num_mbs) * 40);
-    if (free_bytes >= 16) fail("ring never filled in the ring stall picture");
+    wait_ring_stalled(write_ptr, free_bytes);
+    if (free_bytes >= 16) begin
+      fail($sformatf("ring writes stopped with %0d bytes free in the ring stall picture", free_bytes
+           ));
+    end
     repeat (cfg.stall_ring) @(posedge clk);
+    progress_cycle = cycle;
     ring_hold = 1'b0;
     ring_stall_expected = cycle - ring_write_cycle;
     drain_ring();
