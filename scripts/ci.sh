@@ -29,9 +29,9 @@ list=$build/$mode.list
   echo "top"
   echo "elab"
   grep -E '^(known )?unit ' dv/tests/tests.list
-  cases | grep -E 'p720|p1080|rc_|_1mbps'
+  cases | grep -E 'p720|1080|rc_|_1mbps'
   scripts/formal.sh --list | sed 's/^/formal /'
-  cases | grep -v -E 'p720|p1080|rc_|_1mbps'
+  cases | grep -v -E 'p720|1080|rc_|_1mbps'
   grep -E '^(known )?model ' dv/tests/tests.list
   echo "lint"
   tail -n +2 dv/mutants/table.tsv | while IFS=$'\t' read -r id unit rest; do
