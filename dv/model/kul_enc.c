@@ -174,6 +174,7 @@ typedef struct {
   long long idr_target;
   int idr_avg_qp;
   int seq_start;
+  int prev_was_idr;
   // Current slice
   kul_bits_t slice;
   int slice_first;
@@ -344,7 +345,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     }
     long long t0 = run->fb_q + ((run->fullness - (cfg->cpb_size >> 1)) >> 2);
     if (t0 < (run->fb_q >> 2)) t0 = run->fb_q >> 2;
-    target = idr ? t0 << 1 : t0;
+    target = idr && (run->seq_start || !run->prev_was_idr) ? t0 << 1 : t0;
     t_mb = (target * run->recip) >> 24;
 
     // An IDR picture inside the sequence starts from the last IDR picture's outcome
@@ -539,6 +540,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
   *underflow_out = underflow;
 
   run->seq_start = 0;
+  run->prev_was_idr = idr;
   run->frame_num = (run->frame_num + 1) & 15;
   run->pics_since_idr++;
   if (idr) run->idr_pic_id = (run->idr_pic_id + 1) & 0xffff;
