@@ -137,12 +137,9 @@ All eight units have changed since, and the figures have not been repeated.
   yet close a slice at a stop, so a stop still waits for ring space.
 - In the intra-only build an abort ends the open output packet (unit `kul_nal_stream`),
   but `kul_nal` ignores the stop, so the stopped picture does not end.
-- `p720_perf` (720p with rate control at 100 Mbit/s) stops in its first P picture on the
-  assertion `row_in_strip` of `kul_refwin_port`: the refine stage reads a window row
-  outside the locked strips. That picture had also run for about 16 million cycles by
-  then, far beyond its budget. The same assertion stops `abort_mid` (an abort while the
-  fetch waits for source rows, 176x144) in the stopped picture, where the read row is far
-  outside any strip. The cause is not found. Both cases stay in the list as known issues.
+- `p720_perf` (720p with rate control at 100 Mbit/s) stops about 100 cycles after reset
+  on the assertion `count_bound` of `kul_nal_size`, before its first picture, so it stays
+  a known case.
 - `intra_abort` fails because the stopped picture of the intra-only build does not end.
 - A write to RING_BASE or RING_SIZE resets the read pointer but not the encoder's write
   pointer. `kul_regs` gives the pulse (`ring_reset_o`), and `kul_nal` does not take it yet.
