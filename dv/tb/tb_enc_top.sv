@@ -28,8 +28,9 @@ module tb_enc_top;
   localparam int AbortOnRingFull = 1;
   localparam int AbortOnRestart = 2;
 
-  // Cycles from the start of an APB write to the cycle it completes
-  localparam longint unsigned ApbWriteLead = 2;
+  // Cycles from the start of an APB write to the cycle it completes, as the restart monitor
+  // counts them
+  localparam longint unsigned ApbWriteLead = 3;
 
   // Register map
   localparam logic [11:0] RegId = 12'h000;
