@@ -66,6 +66,7 @@ static int read_case(const char *path, case_t *c) {
     else if (!strcmp(key, "rate_target")) c->rate_target = value;
     else if (!strcmp(key, "error_picture")) c->error_picture = value;
     else if (!strcmp(key, "abort_picture")) c->error_picture = value;
+    else if (!strcmp(key, "stream_error_picture")) c->error_picture = value;
     else if (!strcmp(key, "slice_max")) c->slice_max = value;
     else if (!strcmp(key, "intra_only")) c->intra_only = value;
   }
