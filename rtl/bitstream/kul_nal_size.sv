@@ -25,7 +25,8 @@ module kul_nal_size
   localparam logic [1:0] KindData = 2'd0;
   localparam logic [1:0] KindStart = 2'd1;
   localparam logic [1:0] KindCheck = 2'd2;
-  localparam int unsigned AccWidth = 64;
+  // Parameter-set items reach 63 bits, as in the packer
+  localparam int unsigned AccWidth = 96;
   localparam int unsigned TailWidth = 40;
 
   typedef struct packed {
