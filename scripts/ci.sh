@@ -20,6 +20,9 @@ select='^(known )?case '
 cases() {
   grep -E "$select" dv/tests/tests.list | sed 's/^regress //'
 }
+models() {
+  grep -E "${select/case/model}" dv/tests/tests.list | sed 's/^regress //'
+}
 
 # Longest jobs first, so that the pool finishes together. The unit testbenches go ahead
 # of the cases, which wait for the top-level build and would hold a job slot idle on a
@@ -32,7 +35,7 @@ list=$build/$mode.list
   cases | grep -E 'p720|1080|rc_|_1mbps'
   scripts/formal.sh --list | sed 's/^/formal /'
   cases | grep -v -E 'p720|1080|rc_|_1mbps'
-  grep -E '^(known )?model ' dv/tests/tests.list
+  models
   echo "lint"
   tail -n +2 dv/mutants/table.tsv | while IFS=$'\t' read -r id unit rest; do
     grep -qx "$unit" dv/mutants/units.txt && echo "mutant $id"

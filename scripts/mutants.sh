@@ -102,7 +102,7 @@ PY
 )
   if [ "$at" = 0 ]; then
     echo "TEST mutant_$id FAIL (line $file:$line not found)" > "$result"
-  elif (cd "$copy" && timeout 1800 make unit U="${test#unit }" BUILD=build NPROC=1 > "$out/$id.log" 2>&1); then
+  elif (cd "$copy" && timeout 1800 make unit U="${test#unit }" BUILD=build NPROC=1 ARGS=+stop_on_fail > "$out/$id.log" 2>&1); then
     # A survivor proved equivalent or waived is reported with its proof or reason and
     # counts as neither pass nor fail
     local reason proof

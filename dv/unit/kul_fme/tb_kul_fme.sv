@@ -111,6 +111,16 @@ module tb_kul_fme;
     end
   end
 
+  // Planted-fault runs stop at the first mismatch, so a killed fault costs a few seconds
+  bit stop_on_fail;
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+  always @(posedge clk) begin
+    if (stop_on_fail && errors != 0) begin
+      $display("TEST stop_on_fail FAIL (first mismatch)");
+      $fatal(1, "stopped at the first mismatch");
+    end
+  end
+
   function automatic int clampi(int lo, int hi, int v);
     return (v < lo) ? lo : (v > hi) ? hi : v;
   endfunction

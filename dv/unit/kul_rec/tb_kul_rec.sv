@@ -149,6 +149,21 @@ module tb_kul_rec;
     $fatal(1, "tb_kul_rec: watchdog after %0d cycles", cycles);
   end
 
+  // Planted-fault runs stop at the first mismatch, so a killed fault costs a few seconds
+  initial begin
+    if ($test$plusargs("stop_on_fail")) begin
+      forever begin
+        @(posedge clk);
+        if (xform_errors != 0 || u_tb_xform.errors != 0 || u_tb_mb_wide.errors != 0 ||
+            u_tb_mb_narrow.errors != 0 || u_tb_mb_low_qp.errors != 0 ||
+            u_tb_mb_forced.errors != 0) begin
+          $display("TEST stop_on_fail FAIL (first mismatch)");
+          $fatal(1, "tb_kul_rec: stopped at the first mismatch");
+        end
+      end
+    end
+  end
+
   initial begin
     int total;
     int expected[Runs];
