@@ -84,6 +84,13 @@ is a failure. Entries marked ``known`` stand in the known-issues list of the REA
 run and are reported, and are not counted. Testbench builds go through ``ccache`` when it
 is installed, which the many mutant copies share.
 
+Cases marked ``regress`` in the test list repeat a measurement that CI already makes, on
+more rate settings or longer runs. They run in ``make regress``, which adds them to the
+same pool and is run before every release. A case of the known-issues list is stopped
+after 15 minutes in CI, any other case after 40 minutes. A planted-fault run passes
+``+stop_on_fail`` to its unit testbench, and the ``kul_rec`` and ``kul_fme`` testbenches
+then end at their first mismatch.
+
 Mutants
 -------
 
