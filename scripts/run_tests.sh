@@ -98,7 +98,7 @@ run_entry() {
     model)
       wait_for_top
       make --no-print-directory model BUILD="$make_build" > "$result.raw" 2>&1 &&
-        dv/model/selfcheck.sh "$make_build" "$argument" >> "$result.raw" 2>        dv/model/selfcheck.sh "$make_build" >> "$result.raw" 2>&11
+        dv/model/selfcheck.sh "$make_build" "$argument" >> "$result.raw" 2>&1
       grep -E '^TEST ' "$result.raw" > "$result"
       grep -q '^TEST ' "$result" || echo "TEST model_$argument FAIL" >> "$result"
       ;;
