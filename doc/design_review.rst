@@ -32,10 +32,11 @@ First review
 7    Medium    At 200 cycles of read latency, 16 reads in flight and one       32 read bursts in flight, 64-byte source pieces, three strips   unit ``kul_dma``, ``p720_perf``
                strip of lookahead could not keep up.                           of window lookahead.
 8    Medium    About 298 slices a 720p picture, each ended by a restart,       New slices start at issue from the committed size at lag D,     unit ``kul_mb_ctrl`` (early close),
-               cost about 107 cycles a macroblock.                             with the restart as the fallback.                               restart open (``slice_*``)
-9    Medium    An abort with the next P picture queued predicted from a        Abort and AXI errors drop macroblocks by epoch, complete the    ``axi_error``, ``abort_mid``, unit
-               half-written reference, and an abort hung on a full ring or     issued transactions, write a record and require IDR next.       ``kul_mb_ctrl`` (the drop by epoch
-               a stuck row count.                                                                                                              is off at the top level)
+               cost about 107 cycles a macroblock.                             with the restart as the fallback.                               ``slice_*``, unit ``kul_nal``
+9    Medium    An abort with the next P picture queued predicted from a        Abort and AXI errors drop macroblocks by epoch, complete the    ``axi_error``, ``abort_mid``,
+               half-written reference, and an abort hung on a full ring or     issued transactions, write a record and require IDR next.       ``abort_ring_full``,
+               a stuck row count.                                                                                                              ``abort_rows_zero``,
+                                                                                                                                               ``abort_restart``, unit ``kul_nal``
 10   Medium    Truncating the frame period's bits lost 10 bits a second at     The remainder accumulates from picture to picture.              ``static_1mbps``, unit
                1 Mbit/s and overflowed the real buffer after 24 pictures.                                                                      ``kul_rc``
 11   Low       720p pictures take minutes in simulation.                       The per-landing run has one I and two P 720p pictures, and      CI run time
@@ -64,8 +65,10 @@ Second review
                than the CPB holds even at QP 51, and QP is the only control.   reserve on every macroblock is forced to P_Skip or a zero       unit ``kul_rc``, unit ``kul_rec``
                                                                                Intra16x16. An IDR with a CPB too small for a forced picture
                                                                                is refused.
-16   Medium    A slice closed at the size limit dropped a pending              The pending run is part of the checkpointed slice state and     open (exact check not built)
+16   Medium    A slice closed at the size limit dropped a pending              The pending run is part of the checkpointed slice state and     ``slice_skip_runs``, unit ``kul_nal``
                mb_skip_run, or wrote it without counting its bits.             its code is counted in every size check.
 17   Medium    An abort in the intra-only build left both streams in the       The open output packet ends with ``tlast``, the line buffer     unit ``kul_stream_in``, unit
-               middle of a packet and kept stale input lines.                  is dropped, and input is discarded up to the next ``tuser``.    ``kul_nal_stream``, ``intra_abort``
+               middle of a packet and kept stale input lines.                  is dropped, and input is discarded up to the next ``tuser``.    ``kul_nal_stream``, ``intra_abort``,
+                                                                                                                                               ``intra_abort_row_end``,
+                                                                                                                                               ``intra_abort_mid_row``
 ===  ========  ==============================================================  ==============================================================  ================================

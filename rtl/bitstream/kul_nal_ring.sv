@@ -103,6 +103,7 @@ module kul_nal_ring
   logic push;
   logic close;
   logic flush_close;
+  logic stall_close;
   logic cmd_push;
   logic [31:0] next_beat_offset;
   logic slice_mark;
@@ -156,7 +157,11 @@ module kul_nal_ring
 
   // A command closes at eight beats, at the ring end and at a flush
   assign close = push && (is_flush || open_beats_q == 8'(MaxBurst - 1) || next_beat_offset == '0);
-  assign cmd_push = close || (take && flush_close);
+
+  // A full ring also closes the open command, because its beats would otherwise wait for
+  // the next beat and the write pointer would stop short of the bytes already taken
+  assign stall_close = stall_o && open_q && !stop_i && !drop_q && cmd_in_ready;
+  assign cmd_push = close || (take && flush_close) || stall_close;
 
   always_comb begin
     logic [31:0][7:0] merged;
@@ -172,9 +177,14 @@ module kul_nal_ring
     beat_in.data = merged[15:0];
     beat_in.strb = merged_strobe[15:0];
     cmd_in.addr = ring_i.base + (open_q ? addr_t'(open_offset_q) : addr_t'(beat_offset_q));
-    cmd_in.len = flush_close ? open_beats_q - 8'd1 : open_q ? open_beats_q : 8'd0;
-    cmd_in.track.end_ptr = is_flush ? pos_q : next_beat_offset;
-    cmd_in.track.end_count = is_flush ? stream_q : stream_q - 32'(lane) + 32'd16;
+    cmd_in.len = (flush_close || stall_close) ? open_beats_q - 8'd1 : open_q ? open_beats_q : 8'd0;
+    if (stall_close) begin
+      cmd_in.track.end_ptr = beat_offset_q;
+      cmd_in.track.end_count = stream_q - 32'(lane);
+    end else begin
+      cmd_in.track.end_ptr = is_flush ? pos_q : next_beat_offset;
+      cmd_in.track.end_count = is_flush ? stream_q : stream_q - 32'(lane) + 32'd16;
+    end
   end
 
   // Window and pointers
@@ -247,7 +257,7 @@ module kul_nal_ring
           open_beats_q <= open_q ? open_beats_q + 8'd1 : 8'd1;
         end
       end
-      if (take && flush_close) begin
+      if ((take && flush_close) || stall_close) begin
         open_q <= 1'b0;
         open_beats_q <= '0;
       end
