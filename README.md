@@ -50,19 +50,32 @@ for the testbench builds when it is installed.
 
 The test command is `make ci`. It runs the work of `make lint`, `make elab`, `make test`,
 `make formal` and the mutants of the units whose own tests pass as one pool of `nproc`
-jobs, and ends with a line `N passed, N failed`. Single targets:
+jobs, prints each entry's wall and CPU seconds, and ends with a line
+`N passed, N failed`. Single targets:
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads each build and checks for latches, loops and driver faults |
-| `make test` | Every test of `dv/tests/tests.list`, in parallel |
+| `make test` | Every test of `dv/tests/tests.list` not marked `regress`, in parallel |
+| `make regress` | `make ci` and the cases marked `regress` in the test list, before a release |
 | `make unit U=kul_dma` | One unit testbench |
 | `make top`, `make top_intra` | The testbench binaries of the two builds |
 | `make model` | The reference model's command-line encoder |
 | `make formal` | The SymbiYosys proofs |
 | `make mutants` | The planted-fault table on copies of the RTL |
-| `make synth` | Synthesis and timing on ASAP7 |
+| `make synth` | Synthesis and timing on ASAP7 (`make synth U=<unit>` for one unit) |
+
+`make ci` is the run of every landing, and it covers every target of the requirements with
+at least one measurement. Cases that repeat a CI measurement on further rates, longer runs
+or larger pictures are marked `regress` in `dv/tests/tests.list` and run in `make regress`,
+which is the same pool with those cases added. In CI a case of the known-issues list is
+stopped after 15 minutes and any other case after 40.
+
+| Run | Top-level cases with a stated target |
+| --- | --- |
+| `make ci` | `p720_fixed_qp` (cycles per macroblock at 1280x720), `rc_1mbps` (rate window), `intra_rc_low` and `intra_rc_high` (intra-only latency), and every other case not marked `regress` |
+| `make regress` | All of the above, and `p720_perf`, `p720_pan_limits`, `p720_1mbps`, `hd_1080`, `static_1mbps`, `rc_20mbps`, `rc_100mbps`, `rc_61440_pan`, `rc_61440_cut`, `rc_306048_pan`, `intra_rc_733k`, `intra_rc_122k`, the known cases `rc_306048_cut`, `rc_3072_pan` and `rc_3072_cut`, and the 60-picture 1920x1080 model run (`model hd`) |
 
 ## Features
 
@@ -70,7 +83,7 @@ These work and are tested at the top level against the reference model and ffmpe
 decoder (see "Measured results" for the runs):
 
 - I (IDR) and P pictures, 16 to 4096 by 16 to 2304 pixels, with cropping of sizes that
-  are not multiples of 16
+  are not multiples of 16 (1920x1080 is coded as 1088 rows)
 - Full integer search over -64..+63 by -32..+31 with 32 candidates a cycle, partitions
   16x16, 16x8, 8x16 and 8x8, half- and quarter-sample refinement with SATD costs, the
   P_Skip candidate and the P_Skip conversion against final neighbours
@@ -80,24 +93,40 @@ decoder (see "Measured results" for the runs):
 - The deblocking filter with its offsets, or disabled
 - CAVLC with the High-profile level escapes, Exp-Golomb macroblock syntax, SPS, PPS,
   slice headers, emulation prevention and the Annex B byte stream into a ring buffer
-- Rate control with the CPB model, buffering-period and picture-timing SEI, filler at
-  sixteen bytes a cycle, and the underflow guard, which forces the cheapest coding of the
-  rest of a picture once its bit reserve is reached, with IDR commands refused when the
-  CPB is too small for a forced picture
-- APB registers with the command and done queues, interrupts and the ring pointers
+- The slice size limit (SLICE_MAX): new slices start at issue from the committed size,
+  and `kul_nal` checks the exact size of every macroblock, pending `mb_skip_run`
+  included, ends the slice at the last checkpoint and codes the macroblock again as the
+  first of a new slice
+- Rate control with the CPB model, which carries across the IDR pictures of a sequence,
+  buffering-period and picture-timing SEI, filler at sixteen bytes a cycle, and the
+  underflow guard, which forces the cheapest coding of the rest of a picture once its bit
+  reserve is reached, with a header allowance that bounds every slice limit and IDR
+  commands refused when the CPB is too small for a forced picture
+- Abort and AXI error: macroblocks in flight are dropped by epoch, the open slice is
+  closed after the last committed macroblock, and the record is written once the issued
+  transactions are done, without waiting for ring space or source rows
+- APB registers with the command and done queues, interrupts, the ring pointers (a
+  RING_BASE or RING_SIZE write resets both), the SLICE_DONE interrupt with SLICE_END_PTR
+  and SLICE_COUNT, the ring-level interrupt with RING_THRESHOLD, and stall counters for
+  source rows, ring space and the reference window
 - An AXI4 master with 32 read and 8 write bursts in flight, and the source row count with
   its picture tag
-- The intra-only build, with row slices, the stream input with its two-row line buffer
-  and the stream output with `tlast` on every NAL unit
+- The intra-only build, with row slices, the stream input with its two-row line buffer,
+  the stream output with `tlast` on every NAL unit, and an abort that ends the open
+  output packet and the stopped picture
 
 ## Measured results
 
 Each figure names the make target that measured it, on the fixed seeds of the test list.
+Targets are those of the requirements.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Average cycles per macroblock, 1280x720 P pictures, full search, 200-cycle read latency | at most 370 | 331.2 (`p720_fixed_qp`, two P pictures, fixed QP 26) | `make test` |
-| Average cycles per macroblock, 176x144 P pictures with rate control | | 368.2 (`rc_1mbps`), 370.7 (`static_1mbps`), 439.2 (`rc_20mbps`, filler included) | `make test` |
+| Cycles per macroblock, 1280x720 P pictures, full search, 200-cycle read latency, worst picture and average | at most 370 | 331.2 and 331.2 (`p720_fixed_qp`, fixed QP 26) | `make test` |
+| The same, further 720p cases | at most 370 | 337.6 and 337.5 (`p720_perf`, 100 Mbit/s); 332.0 and 332.0 (`p720_pan_limits`, vectors at the search limits, backpressure on every AXI channel); 332.0 and 332.0 (`p720_1mbps`, 1 Mbit/s, backpressure) | `make regress` |
+| Cycles per macroblock, 1920x1080 P picture | | 328.1 (`hd_1080`) | `make regress` |
+| Average cycles per macroblock, 176x144 P pictures with rate control | | 368.4 (`rc_1mbps`) | `make test` |
+| The same, further rates | | 370.9 (`static_1mbps`), 439.3 (`rc_20mbps`, filler included), 367.7 (`rc_61440_pan`), 368.4 (`rc_306048_pan`) | `make regress` |
 | Integer search, cycles per macroblock | 330 | 321 | `make unit U=kul_ime` |
 | Refinement, cycles per macroblock (16x16 to 8x8) | 330 | 242 to 317 | `make unit U=kul_fme` |
 | Reconstruction, cycles per macroblock (worst) | 330 | 254 | `make unit U=kul_rec` |
@@ -105,67 +134,110 @@ Each figure names the make target that measured it, on the fixed seeds of the te
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` |
-| CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.88% and -0.17% (`rc_1mbps`), 0.00% and 0.00% (`static_1mbps`); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`); 100 Mbit/s: 0.00% and 0.00% (`rc_100mbps`) | `make test` |
-| Intra-only build, worst cycles from a row's last input beat to its slice's last byte, 176x144 | at most two row times (8,690) | 5,463 (`intra_rc_low`), 5,376 (`intra_rc_high`) | `make test` |
+| CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.54% and +0.10% (`rc_1mbps`) | `make test` |
+| The same, further rates | within 3% | 1 Mbit/s: 0.00% and 0.00% (`static_1mbps`); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`); 100 Mbit/s: 0.00% and 0.00% (`rc_100mbps`); the 4Kp30 bits a macroblock of 20 Mbit/s (61,440 bit/s): 0.00% and 0.00% (`rc_61440_pan`, `rc_61440_cut`); of 100 Mbit/s (306,048 bit/s): +1.89% and +1.20% (`rc_306048_pan`), +4.55% and -2.75% (`rc_306048_cut`, missed); of 1 Mbit/s (3,072 bit/s): +133.85% and +95.31% (`rc_3072_pan` and `rc_3072_cut`, missed) | `make regress` |
+| Intra-only build, CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 733,312 bit/s (240 Mbit/s at 3840x2160): +1.95% and +0.69% (`intra_rc_733k`); 122,880 bit/s: +0.63% and -0.44% (`intra_rc_122k`) | `make regress` |
+| Intra-only build, worst cycles from a row's last input beat to its slice's last byte, 176x144 | at most two row times (8,690) | 5,545 (`intra_rc_low`), 5,290 (`intra_rc_high`) | `make test` |
+| Intra-only build, the same over 60 pictures | at most 8,690 | 5,689 (`intra_rc_733k`), 4,540 (`intra_rc_122k`) | `make regress` |
+| Slice restart cost, 176x144, SLICE_MAX 640 and 700 | | about 2,500 to 3,200 cycles, from the difference between P pictures with and without a restart | `make test` (`slice_640`, `slice_700`) |
 
-Post-synthesis worst setup slack at the slow corner, 2604 ps clock, ideal clock and no
-wire load, measured by `make synth U=<unit>` (the flow's synthesis and OpenSTA) on earlier
-RTL of these units:
+The figures of `make regress` are from single runs of those cases with
+`scripts/run_case.sh` on commit d98b007, not from one whole `make regress` run. Later
+commits changed the ring writer's behaviour at a full ring and the intra-only build's
+slice end, which those cases do not reach (their rings are never full) or do not use.
 
-| Unit | Cells | Worst slack (ps) |
-| --- | --- | --- |
-| kul_regs | 13,702 | +194 |
-| kul_mb_ctrl | 3,714 | +1012 |
-| kul_rc | 13,565 | +605 |
-| kul_dma | 38,417 | +1406 |
-| kul_fetch | 16,605 | +381 |
-| kul_refwin | 55,069 | +525 |
-| kul_ec | 25,082 | +780 |
-| kul_dbf | 64,518 | +166 |
+### Synthesis
 
-All eight units have changed since, and the figures have not been repeated.
+Each block was synthesized on its own at the shipped configuration (4096 pixels wide,
+`max_width_mbs` 256, `win_slots` 20) with the flow's synthesis and timed by OpenSTA at the
+slow corner with the 2604 ps clock, an ideal clock and no wire load. Port delays take 30%
+of the period, so a path from an input port to an output port has 1042 ps. The RAM
+wrappers map every array of more than 4096 bits to the platform's macros. Yosys leaves
+some nets with a few hundred loads unbuffered, which placement buffers, so the timing run
+also reports the worst slack after the resizer's pre-placement buffering, the better
+guide to the layout. Every row was measured by `make synth U=<block>` at the commit
+given; `syn/README.rst` has the memories one by one.
+
+| Block | Cells | Area (um^2) | RAM macros | Worst slack (ps) | After buffering (ps) | Worst path, start to end | Commit |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `kul_regs` | 14,599 | 2,076 | none | +101 | +77 | `apb_req_i[4]` to `apb_rsp_o[0]` | 2b28102 |
+| `kul_mb_ctrl` | 11,262 | 1,531 | none | +1015 | +952 | `avg_qp_i[0]` to `done_o[0]` | 2b28102 |
+| `kul_rc` | 21,757 | 2,974 | none | +618 | +488 | `commit_i[0]` to `u_mb.cum_bits_q[223]` | 2b28102 |
+| `kul_dma` | 38,139 | 5,210 | none | +1383 | +1337 | `axi_rsp_i[131]` to a read-tracking FIFO count | 2b28102 |
+| `kul_fetch` | 16,406 | 3,136 | 4 fakeregfile_128x64 | +527 | +499 | `pic_i[430]` to `dma_req_o[1]` | 2b28102 |
+| `kul_refwin` | 54,807 | 34,768 | 80 fakeram7_128x64 | +508 | +369 | `pic_i[65]` to `strip_q[254]` | 02b5d86 |
+| `kul_ipe` | 105,577 | 13,591 | none | +217 | +189 | `in_token_i[11]` to `mb_up_left_q` | 2b28102 |
+| `kul_ec` | 24,840 | 3,713 | 2 fakeregfile_128x64 | +859 | +863 | `blk_i[210]` to `luma_tc_q[28]` | 2b28102 |
+| `kul_nal` | 31,609 | 3,970 | none | -492 | -608 | `ring_i[35]` to `in_ready_o` | 2b28102 |
+| `kul_dbf` | 64,704 | 17,481 | 30 fakeregfile_128x64, 2 fakeregfile_64x64 | +230 | +203 | `in_rec_i[512]` to `in_ready_o` | 2b28102 |
+| `kul_nal_stream` | 8,462 | 951 | none | +592 | +457 | `fill_valid_i` to `fill_ready_o` | 2b28102 |
+| `kul_stream_in` | 33,431 | 57,236 | 192 fakeregfile_128x64 | -6132 | +1014 | one column bit to the read address of all 192 line-buffer macros | 02b5d86 |
+| `kul_stream_pass` | 2,729 | 1,059 | 3 fakeregfile_64x64 | +1395 | +1349 | `out_ready_i` to its beat buffer | 02b5d86 |
+
+The register block was measured again after its last change at +380.8 ps (c4f6054), and
+`kul_fetch` at +363.8 ps. `kul_ime`, `kul_fme` and `kul_rec` have no figures, because
+their synthesis needed more memory than the machine had free (the best runs reached
+technology mapping after 14 to 24 minutes at up to 9.7 GB). The whole frame encoder did
+not finish synthesis either, and the intra-only build finished synthesis (619,547 cells,
+135,702 um^2, 206 fakeregfile_128x64 and 7 fakeregfile_64x64) but not its timing run. The
+frame encoder is therefore given unit by unit. Counted from the elaborated design, it
+holds 152 macros (80 fakeram7_128x64, 52 fakeregfile_128x64, 12 fakeregfile_32x46 and 8
+fakeregfile_64x64).
+
+The reference window and the line buffers are the large memories. The window has
+`win_slots` slots in each of its two ports and does not depend on the picture width:
+547,840 bits in 80 fakeram7_128x64 at `win_slots` 20. The line buffers scale with
+`max_width_mbs`: at 256 they hold 343,552 bits in 44 fakeregfile_128x64 in the frame
+encoder, and 1,679,616 bits in 206 fakeregfile_128x64 in the intra-only build, where the
+stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
 
 ## Known issues
 
-- The slice size limit is only partly built. `kul_mb_ctrl` starts a new slice at issue by
-  the early-close rule, but the exact size check of every macroblock and the slice
-  restart in `kul_nal` are not built, so a slice can exceed SLICE_MAX. The six `slice_*`
-  cases fail on that and stay in the list as known issues.
-- An abort or AXI error still codes the stopped picture to its end. Dropping the
-  macroblocks in flight by epoch is built in `kul_mb_ctrl` (unit tests) and `kul_dbf`
-  (unit `kul_dbf_stop`), but it is switched off in `kul_enc_top` because `kul_nal` cannot
-  yet close a slice at a stop, so a stop still waits for ring space.
-- In the intra-only build an abort ends the open output packet (unit `kul_nal_stream`),
-  but `kul_nal` ignores the stop, so the stopped picture does not end.
-- `p720_perf` (720p with rate control at 100 Mbit/s) stops about 100 cycles after reset
-  on the assertion `count_bound` of `kul_nal_size`, before its first picture, so it stays
-  a known case.
-- `intra_abort` fails because the stopped picture of the intra-only build does not end.
-- A write to RING_BASE or RING_SIZE resets the read pointer but not the encoder's write
-  pointer. `kul_regs` gives the pulse (`ring_reset_o`), and `kul_nal` does not take it yet.
-- Parameter sets and SEI are written four bytes a cycle.
-- The underflow guard allows 1024 bits for every header of a picture. With a small
-  SLICE_MAX a picture has many slice headers, and the allowance is then not a bound.
-- In the intra-only build every command is an IDR command, and every IDR restarts the
-  rate control's sequence state, so the CPB model does not carry from picture to picture.
-- `kul_rec`'s exact bit count of a forced Intra16x16 macroblock in a P picture leaves out
-  the P-slice offset of mb_type. Such a macroblock is never I_PCM, so only the count is
-  inexact.
-- `kul_fme`, `kul_ime`, `kul_ipe`, `kul_rec`, `kul_nal` and the intra build's units have
-  not been synthesized, so their timing at 384 MHz is a design intent, not a measurement.
-  No layout (`make pnr`) has completed, and the gate-level reset check has not run.
+- `rc_306048_cut` misses the 3% window target in its first window (+4.55%, then -2.75%):
+  the scene cut at picture 20 drains the CPB, and the picture QP moves too slowly to
+  spend it back within the window. The model's stream misses the same window, so the
+  miss is the specified controller's.
+- At 3,072 bit/s, the 4Kp30 bits a macroblock of 1 Mbit/s, no controller meets the 3%
+  window at 176x144 (`rc_3072_pan`, `rc_3072_cut`: +133.85% and +95.31%). The smallest P
+  access unit, a picture-timing SEI and one slice of skipped macroblocks, is 200 bits
+  against 102 bits a picture, so the CPB underflows from picture 26. The IDR CPB bound
+  forces a CPB of at least 7,824 bits there.
+- With a CPB of one second or less at 61,440 bit/s the underflow guard forces about 95%
+  of the macroblocks, because eight macroblocks in flight at 3,300 bits each exceed two
+  thirds of the fullness. The rate then holds through filler.
+- `kul_nal` misses timing after synthesis by 492 ps on the path from the ring fields
+  (`ring_i`) through the free-space compare to `in_ready_o`, with 30% of the period as
+  input and output delay. Registering the free space was not attempted.
+- `kul_ime`, `kul_fme`, `kul_rec` and both whole tops have not been synthesized and timed
+  (out of memory on the shared machine), so their timing at 384 MHz is a design intent,
+  not a measurement. `kul_rc_mb`'s new stages and `kul_nal` after the slice work were not
+  synthesized again. No layout (`make pnr`) has completed, and the gate-level reset check
+  has not run.
 - The line and branch coverage target is not built.
 - Two mutants are waived, with the reasons in `dv/mutants/waivers.tsv`: M16 and M17 are
   reset values that are overwritten before they are read, and their proofs have not
   completed. M03 and M29 survive their tests and are proved equivalent
-  (`dv/mutants/equivalent.tsv`).
+  (`dv/mutants/equivalent.tsv`). No mutant rows have been drawn from the files added
+  since the draw (`kul_nal_size`, `kul_nal_hold`, `kul_regs_monitor`, `kul_regs_check`,
+  `kul_fme_neighbours`, `kul_fme_address`, `kul_dbf_chain`).
 - The unit testbenches were written by the units' designers with expected values from
-  the reference model over DPI-C or from the standard, except those of `kul_regs` and
-  `kul_fifo`. The top-level cases and the model were written without the RTL.
-- `kul_dbf_core.sv` is past the 600-line split guide.
+  the reference model over DPI-C or from the standard, except those of `kul_fifo` and the
+  older tests of `kul_regs`. The top-level cases and the model were written without the
+  RTL.
+- `kul_rec.sv` (714 lines) is past the 600-line split guide.
 - With `KUL_STAGES=1` the stage monitor's picture numbers run one ahead of the model's
   traces after an error or an abort, so it cannot be used on `axi_error` or `abort_mid`.
-- `make ci` takes about 60 minutes on an 8-core machine (290 CPU-minutes), against the
-  half-hour aim, and would take about four hours on 2 cores. Most of it is the 60-picture
-  rate-control cases and the 720p cases, whose P pictures simulate at about 3,000 cycles a
-  second, and the mutant builds.
+- "Many slices at the CPB limit" has no case: at the smallest CPB the underflow guard
+  forces from the first macroblocks, so a picture has few slices. `slice_rc_cpb_limit`
+  covers the limit itself, and unit `kul_rc` the slice-header allowance.
+- The memory stall counter has not been compared between the lowest read latency and 200
+  cycles at the top level. `kul_fetch`'s unit testbench does not check its stall output.
+- The restart cost at 1280x720 with SLICE_MAX 1500 has not been measured.
+- Parameter sets and SEI are written four bytes a cycle.
+- `make ci` has been timed on an 8-core machine restricted to six cores while other
+  work shared it: 26 minutes wall and 94 CPU-minutes (`make ci`, TIME table). The largest
+  entries are the top-level build (11 CPU-minutes), elaboration (6) and the `kul_rec`
+  mutants (2 to 7 each), whose unit testbench is compiled again on every copy. The
+  top-level testbench simulates about 13,000 to 16,000 cycles a second because Verilator
+  unrolls the search array's loops (`p720_fixed_qp`: 3.24 million cycles in 194 CPU
+  seconds).
