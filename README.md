@@ -75,7 +75,7 @@ stopped after 15 minutes and any other case after 40.
 | Run | Top-level cases with a stated target |
 | --- | --- |
 | `make ci` | `p720_fixed_qp` (cycles per macroblock at 1280x720), `rc_1mbps` (rate window), `intra_rc_low` and `intra_rc_high` (intra-only latency), and every other case not marked `regress` |
-| `make regress` | All of the above, and `p720_perf`, `p720_pan_limits`, `p720_1mbps`, `hd_1080`, `static_1mbps`, `rc_20mbps`, `rc_100mbps`, `rc_61440_pan`, `rc_61440_cut`, `rc_306048_pan`, `intra_rc_733k`, `intra_rc_122k`, the known cases `rc_306048_cut`, `rc_3072_pan` and `rc_3072_cut`, and the 60-picture 1920x1080 model run (`model hd`) |
+| `make regress` | All of the above, and `p720_perf`, `p720_pan_limits`, `p720_1mbps`, `hd_1080`, `slice_720p_1500`, `static_1mbps`, `rc_20mbps`, `rc_100mbps`, `rc_61440_pan`, `rc_61440_cut`, `rc_306048_pan`, `intra_rc_733k`, `intra_rc_122k`, the known cases `rc_306048_cut`, `rc_3072_pan` and `rc_3072_cut`, and the 60-picture 1920x1080 model run (`model hd`) |
 
 ## Features
 
@@ -140,6 +140,7 @@ Targets are those of the requirements.
 | Intra-only build, worst cycles from a row's last input beat to its slice's last byte, 176x144 | at most two row times (8,690) | 5,545 (`intra_rc_low`), 5,290 (`intra_rc_high`) | `make test` |
 | Intra-only build, the same over 60 pictures | at most 8,690 | 5,689 (`intra_rc_733k`), 4,540 (`intra_rc_122k`) | `make regress` |
 | Slice restart cost, 176x144, SLICE_MAX 640 and 700 | | about 2,500 to 3,200 cycles, from the difference between P pictures with and without a restart | `make test` (`slice_640`, `slice_700`) |
+| Slice restart cost, 1280x720, SLICE_MAX 1500, against the same pictures without a limit (`p720_fixed_qp`) | | P picture: 11 restarts and 36,860 more cycles (341.4 against 331.2 a macroblock), so at most 3,350 a restart; I picture: 15 restarts and 25,208 more cycles, at most 1,680 a restart. The difference also holds the wait of issue for the commit of m - D that a slice limit brings. | `make regress` (`slice_720p_1500`) |
 
 The figures of `make regress` are from single runs of those cases with
 `scripts/run_case.sh` on commit d98b007, not from one whole `make regress` run. Later
@@ -232,7 +233,7 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   covers the limit itself, and unit `kul_rc` the slice-header allowance.
 - The memory stall counter has not been compared between the lowest read latency and 200
   cycles at the top level. `kul_fetch`'s unit testbench does not check its stall output.
-- The restart cost at 1280x720 with SLICE_MAX 1500 has not been measured.
+- The restart cost at 176x144 was estimated with SLICE_MAX 640 and 700, not 1500.
 - Parameter sets and SEI are written four bytes a cycle.
 - `make ci` has been timed on an 8-core machine restricted to six cores while other
   work shared it: 26 minutes wall and 94 CPU-minutes (`make ci`, TIME table). The largest
