@@ -78,7 +78,6 @@ module kul_nal
     NalFillerTail,
     NalFlush,
     NalSliceEnd,
-    NalSliceFlush,
     NalDoneWait
   } state_e;
 
@@ -585,8 +584,6 @@ module kul_nal
                 restart_addr_o <= restart_addr_q;
                 want_epoch_q <= epoch_i + 1'b1;
                 state_q <= NalDrop;
-              end else if (Cfg.intra_only != 0) begin
-                state_q <= NalSliceFlush;
               end else begin
                 state_q <= last_mb_q ? NalMark : NalFields;
               end
@@ -646,14 +643,6 @@ module kul_nal
               item_valid_q <= 1'b1;
               item_q <= fixed_item(32'h80, 8);
               state_q <= NalFlush;
-            end
-          end
-
-          NalSliceFlush: begin
-            if (item_free) begin
-              item_valid_q <= 1'b1;
-              item_q <= ctl_item(CtlFlush);
-              state_q <= last_mb_q ? NalMark : NalFields;
             end
           end
 

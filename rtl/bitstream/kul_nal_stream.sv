@@ -1,8 +1,8 @@
 // AXI4-Stream bitstream writer of the intra-only build. Packed bytes and filler bytes
 // queue in a 32-byte buffer and leave four a beat through an output register. The last byte of a NAL unit
 // is held until the next chunk shows whether the unit goes on, so that beat can carry
-// tlast. A unit ends before the chunk that holds the next start code, and at a Mark or
-// a Flush.
+// tlast. A unit ends before the chunk that holds the next start code, and at a slice end,
+// a Mark or a Flush.
 module kul_nal_stream
   import kul_pkg::*;
 #(
@@ -38,6 +38,7 @@ module kul_nal_stream
   localparam logic [2:0] CtlNalStart = 3'd1;
   localparam logic [2:0] CtlMark = 3'd2;
   localparam logic [2:0] CtlFlush = 3'd3;
+  localparam logic [2:0] CtlSliceEnd = 3'd4;
   localparam int unsigned BufBytes = 32;
   localparam int unsigned ChunkBytes = 16;
   localparam int unsigned BeatBytes = AxisBsWidth / 8;
@@ -116,20 +117,23 @@ module kul_nal_stream
     end
   end
 
-  // Chunks of up to 16 bytes are taken while the buffer holds 16 or fewer
+  // Chunks of up to 16 bytes are taken while the buffer holds 16 or fewer. A Flush waits
+  // until the one before it has drained, and bytes taken behind a Flush can keep the buffer
+  // from draining, so the Flush must be the last item of the picture.
   assign take = cur_valid && !stop_edge && (discard_q || (fill_q <= fill_t'(ChunkBytes))) &&
       !((cur_ctl == CtlFlush) && flush_pending_q);
   assign in_ready_o = take && !fill_valid_i;
   assign fill_ready_o = take && fill_valid_i;
-  assign take_data = take && !discard_q && (cur_ctl != CtlMark) && (cur_ctl != CtlFlush);
+  assign take_data = take && !discard_q && ((cur_ctl == CtlData) || (cur_ctl == CtlNalStart));
 
   // Emulation prevention never lets a payload chunk open with 00 00 00 01, so this only
   // matches the start-code chunk of the packer.
   assign start_code = !fill_valid_i && ((in_ctl_i == CtlNalStart) ||
       ((in_count_i == 4'd5) && (in_bytes_i[0] == 8'h00) && (in_bytes_i[1] == 8'h00) &&
        (in_bytes_i[2] == 8'h00) && (in_bytes_i[3] == 8'h01)));
+  // A slice end closes the packet at once, so a row's slice never waits for the next row
   assign unit_ends = take && !discard_q &&
-      ((cur_ctl == CtlMark) || (cur_ctl == CtlFlush) || start_code);
+      ((cur_ctl == CtlSliceEnd) || (cur_ctl == CtlMark) || (cur_ctl == CtlFlush) || start_code);
 
   // Buffer shift and append
   logic [BufBytes-1:0][7:0] next_buf;
@@ -284,6 +288,9 @@ module kul_nal_stream
       bs_req_o.tvalid |-> (bs_req_o.tkeep == 4'b0000 || bs_req_o.tkeep == 4'b0001 ||
       bs_req_o.tkeep == 4'b0011 || bs_req_o.tkeep == 4'b0111 || bs_req_o.tkeep == 4'b1111))
     else $error("kul_nal_stream: tkeep has a gap");
+  flush_last : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_pending_q |-> !take_data)
+    else $error("kul_nal_stream: bytes taken behind a Flush");
   null_beat_ends : assert property (@(posedge clk_i) disable iff (!rst_ni)
       bs_req_o.tvalid && (bs_req_o.tkeep == '0) |-> bs_req_o.tlast)
     else $error("kul_nal_stream: empty beat without tlast");

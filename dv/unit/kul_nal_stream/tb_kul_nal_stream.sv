@@ -5,6 +5,7 @@ module tb_kul_nal_stream;
   localparam logic [2:0] CtlData = 3'd0;
   localparam logic [2:0] CtlMark = 3'd2;
   localparam logic [2:0] CtlFlush = 3'd3;
+  localparam logic [2:0] CtlSliceEnd = 3'd4;
   localparam int Watchdog = 2_000_000;
 
   logic clk;
@@ -327,6 +328,43 @@ module tb_kul_nal_stream;
     $display("TEST %s %s", name, (errors == errors_before) ? "PASS" : "FAIL");
   endtask
 
+  // Slices of one row each: a slice end closes its packet without further input, and a
+  // picture of short slices under heavy backpressure still ends with its one flush
+  task automatic run_slice_ends(string name, int pictures);
+    int errors_before;
+    errors_before = errors;
+    for (int p = 0; p < pictures; p++) begin
+      bytes_t nal_units[$];
+      int first_packet;
+      int flush_count;
+      ready_percent = (p % 2 == 0) ? 100 : 30;
+      first_packet  = packets.size();
+      flush_count   = flushes;
+      start_picture();
+      for (int u = 0; u < 2 + $urandom_range(4); u++) begin
+        nal_units.push_back(make_nal(1 + $urandom_range(40), 0));
+        send_nal(nal_units[$]);
+        send_control(CtlSliceEnd);
+        if (ready_percent == 100) begin
+          repeat (8) @(negedge clk);
+          if (packets.size() != first_packet + u + 1) begin
+            $display("%s: slice %0d not out after its slice end", name, u);
+            errors++;
+          end
+        end
+      end
+      send_control(CtlMark);
+      if ($urandom_range(1) == 0) begin
+        nal_units.push_back(make_nal(1 + $urandom_range(60), 1));
+        send_nal(nal_units[$]);
+      end
+      send_control(CtlFlush);
+      wait_flush(flush_count);
+      check_picture(name, nal_units, first_packet);
+    end
+    $display("TEST %s %s", name, (errors == errors_before) ? "PASS" : "FAIL");
+  endtask
+
   // Abort: the open packet ends with one empty tlast beat, the rest of the picture is
   // dropped, and the next picture comes out whole
   task automatic run_abort(string name, int rounds);
@@ -479,6 +517,7 @@ module tb_kul_nal_stream;
     run_pictures("nal_stream_units", 20, 100);
     run_pictures("nal_stream_backpressure", 40, 35);
     run_unit_flush("nal_stream_unit_flush");
+    run_slice_ends("nal_stream_slice_end", 20);
     run_abort("nal_stream_abort", 12);
     run_reset("nal_stream_reset");
 
