@@ -249,8 +249,8 @@ Intra-only build
 ``kul_rec``, ``kul_ec`` and ``kul_nal`` with ``IntraCfg``, whose ``intra_only`` field
 changes three things. ``kul_mb_ctrl`` starts a slice at every row and never waits on the
 interlock, because upper neighbours always lie in an earlier slice. ``kul_ec`` closes a
-row's slice as soon as its last macroblock is coded, and ``kul_nal`` flushes the slice's
-last bytes at once, so a slice never waits for the next row to arrive. ``kul_nal``
+row's slice as soon as its last macroblock is coded, and the slice-end item of ``kul_nal``
+closes the slice's packet at once, so a slice never waits for the next row to arrive. ``kul_nal``
 instantiates ``kul_nal_stream`` in place of the ring writer.
 
 ``kul_stream_in`` writes the pixel lines into two macroblock rows of one
@@ -260,7 +260,7 @@ with the last column and line replicated. Its upper-row beats are zero. ``tready
 from flops and a one-beat skid register. ``kul_stream_pass`` stands in for ``kul_fme`` on
 I pictures: it buffers two macroblocks and hands ``kul_rec`` the source beats and a
 result without an inter candidate. ``kul_nal_stream`` cuts the byte stream into NAL
-units at each start code and at every flush, four bytes a beat.
+units at each start code, at every slice end and at every flush, four bytes a beat.
 
 
 Budgets

@@ -235,6 +235,11 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   cycles at the top level. `kul_fetch`'s unit testbench does not check its stall output.
 - The restart cost at 176x144 was estimated with SLICE_MAX 640 and 700, not 1500.
 - Parameter sets and SEI are written four bytes a cycle.
+- `intra_width2_slow` (32x48, the bitstream sink ready in 30% of cycles) misses the
+  intra-only latency target: rows take up to 1,733 cycles from their last pixel against
+  1,580. The same case took 1,590 before the slice size check was built. The cause is
+  not confirmed; the item queue of `kul_nal` may hold a slice header until the slice's
+  first macroblock is accepted while the slow port stands idle.
 - `make ci` has been timed on an 8-core machine restricted to six cores while other
   work shared it: 26 minutes wall and 94 CPU-minutes (`make ci`, TIME table). The largest
   entries are the top-level build (11 CPU-minutes), elaboration (6) and the `kul_rec`
