@@ -137,7 +137,7 @@ Targets are those of the requirements.
 | CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.54% and +0.10% (`rc_1mbps`) | `make test` |
 | The same, further rates | within 3% | 1 Mbit/s: 0.00% and 0.00% (`static_1mbps`); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`); 100 Mbit/s: 0.00% and 0.00% (`rc_100mbps`); the 4Kp30 bits a macroblock of 20 Mbit/s (61,440 bit/s): 0.00% and 0.00% (`rc_61440_pan`, `rc_61440_cut`); of 100 Mbit/s (306,048 bit/s): +1.89% and +1.20% (`rc_306048_pan`), +4.55% and -2.75% (`rc_306048_cut`, missed); of 1 Mbit/s (3,072 bit/s): +133.85% and +95.31% (`rc_3072_pan` and `rc_3072_cut`, missed) | `make regress` |
 | Intra-only build, CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 733,312 bit/s (240 Mbit/s at 3840x2160): +1.95% and +0.69% (`intra_rc_733k`); 122,880 bit/s: +0.63% and -0.44% (`intra_rc_122k`) | `make regress` |
-| Intra-only build, worst cycles from a row's last input beat to its slice's last byte, 176x144 | at most two row times (8,690) | 5,545 (`intra_rc_low`), 5,290 (`intra_rc_high`) | `make test` |
+| Intra-only build, worst cycles from a row's last input beat to its slice's last byte, 176x144 | at most two row times (8,690) | 5,541 (`intra_rc_low`), 5,287 (`intra_rc_high`) | `make test` |
 | Intra-only build, the same over 60 pictures | at most 8,690 | 5,689 (`intra_rc_733k`), 4,540 (`intra_rc_122k`) | `make regress` |
 | Slice restart cost, 176x144, SLICE_MAX 640 and 700 | | about 2,500 to 3,200 cycles, from the difference between P pictures with and without a restart | `make test` (`slice_640`, `slice_700`) |
 | Slice restart cost, 1280x720, SLICE_MAX 1500, against the same pictures without a limit (`p720_fixed_qp`) | | P picture: 11 restarts and 36,860 more cycles (341.4 against 331.2 a macroblock), so at most 3,350 a restart; I picture: 15 restarts and 25,208 more cycles, at most 1,680 a restart. The difference also holds the wait of issue for the commit of m - D that a slice limit brings. | `make regress` (`slice_720p_1500`) |
@@ -240,10 +240,10 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   1,580. The same case took 1,590 before the slice size check was built. The cause is
   not confirmed; the item queue of `kul_nal` may hold a slice header until the slice's
   first macroblock is accepted while the slow port stands idle.
-- `make ci` has been timed on an 8-core machine restricted to six cores while other
-  work shared it: 26 minutes wall and 94 CPU-minutes (`make ci`, TIME table). The largest
-  entries are the top-level build (11 CPU-minutes), elaboration (6) and the `kul_rec`
-  mutants (2 to 7 each), whose unit testbench is compiled again on every copy. The
-  top-level testbench simulates about 13,000 to 16,000 cycles a second because Verilator
-  unrolls the search array's loops (`p720_fixed_qp`: 3.24 million cycles in 194 CPU
-  seconds).
+- `make ci` takes 20 minutes on an 8-core machine restricted to six cores (92 CPU-minutes,
+  commit 9792329), within the half-hour aim, but 57 minutes restricted to two cores with
+  other work on the remaining cores (96 CPU-minutes, commit 8fb9ba3). Its largest entries
+  are the top-level build (9 to 11 CPU-minutes), elaboration (5) and the `kul_rec` mutants
+  (2 to 6 each), whose unit testbench is compiled again on every copy. The top-level
+  testbench simulates about 13,000 to 16,000 cycles a second because Verilator unrolls
+  the search array's loops (`p720_fixed_qp`: 3.24 million cycles in 241 CPU seconds).
