@@ -400,11 +400,16 @@ module kul_ec
   logic slice_stale;
   logic head_stale;
   logic mb_stale;
+  logic stale_blocks;
 
   assign held_stale = held_q && (held_epoch_q != epoch_i);
   assign slice_stale = slice_open_q && (slice_epoch_q != epoch_i);
   assign head_stale = emit_valid && (emit_head.token.epoch != epoch_i);
   assign mb_stale = (seq_q != SeqIdle) && (seq_q != SeqDrop) && (mb_q.token.epoch != epoch_i);
+
+  // A dropped macroblock whose blocks are not yet consumed drains them in SeqDrop
+  assign stale_blocks = mb_stale && has_blocks(mb_q.mb_type, mb_q.cbp) &&
+      (seq_q inside {SeqStart, SeqBody, SeqHeader, SeqAlign, SeqResidual});
 
   function automatic chunk_t data_chunk(input code_t first, input code_t second);
     chunk_t chunk;
@@ -562,8 +567,7 @@ module kul_ec
     end else if (pic_start_i) begin
       // A stopped picture can end while the engine still holds chunks of a dropped
       // macroblock, and they must not reach the next picture
-      if ((seq_q == SeqDrop) || (mb_stale && has_blocks(mb_q.mb_type, mb_q.cbp) &&
-          (seq_q inside {SeqStart, SeqBody, SeqHeader, SeqAlign, SeqResidual}))) begin
+      if ((seq_q == SeqDrop) || stale_blocks) begin
         seq_q <= SeqDrop;
       end else begin
         seq_q <= SeqIdle;
@@ -576,8 +580,7 @@ module kul_ec
       if (chunk_ready) chunk_valid_q <= 1'b0;
 
       if (chunk_free && mb_stale) begin
-        seq_q <= (has_blocks(mb_q.mb_type, mb_q.cbp) &&
-            (seq_q inside {SeqStart, SeqBody, SeqHeader, SeqAlign, SeqResidual})) ? SeqDrop : SeqIdle;
+        seq_q <= stale_blocks ? SeqDrop : SeqIdle;
       end else if (chunk_free) begin
         case (seq_q)
           SeqIdle: begin
