@@ -40,8 +40,8 @@ Kullu-AVC writes the High profile at level 5.1 with this subset: I and P slices,
 reference frame, frame coding, CAVLC, the 4x4 and 8x8 transforms with flat scaling,
 partitions of 16x16, 16x8, 8x16 and 8x8 (every ``sub_mb_type`` is ``P_L0_8x8``), P_Skip,
 Intra4x4, Intra8x8, Intra16x16, I_PCM and the deblocking filter. Every picture is a
-reference picture. An I picture is always an IDR picture. P pictures contain no intra
-macroblock other than I_PCM.
+reference picture. An I picture is always an IDR picture. A P picture can hold every
+macroblock type, intra types included.
 
 Byte stream
 -----------
@@ -202,8 +202,10 @@ Every stage that reads a neighbour reads one of three things:
 The quadrant vectors ``Q[0..3]`` (8x8 quadrants in raster order) of a partition result
 are ``mv[0]`` everywhere for 16x16, ``mv[0], mv[0], mv[1], mv[1]`` for 16x8,
 ``mv[0], mv[1], mv[0], mv[1]`` for 8x16 and ``mv[0..3]`` for 8x8. For motion vector
-prediction an intra macroblock (including I_PCM) has reference index -1 and a zero
-vector.
+prediction and the P_Skip rule an intra macroblock (including I_PCM) is available, with
+reference index -1 and a zero vector (8.4.1.3.2). Availability comes from the address
+and the slice alone, so an intra C is never replaced by D, and an intra A or B never
+sets the skip vector to zero as an unavailable one would.
 
 Integer search
 --------------
@@ -262,7 +264,7 @@ its prediction, and its prediction is built like the inter prediction.
 Intra estimation
 ----------------
 
-``kul_ipe`` runs on I pictures and evaluates the intra modes on source samples. Its
+``kul_ipe`` runs on every picture and evaluates the intra modes on source samples. Its
 neighbouring samples are source samples too: the row above with its upper-left and
 upper-right samples from the fetch, the left macroblock's right column, and the blocks of
 the current macroblock. A mode is evaluated only when the standard allows it with the
@@ -276,6 +278,13 @@ Intra4x4 blocks are taken in decoding order. The cost of mode ``m`` of a block i
 the left macroblock as Intra4x4 with its estimated Intra4x4 modes, the upper macroblock
 from its final record. The block keeps the mode of lowest cost, ties to the lower mode
 number. ``J_I4`` is the sum of the block costs plus ``6 * lambda``.
+
+An upper macroblock that is available but not Intra4x4 or Intra8x8 (inter, P_Skip,
+Intra16x16 or I_PCM) counts as mode 2 in the minimum of 8.3.1.1, since
+``constrained_intra_pred_flag`` is 0. Only an unavailable neighbour makes ``predMode``
+2 outright. For example, a block whose left neighbour is an inter macroblock and whose
+upper neighbour is in mode 0 has ``predMode`` 0. The same rule holds for the final
+neighbours of the coded macroblock in ``kul_rec``.
 
 Intra8x8 works the same on the four 8x8 blocks, with the reference sample filtering of
 8.3.2.2.1 applied to the source neighbours, ``SATD`` over the four 4x4 blocks of the
@@ -292,9 +301,24 @@ Mode decision
 On an I picture the intra type of lowest cost among ``J_I16``, ``J_I8`` and ``J_I4`` is
 chosen, ties in that order, with the modes of the estimate.
 
-On a P picture the skip candidate is chosen when it exists and ``J_skip <= J_inter``, and
-the macroblock is then a 16x16 inter macroblock with the skip vector and the skip
-prediction. Otherwise the refined mode is chosen.
+On a P picture three candidates compete. The skip candidate costs ``J_skip`` when it
+exists, the refined mode costs ``J_inter``, and the intra candidate is the intra type
+that an I picture would choose, with the modes of the estimate, at the cost
+
+``J_intra = min(J_I16, J_I8, J_I4) + 4 * lambda``
+
+The four bits are what ``mb_type`` of I_NxN grows by in a P slice (``ue(5)`` against
+``ue(0)``). An Intra16x16 type grows by 0 to 2 bits, and we charge the same constant for
+every intra type. The candidate of lowest cost is chosen, and ties go to skip, then the
+refined mode, then intra. A chosen skip candidate makes the macroblock a 16x16 inter
+macroblock with the skip vector and the skip prediction. A chosen intra candidate is
+predicted, transformed and reconstructed exactly as on an I picture, from the
+unfiltered reconstruction of its neighbours, inter neighbours included. Its mode
+decision notice is intra, so the skip candidate of the macroblock to its right takes A
+with reference index -1.
+
+The I_PCM fallback (section I_PCM), the P_Skip conversion below and forced coding
+(section Rate control) apply after this choice.
 
 An inter macroblock uses the 8x8 transform when the sum of ``SA8D`` over its four luma
 8x8 residual blocks is lower than the sum of ``SATD4`` over its sixteen luma 4x4 residual
