@@ -155,6 +155,30 @@ static void write_sei(kul_bits_t *bw, int idr, long initial_delay, long pics_sin
 
 // Encoder run
 
+// Macroblock types, intra modes and neighbour configurations of one picture
+typedef struct {
+  int types[9];
+  int i4_modes[9];
+  int i8_modes[9];
+  int i16_modes[4];
+  int chroma_modes[4];
+  int coded_intra;
+  int pcm_from_intra;
+  int forced;
+  int forced_after_intra;
+  int restart_by_intra;
+  int slice_start_by_intra;
+  int skip_b_intra;
+  int c_intra_d;
+  int skip_moved;
+  int mvp_moved;
+  int i4_left_inter_up0;
+  int mode_moved;
+  int est_mode_moved;
+  int inter_by_intra[4];
+  int intra_by_inter[4];
+} kul_counts_t;
+
 typedef struct {
   kul_enc_t enc;
   int frame_num;
@@ -195,7 +219,77 @@ typedef struct {
   int restarts_after_skip;
   // Cut points of a picture that a stop ends, written when set
   FILE *stops;
+  // Coverage counts of the current picture
+  FILE *counts;
+  kul_counts_t count;
 } kul_run_t;
+
+static void counts_add(kul_run_t *run, const kul_mb_t *mb, int restarted) {
+  const kul_enc_t *enc = &run->enc;
+  kul_counts_t *c = &run->count;
+  const kul_token_t *t = &mb->token;
+  int type = mb->type, intra = type >= KUL_MB_I4X4;
+  kul_probe_t probe;
+  kul_mb_probe(enc, mb, &probe);
+
+  c->types[type]++;
+  if (t->forced) {
+    c->forced++;
+    c->forced_after_intra += c->coded_intra > 0;
+  } else if (intra) {
+    c->coded_intra++;
+    if (type == KUL_MB_IPCM && mb->md.intra) c->pcm_from_intra++;
+    if (type == KUL_MB_I4X4)
+      for (int k = 0; k < 16; k++) c->i4_modes[mb->i4_modes[k]]++;
+    if (type == KUL_MB_I8X8)
+      for (int k = 0; k < 4; k++) c->i8_modes[mb->i8_modes[k]]++;
+    if (type == KUL_MB_I16X16) c->i16_modes[mb->i16_mode]++;
+    if (type != KUL_MB_IPCM) c->chroma_modes[mb->chroma_mode]++;
+  }
+  int left_intra = t->x > 0 && enc->fin[t->addr - 1].type >= KUL_MB_I4X4;
+  if (restarted && (intra || left_intra)) c->restart_by_intra++;
+  if (t->addr == t->slice_first && t->addr > 0 && (intra || left_intra)) c->slice_start_by_intra++;
+
+  c->skip_b_intra += probe.skip_b_intra;
+  c->c_intra_d += probe.c_intra_d;
+  c->skip_moved += probe.skip_moved;
+  c->mvp_moved += probe.mvp_moved;
+  c->i4_left_inter_up0 += probe.i4_left_inter_up0;
+  c->mode_moved += probe.mode_moved;
+  c->est_mode_moved += probe.est_mode_moved;
+  for (int k = 0; k < 4; k++) {
+    c->inter_by_intra[k] += probe.inter_by_intra[k];
+    c->intra_by_inter[k] += probe.intra_by_inter[k];
+  }
+}
+
+static void put_counts(FILE *f, const char *key, const int *values, int n) {
+  fprintf(f, " %s=", key);
+  for (int k = 0; k < n; k++) fprintf(f, k ? "/%d" : "%d", values[k]);
+}
+
+static void counts_write(kul_run_t *run, int pic, int idr) {
+  const kul_counts_t *c = &run->count;
+  FILE *f = run->counts;
+  if (!f) return;
+  fprintf(f, "pic=%d type=%s mbs=%d", pic, idr ? "I" : "P", run->enc.mbs);
+  put_counts(f, "mb_types", c->types, 9);
+  put_counts(f, "i4_modes", c->i4_modes, 9);
+  put_counts(f, "i8_modes", c->i8_modes, 9);
+  put_counts(f, "i16_modes", c->i16_modes, 4);
+  put_counts(f, "chroma_modes", c->chroma_modes, 4);
+  fprintf(f, " coded_intra=%d pcm_from_intra=%d forced=%d forced_after_intra=%d", c->coded_intra,
+          c->pcm_from_intra, c->forced, c->forced_after_intra);
+  fprintf(f, " restart_by_intra=%d slice_start_by_intra=%d", c->restart_by_intra,
+          c->slice_start_by_intra);
+  fprintf(f, " skip_b_intra=%d c_intra_d=%d skip_moved=%d mvp_moved=%d", c->skip_b_intra,
+          c->c_intra_d, c->skip_moved, c->mvp_moved);
+  fprintf(f, " i4_left_inter_up0=%d mode_moved=%d est_mode_moved=%d", c->i4_left_inter_up0,
+          c->mode_moved, c->est_mode_moved);
+  put_counts(f, "inter_by_intra", c->inter_by_intra, 4);
+  put_counts(f, "intra_by_inter", c->intra_by_inter, 4);
+  fputc('\n', f);
+}
 
 static const char *const type_names[9] = {"MbPSkip",  "MbP16x16", "MbP16x8",
                                           "MbP8x16",  "MbP8x8",   "MbI4x4",
@@ -312,6 +406,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     run->pics_since_idr = 0;
   }
 
+  memset(&run->count, 0, sizeof(run->count));
   run->forcing = 0;
   run->first_forced = -1;
   run->forced_mbs = 0;
@@ -466,6 +561,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     held_addr = m;
     held_start = m == run->slice_first;
     held_qp = run->slice_qp;
+    if (run->counts) counts_add(run, &mb, restarted);
     kul_mb_final(&mb, &enc->fin[m]);
     qp_prev = mb.qp_final;
     enc->ime_est[m] = mb.ime;
@@ -485,6 +581,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     }
   }
   slice_close(run, au, n_mbs - 1);
+  counts_write(run, pic, idr);
   kul_stage_bits(&run->stages, pic, held_addr, &held, held_from, held_start, held_qp,
                  run->commit_bits[held_addr]);
   kul_bits_free(&held);
@@ -784,8 +881,10 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
   FILE *cpb = open_out(out_dir, "cpb.txt", "w");
   run->trace = open_out(out_dir, "trace.txt", "w");
   run->refused = open_out(out_dir, "refused.txt", "w");
+  run->counts = open_out(out_dir, "counts.txt", "w");
   if (!in) fprintf(stderr, "kul_model: cannot read %s\n", input_path);
-  if (!in || !stream || !recon || !cpb || !run->trace || !run->refused) return 1;
+  if (!in || !stream || !recon || !cpb || !run->trace || !run->refused || !run->counts)
+    return 1;
   if (check_commands(run) != 0) return 1;
   run->seq_start = 1;
   if (stages && kul_stage_open(&run->stages, out_dir) != 0) return 1;
@@ -835,7 +934,9 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
       if (!attempt || !run->stops) return 1;
       fprintf(stderr, "kul_model: picture %d first coded as the %s attempt that the stop cuts\n",
               pic, attempt_idr ? "IDR" : "P");
+      FILE *counts = run->counts;
       run->trace = NULL;
+      run->counts = NULL;
       run->stages.enabled = 0;
       if (!attempt_idr) pad_reference(enc);
       au.size = 0;
@@ -845,6 +946,7 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
       fclose(run->stops);
       run->stops = NULL;
       run->trace = trace;
+      run->counts = counts;
       run->stages.enabled = stages_on;
       run->seq_start = 1;
       idr = 1;
@@ -872,6 +974,7 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
   fclose(cpb);
   fclose(run->trace);
   fclose(run->refused);
+  fclose(run->counts);
   if (enc->forced_skip_moved)
     fprintf(stderr, "kul_model: %d forced P macroblocks coded as intra because the final P_Skip vector left the candidate\n",
             enc->forced_skip_moved);

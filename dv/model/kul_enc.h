@@ -203,7 +203,21 @@ typedef struct {
   int forced_skip_moved;
 } kul_enc_t;
 
+// Neighbour configurations of one macroblock, counted per picture to show what a case covers
+typedef struct {
+  int skip_b_intra;
+  int c_intra_d;
+  int skip_moved;
+  int mvp_moved;
+  int i4_left_inter_up0;
+  int mode_moved;
+  int est_mode_moved;
+  int inter_by_intra[4];
+  int intra_by_inter[4];
+} kul_probe_t;
+
 // Macroblock stages
+void kul_mb_probe(const kul_enc_t *enc, const kul_mb_t *mb, kul_probe_t *probe);
 void kul_mb_encode(kul_enc_t *enc, const kul_token_t *token, kul_mb_t *mb);
 int kul_mb_write(const kul_enc_t *enc, const kul_mb_t *mb, kul_bits_t *bw);
 void kul_mb_syntax(const kul_enc_t *enc, const kul_mb_t *mb, kul_syntax_t *syn,

@@ -14,6 +14,8 @@ static const char usage[] =
     "  cpb.txt       per picture: bits, CPB fullness, filler, avgQP, underflow, bytes\n"
     "  trace.txt     per macroblock: slice, type, QP, vectors, committed bits, forced\n"
     "  refused.txt   commands of the case that the registers would refuse\n"
+    "  counts.txt    per picture: macroblock types, intra modes and the intra neighbour\n"
+    "                configurations that the cases of intra in P pictures must contain\n"
     "\n"
     "  --stages  also writes stage_*.txt, the channel contents for kul_stage_monitor\n"
     "  --intra   codes as the intra-only build kul_enc_intra_top: every picture IDR, one\n"

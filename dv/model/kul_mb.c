@@ -912,6 +912,33 @@ static void forced_skip(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb, cons
 
 // Whole macroblock
 
+// Intra coding with the modes of the estimate, the same on I and P pictures
+static void code_intra(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb, const int *src,
+                       const int *src_cb, const int *src_cr) {
+  const kul_stage_t *stage = &mb->stage;
+  int pred_cb[64], pred_cr[64], top[9], left[9];
+  memcpy(mb->i4_modes, mb->ipe.i4_modes, sizeof(mb->i4_modes));
+  memcpy(mb->i8_modes, mb->ipe.i8_modes, sizeof(mb->i8_modes));
+  mb->i16_mode = stage->i16_mode;
+  mb->chroma_mode = stage->chroma_mode;
+  if (stage->j16 <= stage->j8 && stage->j16 <= stage->j4)
+    mb->type = KUL_MB_I16X16;
+  else if (stage->j8 <= stage->j4)
+    mb->type = KUL_MB_I8X8;
+  else
+    mb->type = KUL_MB_I4X4;
+  mb->t8 = mb->type == KUL_MB_I8X8;
+  memset(&mb->md, 0, sizeof(mb->md));
+  mb->md.intra = 1;
+
+  recon_intra(enc, t, mb, src);
+  int avail = gather_chroma(enc, enc->rec[1], t, top, left);
+  kul_intra_chroma(mb->chroma_mode, top + 1, left + 1, avail, pred_cb);
+  gather_chroma(enc, enc->rec[2], t, top, left);
+  kul_intra_chroma(mb->chroma_mode, top + 1, left + 1, avail, pred_cr);
+  recon_chroma(enc, t, mb, src_cb, src_cr, pred_cb, pred_cr, 1);
+}
+
 void kul_mb_encode(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
   int src[256], src_cb[64], src_cr[64];
   int pred[256], pred_cb[64], pred_cr[64];
@@ -922,37 +949,20 @@ void kul_mb_encode(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
   mb->qp_pred = qp_pred;
   load_src(enc, t, src, src_cb, src_cr);
 
-  if (!enc->p_pic) {
-    kul_ipe_cost_t cost;
-    intra_estimate(enc, t, src, src_cb, src_cr, &mb->ipe, &cost);
-    mb->stage.j4 = cost.j4;
-    mb->stage.j8 = cost.j8;
-    mb->stage.j16 = cost.j16;
-    mb->stage.i16_mode = cost.i16_mode;
-    mb->stage.chroma_mode = cost.chroma_mode;
-    memcpy(mb->i4_modes, mb->ipe.i4_modes, sizeof(mb->i4_modes));
-    memcpy(mb->i8_modes, mb->ipe.i8_modes, sizeof(mb->i8_modes));
-    mb->i16_mode = cost.i16_mode;
-    mb->chroma_mode = cost.chroma_mode;
-    if (cost.j16 <= cost.j8 && cost.j16 <= cost.j4)
-      mb->type = KUL_MB_I16X16;
-    else if (cost.j8 <= cost.j4)
-      mb->type = KUL_MB_I8X8;
-    else
-      mb->type = KUL_MB_I4X4;
-    mb->t8 = mb->type == KUL_MB_I8X8;
-    mb->md.intra = 1;
+  // Intra estimate on every picture, forced macroblocks included, for the left estimate
+  kul_ipe_cost_t cost;
+  intra_estimate(enc, t, src, src_cb, src_cr, &mb->ipe, &cost);
+  mb->stage.j4 = cost.j4;
+  mb->stage.j8 = cost.j8;
+  mb->stage.j16 = cost.j16;
+  mb->stage.i16_mode = cost.i16_mode;
+  mb->stage.chroma_mode = cost.chroma_mode;
 
+  if (!enc->p_pic) {
     if (t->forced) {
       forced_intra(enc, t, mb);
     } else {
-      recon_intra(enc, t, mb, src);
-      int top[9], left[9];
-      int avail = gather_chroma(enc, enc->rec[1], t, top, left);
-      kul_intra_chroma(mb->chroma_mode, top + 1, left + 1, avail, pred_cb);
-      gather_chroma(enc, enc->rec[2], t, top, left);
-      kul_intra_chroma(mb->chroma_mode, top + 1, left + 1, avail, pred_cr);
-      recon_chroma(enc, t, mb, src_cb, src_cr, pred_cb, pred_cr, 1);
+      code_intra(enc, t, mb, src, src_cb, src_cr);
     }
   } else if (t->forced) {
     int mv[4][2], skip_luma[256], skip_cb[64], skip_cr[64];
@@ -1002,41 +1012,51 @@ void kul_mb_encode(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
     stage->skip_mv[1] = smv_y;
     stage->skip_cost = j_skip;
 
-    if (skip && j_skip <= j_inter) {
-      mb->type = KUL_MB_P16X16;
-      mb->part_mv[0][0] = smv_x;
-      mb->part_mv[0][1] = smv_y;
-      memcpy(pred, skip_pred, sizeof(pred));
-      memcpy(pred_cb, skip_cb, sizeof(pred_cb));
-      memcpy(pred_cr, skip_cr, sizeof(pred_cr));
+    // Three candidates, ties to skip, then inter, then intra
+    int use_skip = skip && j_skip <= j_inter;
+    long long j_other = use_skip ? j_skip : j_inter;
+    long long j_intra = (long long)kul_min(cost.j16, kul_min(cost.j8, cost.j4)) +
+                        4LL * kul_lambda(t->qp);
+
+    if (j_intra < j_other) {
+      code_intra(enc, t, mb, src, src_cb, src_cr);
     } else {
-      mb->type = KUL_MB_P16X16 + mb->fme.part;
-      memcpy(mb->part_mv, mv, sizeof(mv));
-    }
-    mb->md.part = mb->type - KUL_MB_P16X16;
-    mb->md.intra = 0;
-    quadrants(mb->md.part, (const int(*)[2])mb->part_mv, mb->md.mv);
+      if (use_skip) {
+        mb->type = KUL_MB_P16X16;
+        mb->part_mv[0][0] = smv_x;
+        mb->part_mv[0][1] = smv_y;
+        memcpy(pred, skip_pred, sizeof(pred));
+        memcpy(pred_cb, skip_cb, sizeof(pred_cb));
+        memcpy(pred_cr, skip_cr, sizeof(pred_cr));
+      } else {
+        mb->type = KUL_MB_P16X16 + mb->fme.part;
+        memcpy(mb->part_mv, mv, sizeof(mv));
+      }
+      mb->md.part = mb->type - KUL_MB_P16X16;
+      mb->md.intra = 0;
+      quadrants(mb->md.part, (const int(*)[2])mb->part_mv, mb->md.mv);
 
-    recon_inter(enc, t, mb, src, pred);
-    recon_chroma(enc, t, mb, src_cb, src_cr, pred_cb, pred_cr, 0);
+      recon_inter(enc, t, mb, src, pred);
+      recon_chroma(enc, t, mb, src_cb, src_cr, pred_cb, pred_cr, 0);
 
-    // Vector differences from final neighbours
-    int part = mb->type - KUL_MB_P16X16;
-    kul_mvctx_t ctx;
-    mvctx_init(enc, t, NULL, &ctx);
-    for (int i = 0; i < part_count[part]; i++) {
-      int px, py;
-      part_predictor(&ctx, part, i, &px, &py);
-      mb->mvd[i][0] = mb->part_mv[i][0] - px;
-      mb->mvd[i][1] = mb->part_mv[i][1] - py;
-      part_done(&ctx, part, i, mb->part_mv[i][0], mb->part_mv[i][1]);
-    }
+      // Vector differences from final neighbours
+      int part = mb->type - KUL_MB_P16X16;
+      kul_mvctx_t ctx;
+      mvctx_init(enc, t, NULL, &ctx);
+      for (int i = 0; i < part_count[part]; i++) {
+        int px, py;
+        part_predictor(&ctx, part, i, &px, &py);
+        mb->mvd[i][0] = mb->part_mv[i][0] - px;
+        mb->mvd[i][1] = mb->part_mv[i][1] - py;
+        part_done(&ctx, part, i, mb->part_mv[i][0], mb->part_mv[i][1]);
+      }
 
-    // P_Skip conversion
-    if (mb->type == KUL_MB_P16X16 && mb->cbp == 0) {
-      int fx, fy;
-      skip_vector(enc, t, NULL, &fx, &fy);
-      if (fx == mb->part_mv[0][0] && fy == mb->part_mv[0][1]) mb->type = KUL_MB_PSKIP;
+      // P_Skip conversion
+      if (mb->type == KUL_MB_P16X16 && mb->cbp == 0) {
+        int fx, fy;
+        skip_vector(enc, t, NULL, &fx, &fy);
+        if (fx == mb->part_mv[0][0] && fy == mb->part_mv[0][1]) mb->type = KUL_MB_PSKIP;
+      }
     }
   }
 
@@ -1050,6 +1070,118 @@ void kul_mb_encode(kul_enc_t *enc, const kul_token_t *t, kul_mb_t *mb) {
     mb->layer_bits = kul_mb_write(enc, mb, &bw);
     kul_bits_free(&bw);
     if (mb->layer_bits > KUL_MAX_MB_BITS) to_pcm(enc, t, mb);
+  }
+}
+
+// Coverage probe. Each count compares the specified rule with a faulty reading of it: an
+// intra neighbour taken as unavailable for vector prediction, or an available neighbour
+// that is not Intra4x4 or Intra8x8 forcing DC in intra mode prediction. A count is set only
+// when the two readings give different results, so a case that shows it tells them apart.
+
+static void drop_intra_views(kul_mvctx_t *ctx) {
+  kul_mbview_t *views[4] = {&ctx->left, &ctx->up, &ctx->up_right, &ctx->up_left};
+  for (int k = 0; k < 4; k++)
+    if (views[k]->avail && views[k]->ref < 0) views[k]->avail = 0;
+}
+
+static int faulty_mode(const kul_enc_t *enc, const kul_token_t *t, int blk, const int *cur) {
+  int bx = kul_blk4x4_x[blk], by = kul_blk4x4_y[blk];
+  const kul_final_t *left = bx == 0 && kul_avail_left(enc, t) ? &enc->fin[t->addr - 1] : NULL;
+  const kul_final_t *up = by == 0 && kul_avail_up(enc, t) ? &enc->fin[t->addr - enc->mb_w] : NULL;
+  if (left && left->type != KUL_MB_I4X4 && left->type != KUL_MB_I8X8) return 2;
+  if (up && up->type != KUL_MB_I4X4 && up->type != KUL_MB_I8X8) return 2;
+  return pred_mode4(enc, t, blk, cur, NULL);
+}
+
+static int faulty_mode8(const kul_enc_t *enc, const kul_token_t *t, int blk8, const int *cur) {
+  int bx = blk8 & 1, by = blk8 >> 1;
+  const kul_final_t *left = bx == 0 && kul_avail_left(enc, t) ? &enc->fin[t->addr - 1] : NULL;
+  const kul_final_t *up = by == 0 && kul_avail_up(enc, t) ? &enc->fin[t->addr - enc->mb_w] : NULL;
+  if (left && left->type != KUL_MB_I4X4 && left->type != KUL_MB_I8X8) return 2;
+  if (up && up->type != KUL_MB_I4X4 && up->type != KUL_MB_I8X8) return 2;
+  return pred_mode8(enc, t, blk8, cur, NULL);
+}
+
+void kul_mb_probe(const kul_enc_t *enc, const kul_mb_t *mb, kul_probe_t *probe) {
+  const kul_token_t *t = &mb->token;
+  int type = mb->type;
+  int intra = type >= KUL_MB_I4X4;
+  int avail[4] = {kul_avail_left(enc, t), kul_avail_up(enc, t), kul_avail_up_right(enc, t),
+                  kul_avail_up_left(enc, t)};
+  int addr[4] = {t->addr - 1, t->addr - enc->mb_w, t->addr - enc->mb_w + 1,
+                 t->addr - enc->mb_w - 1};
+  int nb_intra[4];
+  memset(probe, 0, sizeof(*probe));
+  if (!enc->p_pic) return;
+
+  for (int k = 0; k < 4; k++) {
+    nb_intra[k] = avail[k] && enc->fin[addr[k]].type >= KUL_MB_I4X4;
+    if (!intra) probe->inter_by_intra[k] = nb_intra[k];
+    if (intra) probe->intra_by_inter[k] = avail[k] && !nb_intra[k];
+  }
+
+  // Vector prediction of inter macroblocks against final neighbours
+  if (!intra) {
+    kul_mvctx_t ctx, bad;
+    int fx, fy, bx, by;
+    mvctx_init(enc, t, NULL, &ctx);
+    bad = ctx;
+    drop_intra_views(&bad);
+    kul_nb_t nb[4], nb_bad[4];
+    nb[0] = nb_at(&ctx, -1, 0);
+    nb[1] = nb_at(&ctx, 0, -1);
+    nb[2] = nb_at(&ctx, 16, -1);
+    nb[3] = nb_at(&ctx, -1, -1);
+    nb_bad[0] = nb_at(&bad, -1, 0);
+    nb_bad[1] = nb_at(&bad, 0, -1);
+    nb_bad[2] = nb_at(&bad, 16, -1);
+    nb_bad[3] = nb_at(&bad, -1, -1);
+    kul_pskip_calc(nb, &fx, &fy);
+    kul_pskip_calc(nb_bad, &bx, &by);
+    if (type == KUL_MB_PSKIP) {
+      probe->skip_moved = fx != bx || fy != by;
+      probe->skip_b_intra = nb[0].avail && nb[0].ref == 0 && nb[1].avail && nb[1].ref < 0 &&
+                            nb[2].avail && nb[2].ref == 0 && (fx != 0 || fy != 0);
+    }
+    probe->c_intra_d = nb[2].avail && nb[2].ref < 0 && nb[3].avail && nb[3].ref == 0 &&
+                       (nb[3].mvx != 0 || nb[3].mvy != 0);
+
+    if (type != KUL_MB_PSKIP) {
+      int part = type - KUL_MB_P16X16;
+      for (int i = 0; i < part_count[part]; i++) {
+        int px, py, qx, qy;
+        part_predictor(&ctx, part, i, &px, &py);
+        part_predictor(&bad, part, i, &qx, &qy);
+        probe->mvp_moved |= px != qx || py != qy;
+        part_done(&ctx, part, i, mb->part_mv[i][0], mb->part_mv[i][1]);
+        part_done(&bad, part, i, mb->part_mv[i][0], mb->part_mv[i][1]);
+      }
+    }
+  }
+
+  // Intra mode prediction of the coded macroblock
+  if (type == KUL_MB_I4X4) {
+    for (int blk = 0; blk < 16; blk++)
+      probe->mode_moved += pred_mode4(enc, t, blk, mb->i4_modes, NULL) !=
+                           faulty_mode(enc, t, blk, mb->i4_modes);
+    if (avail[0] && avail[1] && !nb_intra[0] &&
+        final_mode4(&enc->fin[addr[1]], blk_at(0, 12)) == 0)
+      probe->i4_left_inter_up0 = 1;
+  } else if (type == KUL_MB_I8X8) {
+    for (int blk8 = 0; blk8 < 4; blk8++)
+      probe->mode_moved += pred_mode8(enc, t, blk8, mb->i8_modes, NULL) !=
+                           faulty_mode8(enc, t, blk8, mb->i8_modes);
+  }
+
+  // The estimate's upper neighbour, for the blocks of the top row
+  if (avail[1]) {
+    const kul_final_t *up = &enc->fin[addr[1]];
+    if (up->type != KUL_MB_I4X4 && up->type != KUL_MB_I8X8) {
+      const kul_ipe_est_t *left_est = avail[0] ? &enc->ipe_est[addr[0]] : NULL;
+      for (int blk = 0; blk < 16; blk++)
+        if (kul_blk4x4_y[blk] == 0 && pred_mode4(enc, t, blk, mb->ipe.i4_modes, left_est) != 2)
+          probe->est_mode_moved++;
+    }
   }
 }
 

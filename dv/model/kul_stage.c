@@ -170,7 +170,8 @@ static void write_ime(FILE *f, const kul_enc_t *enc, int pic, const kul_mb_t *mb
 
 static void write_ipe(FILE *f, const kul_enc_t *enc, int pic, const kul_mb_t *mb) {
   const kul_stage_t *s = &mb->stage;
-  int known = !enc->p_pic;
+  int known = 1;
+  (void)enc;
   put_token(f, pic, &mb->token, mb->token.qp);
   put_array(f, "i4_modes", mb->ipe.i4_modes, 16, known ? 16 : 0);
   put_int(f, "i4_cost", s->j4, known);
