@@ -313,7 +313,9 @@ if [ "$(value stopped_check)" = 1 ]; then
       "$dir/model/stopped_model.264" >> "$log" 2>&1; then
       problem "stopped picture of $size bytes is not the model's picture cut after a macroblock"
     else
-      echo "  $name: stopped picture of $size bytes, cut after macroblock $cut"
+      dropped=$(awk -v c="$cut" '$2 == c + 1 { print $5; exit }' "$stops")
+      echo "  $name: stopped picture of $size bytes, cut after macroblock $cut," \
+        "first dropped macroblock ${dropped:-none}"
     fi
   fi
 fi

@@ -272,7 +272,8 @@ static void counts_write(kul_run_t *run, int pic, int idr) {
   const kul_counts_t *c = &run->count;
   FILE *f = run->counts;
   if (!f) return;
-  fprintf(f, "pic=%d type=%s mbs=%d", pic, idr ? "I" : "P", run->enc.mbs);
+  fprintf(f, "pic=%d type=%s%s mbs=%d", pic, idr ? "I" : "P", run->stops ? " stopped=1" : "",
+          run->enc.mbs);
   put_counts(f, "mb_types", c->types, 9);
   put_counts(f, "i4_modes", c->i4_modes, 9);
   put_counts(f, "i8_modes", c->i8_modes, 9);
@@ -371,7 +372,7 @@ static long slice_size_with(kul_run_t *run, const kul_mb_t *mb, const kul_bits_t
 // with its pending mb_skip_run and trailing bits, a slice with no macroblock is not
 // written, and there is no filler. Only the size and the last bytes are kept, because
 // everything before them is a prefix of the uncut picture.
-static void stop_point(kul_run_t *run, const kul_bytes_t *au, int pic, int last) {
+static void stop_point(kul_run_t *run, const kul_bytes_t *au, int pic, int last, int type) {
   kul_bytes_t cut = {NULL, 0, 0};
   if (au->size > 0) bytes_put(&cut, au->data, au->size);
   if (last >= 0 && last >= run->slice_first) {
@@ -386,7 +387,7 @@ static void stop_point(kul_run_t *run, const kul_bytes_t *au, int pic, int last)
   fprintf(run->stops, "%d %d %ld ", pic, last, cut.size);
   for (long i = cut.size > 16 ? cut.size - 16 : 0; i < cut.size; i++)
     fprintf(run->stops, "%02x", cut.data[i]);
-  fputc('\n', run->stops);
+  fprintf(run->stops, " %s\n", type < 0 ? "-" : type_names[type]);
   free(cut.data);
 }
 
@@ -469,7 +470,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     nal_emit(au, &bw);
   }
 
-  if (run->stops) stop_point(run, au, pic, -1);
+  if (run->stops) stop_point(run, au, pic, -1, -1);
 
   // Macroblocks. The bits trace line of a macroblock is held back until the next one,
   // because a slice that closes after it can still add its final mb_skip_run.
@@ -555,7 +556,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     kul_stage_mb(&run->stages, enc, pic, &mb);
     append_from(&run->slice, &mbw, from);
     run->commit_bits[m] = (int)(mbw.nbits - from);
-    if (run->stops) stop_point(run, au, pic, m);
+    if (run->stops) stop_point(run, au, pic, m, mb.type);
     if (run->stages.enabled) copy_bits(&held, &mbw);
     held_from = from;
     held_addr = m;
@@ -934,9 +935,7 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
       if (!attempt || !run->stops) return 1;
       fprintf(stderr, "kul_model: picture %d first coded as the %s attempt that the stop cuts\n",
               pic, attempt_idr ? "IDR" : "P");
-      FILE *counts = run->counts;
       run->trace = NULL;
-      run->counts = NULL;
       run->stages.enabled = 0;
       if (!attempt_idr) pad_reference(enc);
       au.size = 0;
@@ -946,7 +945,6 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
       fclose(run->stops);
       run->stops = NULL;
       run->trace = trace;
-      run->counts = counts;
       run->stages.enabled = stages_on;
       run->seq_start = 1;
       idr = 1;

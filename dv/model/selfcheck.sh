@@ -174,6 +174,17 @@ check cpb_forced_slices "$cut" 176 144 5 "rc 1" "bitrate 128000" "cpb_size 16000
 check cpb_forced_slices_640 "$cut" 176 144 5 "rc 1" "bitrate 128000" "cpb_size 40000" \
   "qp 12" "slice_max 640"
 
+# Intra macroblocks in P pictures: a scene cut, and noise cells in a pan beside inter and
+# skipped macroblocks, also at one and two macroblocks wide and at the QP limits
+pcut="testsrc2=size=$size:rate=30,trim=end_frame=1[a];mandelbrot=size=$size:rate=30[b];[a][b]concat=n=2"
+cells="testsrc2=size=352x288:rate=30,crop=176:144:'n*2':0,format=yuv420p,geq=lum='if(eq(mod(floor(X/16)*7+floor(Y/16)*3+N,11),0),random(1)*255,p(X,Y))':cb='p(X,Y)':cr='p(X,Y)'"
+check p_intra_cut "$pcut" 176 144 3 "qp 26"
+check p_intra_cells "$cells" 176 144 4 "qp 26"
+check p_intra_cells_qp0 "$cells" 176 144 3 "qp 0"
+check p_intra_cells_qp51 "$cells" 176 144 3 "qp 51"
+check p_intra_cells_1mb "testsrc2=size=352x288:rate=30,crop=16:96:'n*2':0,format=yuv420p,geq=lum='if(eq(mod(floor(Y/16)*3+N,5),0),random(1)*255,p(X,Y))':cb='p(X,Y)':cr='p(X,Y)'" 16 96 4 "qp 26"
+check p_intra_cells_2mb "testsrc2=size=352x288:rate=30,crop=32:96:'n*2':0,format=yuv420p,geq=lum='if(eq(mod(floor(X/16)*7+floor(Y/16)*3+N,11),0),random(1)*255,p(X,Y))':cb='p(X,Y)':cr='p(X,Y)'" 32 96 5 "qp 26"
+
 # Intra-only build
 check intra_only_rc "$mandel" 176 144 4 "intra_only 1" "rc 1" "bitrate 2000000" \
   "cpb_size 400000" "qp 26"
@@ -187,6 +198,25 @@ expect cpb_forced_cut "\(I\) .* forced from [1-9]"
 expect cpb_forced_slices_640 "\(P\) 2 slices, 1 early closes .* forced from [1-9]"
 expect cpb_forced_limit "picture 0 \(I\) .* forced from 0$"
 expect intra_only_rc "picture 3 \(I\) 9 slices"
+
+# Counts of intra macroblocks in P pictures and of the neighbour configurations whose
+# misreading changes the stream
+count() {
+  name=$1
+  pattern=$2
+  if ! grep -Eq "$pattern" "$work/$name/out/counts.txt" 2>/dev/null; then
+    echo "TEST ${name}_counts FAIL (no picture matching: $pattern)"
+    status=1
+  fi
+}
+count p_intra_cut "pic=1 type=P .* coded_intra=(9[0-9]) "
+count p_intra_cells "type=P .* skip_b_intra=[1-9]"
+count p_intra_cells "type=P .* c_intra_d=[1-9]"
+count p_intra_cells "type=P .* skip_moved=[1-9]"
+count p_intra_cells "type=P .* mvp_moved=[1-9]"
+count p_intra_cells "type=P .* i4_left_inter_up0=[1-9]"
+count p_intra_cells_qp0 "type=P .* pcm_from_intra=[1-9]"
+count cpb_forced_cut "type=P .* forced_after_intra=[1-9]"
 expect intra_only_2mb "picture 2 \(I\) 3 slices"
 
 exit $status
