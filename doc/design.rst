@@ -146,7 +146,9 @@ reconstruction in the same layout.
 
 The fetch output forks in lock-step into ``kul_ime`` and ``kul_ipe``: a beat moves when
 both are ready. ``kul_ipe`` sends one result header per macroblock and no beats, and
-``kul_rec`` joins it with the refine channel by order.
+``kul_rec`` joins it with the refine channel by order. ``kul_ipe`` estimates every
+macroblock of every picture, because ``kul_rec`` weighs the intra candidate on P pictures
+as well, and it writes its upper mode store on every picture.
 
 ``kul_rec`` sends ``kul_ec`` a record on one channel and the coefficient blocks on
 another. The blocks are exactly those that the syntax codes, in syntax order, each as a

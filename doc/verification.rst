@@ -66,6 +66,75 @@ the decoder's output with the model's reconstruction.
 runs and the stream checker on the rate-controlled ones. ``selfcheck.sh BUILD hd`` runs
 60 pictures of 1920x1080 at 20 Mbit/s.
 
+Intra macroblocks in P pictures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A P picture can hold every macroblock type, so we need cases that show the intra
+candidate winning beside inter and skipped macroblocks, and show the neighbour rules
+that an intra macroblock changes. The model writes ``counts.txt`` beside its trace with
+one line per picture (and one marked ``stopped=1`` for the attempt of a stopped picture).
+It counts the macroblock types, the Intra4x4, Intra8x8, Intra16x16 and chroma modes of
+the intra macroblocks that were not forced, the intra macroblocks that fell back to
+I_PCM, the forced macroblocks after the first intra one of the picture, the slice
+restarts and slice starts next to an intra macroblock, and for each direction (left, up,
+up-right, up-left) the inter macroblocks beside an intra one and the intra macroblocks
+beside an inter one. The remaining keys count only what a misreading of the rules would
+change, so a case that shows them tells the right reading from the wrong one:
+
+=====================  ================================================================
+Key                    Counts
+=====================  ================================================================
+``skip_b_intra``       P_Skip macroblocks with an inter A, an intra B and an inter C and
+                       a nonzero skip vector
+``c_intra_d``          Inter macroblocks with an intra C and an inter D whose vector is
+                       not zero
+``skip_moved``         P_Skip macroblocks whose skip vector changes when intra neighbours
+                       are taken as unavailable
+``mvp_moved``          Coded inter macroblocks with a vector predictor that changes under
+                       the same misreading
+``i4_left_inter_up0``  Intra4x4 macroblocks with an inter left neighbour and mode 0 in
+                       the upper block above block 0
+``mode_moved``         Intra4x4 and Intra8x8 blocks whose ``predMode`` changes when an
+                       available neighbour that is not Intra4x4 or Intra8x8 forces DC
+``est_mode_moved``     The same for the upper neighbour of the estimate in ``kul_ipe``
+=====================  ================================================================
+
+The cases of the feature and what the model counts in their P pictures (all P pictures
+of the case unless a picture is named):
+
+=========================  ==========================================================================
+Case                       Content and counts
+=========================  ==========================================================================
+``p_intra_cut``            176x144, cut after picture 0. Picture 1: 79 of 99 intra (36 Intra4x4, 26
+                           Intra8x8, 17 Intra16x16), every Intra4x4, Intra8x8, Intra16x16 and chroma
+                           mode present, 15 P_Skip and 5 inter
+``p_intra_cut_cif``        352x288, the same cut. Picture 1: 336 of 396 intra, every mode present
+``p_intra_pan_cells``      Pan with noise cells: 111 of 297 intra, ``skip_b_intra`` 3, ``c_intra_d``
+                           18, ``skip_moved`` 6, ``mvp_moved`` 7, ``i4_left_inter_up0`` 9,
+                           ``mode_moved`` 131
+``p_intra_width1``         16x96: 5 of 24 intra, an inter macroblock below an intra one 4 times and
+                           the reverse 3 times (the only direction at this width)
+``p_intra_width2``         32x96: 12 of 48 intra, intra and inter beside each other in all four
+                           directions both ways, ``i4_left_inter_up0`` 2
+``p_intra_width3``         48x48: 14 of 36 intra, all four directions both ways
+``p_intra_qp0``            QP 0: 70 of 198 intra, 4 intra macroblocks fall back to I_PCM, 19 I_PCM
+                           in all
+``p_intra_qp51``           QP 51: 143 of 198 intra
+``p_intra_slice_640``      QP 16, SLICE_MAX 640: 3 restarts and 4 slice starts next to an intra
+                           macroblock
+``p_intra_cut_1mbps``      1 Mbit/s, CPB 200,000 bits, cut after picture 1. Picture 2: 91 intra,
+                           then the underflow guard forces the last 7
+``p_intra_abort``          Abort of picture 1, the cut picture (all 99 macroblocks intra in the
+                           attempt), while it waits on its source rows. ``run_case.sh`` prints the
+                           type of the first macroblock dropped after the cut.
+``p_intra_cut_720p``       1280x720, one P picture after the cut: 3,590 of 3,600 intra, cycles per
+                           macroblock at 200 cycles of read latency, target 370
+``p_intra_cut_720p_perf``  The same with two more P pictures of the new scene (``make regress``)
+=========================  ==========================================================================
+
+``selfcheck.sh`` runs the cut and the noise cells through ffmpeg's decoder too, and
+fails when ``counts.txt`` lacks a picture with each of the configurations above.
+
 Unit testbenches
 ----------------
 
