@@ -28,6 +28,8 @@ proofs=(
   "dma_write_bmc12 kul_dma.sby write"
   "dma_cover16 kul_dma.sby cover"
   "mutant_m29_prove kul_mutant_equiv.sby m29"
+  "nal_hold_prove kul_nal_hold.sby prove"
+  "nal_hold_cover20 kul_nal_hold.sby cover"
 )
 
 run_proof() {

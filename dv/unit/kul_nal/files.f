@@ -7,3 +7,5 @@ rtl/bitstream/kul_nal_pack.sv
 rtl/bitstream/kul_nal_ring.sv
 rtl/bitstream/kul_nal.sv
 dv/unit/kul_nal/tb_kul_nal.sv
+formal/kul_nal_hold_checker.sv
+dv/unit/kul_nal/kul_nal_binds.sv
