@@ -3,6 +3,7 @@ rtl/bitstream/kul_cavlc_scan.sv
 rtl/bitstream/kul_cavlc_len.sv
 rtl/bitstream/kul_ec_block.sv
 rtl/bitstream/kul_ec_pack.sv
+rtl/bitstream/kul_ec_front.sv
 rtl/bitstream/kul_ec.sv
 rtl/bitstream/kul_nal_size.sv
 rtl/bitstream/kul_nal_hold.sv

@@ -6,27 +6,24 @@ module kul_ec
   import kul_pkg::*;
   import kul_cavlc_pkg::*;
 #(
-  parameter cfg_t Cfg = EncCfg
+    parameter cfg_t Cfg = EncCfg
 ) (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  input  pic_t       pic_i,
-  input  logic       pic_start_i,
-  input  epoch_t     epoch_i,
-  input  logic       rec_valid_i,
-  output logic       rec_ready_o,
-  input  mb_rec_t    rec_i,
-  input  logic       blk_valid_i,
-  output logic       blk_ready_o,
-  input  coef_blk_t  blk_i,
-  output logic       out_valid_o,
-  input  logic       out_ready_i,
-  output bit_field_t out_o
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  pic_t       pic_i,
+    input  logic       pic_start_i,
+    input  epoch_t     epoch_i,
+    input  logic       rec_valid_i,
+    output logic       rec_ready_o,
+    input  mb_rec_t    rec_i,
+    input  logic       blk_valid_i,
+    output logic       blk_ready_o,
+    input  coef_blk_t  blk_i,
+    output logic       out_valid_o,
+    input  logic       out_ready_i,
+    output bit_field_t out_o
 );
 
-  localparam int unsigned ColumnWidth = $clog2(Cfg.max_width_mbs);
-  localparam int unsigned TcWidth = 5;
-  localparam int unsigned RowStoreWidth = 8 * TcWidth;
   localparam int unsigned HeaderPairs = 8;
   localparam int unsigned RunWidth = 17;
 
@@ -43,13 +40,6 @@ module kul_ec
     logic [5:0] cbp;
     logic signed [6:0] qp_delta;
   } syntax_t;
-
-  typedef enum logic [1:0] {
-    FrontIdle,
-    FrontLoad,
-    FrontBlocks,
-    FrontFinish
-  } front_e;
 
   typedef enum logic [3:0] {
     SeqIdle,
@@ -74,199 +64,10 @@ module kul_ec
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // Front: neighbour counts and nC
+  // Front, scan and code engine
 
-  front_e front_q;
-  logic [ColumnWidth-1:0] front_x_q;
-  logic front_left_q;
-  logic front_up_q;
-  logic [15:0][TcWidth-1:0] luma_tc_q;
-  logic [1:0][3:0][TcWidth-1:0] chroma_tc_q;
-  logic [3:0][TcWidth-1:0] left_luma_q;
-  logic [1:0][1:0][TcWidth-1:0] left_chroma_q;
-  logic [3:0][TcWidth-1:0] up_luma_q;
-  logic [1:0][1:0][TcWidth-1:0] up_chroma_q;
-  logic [RowStoreWidth-1:0] row_rdata;
-  logic [RowStoreWidth-1:0] row_wdata;
-  logic row_write;
-  logic emit_in_ready;
   logic rec_take;
-  logic blk_take;
-  logic front_has_blocks_q;
-
-  logic s1_valid_q;
-  logic s1_ready;
-  coef_blk_t s1_blk_q;
-  logic signed [5:0] s1_nc_q;
-  logic [4:0] s1_max_q;
-
-  assign rec_ready_o = (front_q == FrontIdle) && emit_in_ready;
-  assign rec_take = rec_valid_i && rec_ready_o;
-  assign blk_ready_o = (front_q == FrontBlocks) && (!s1_valid_q || s1_ready);
-  assign blk_take = blk_valid_i && blk_ready_o;
-  assign row_write = (front_q == FrontFinish);
-
-  always_comb begin
-    for (int i = 0; i < 4; i++) begin
-      row_wdata[i*TcWidth+:TcWidth] = luma_tc_q[12+i];
-    end
-    for (int c = 0; c < 2; c++) begin
-      for (int i = 0; i < 2; i++) begin
-        row_wdata[(4+2*c+i)*TcWidth+:TcWidth] = chroma_tc_q[c][2+i];
-      end
-    end
-  end
-
-  kul_ram_1r1w #(
-    .Depth(Cfg.max_width_mbs),
-    .Width(RowStoreWidth)
-  ) u_row_store (
-    .clk_i  (clk_i),
-    .we_i   (row_write),
-    .waddr_i(front_x_q),
-    .wdata_i(row_wdata),
-    .re_i   (rec_take),
-    .raddr_i(ColumnWidth'(rec_i.token.x)),
-    .rdata_o(row_rdata)
-  );
-
-  // Block position and its nC
-  logic [1:0] blk_x;
-  logic [1:0] blk_y;
-  logic blk_chroma;
-  logic blk_comp;
-  logic [TcWidth-1:0] count_a;
-  logic [TcWidth-1:0] count_b;
-  logic avail_a;
-  logic avail_b;
-  logic signed [5:0] blk_nc;
-  logic [4:0] blk_max;
-  logic [4:0] blk_total;
-
-  always_comb begin
-    blk_chroma = (blk_i.kind == BlkChromaAc);
-    blk_comp = blk_i.index[2];
-    if (blk_chroma) begin
-      blk_x = {1'b0, blk_i.index[0]};
-      blk_y = {1'b0, blk_i.index[1]};
-    end else if (blk_i.kind == BlkLumaDc) begin
-      blk_x = '0;
-      blk_y = '0;
-    end else begin
-      blk_x = {blk_i.index[2], blk_i.index[0]};
-      blk_y = {blk_i.index[3], blk_i.index[1]};
-    end
-
-    avail_a = (blk_x != '0) || front_left_q;
-    avail_b = (blk_y != '0) || front_up_q;
-    if (blk_chroma) begin
-      count_a = (blk_x != '0) ? chroma_tc_q[blk_comp][{blk_y[0], 1'b0}] :
-          left_chroma_q[blk_comp][blk_y[0]];
-      count_b = (blk_y != '0) ? chroma_tc_q[blk_comp][{1'b0, blk_x[0]}] :
-          up_chroma_q[blk_comp][blk_x[0]];
-    end else begin
-      count_a = (blk_x != '0) ? luma_tc_q[{blk_y, blk_x - 2'd1}] : left_luma_q[blk_y];
-      count_b = (blk_y != '0) ? luma_tc_q[{blk_y - 2'd1, blk_x}] : up_luma_q[blk_x];
-    end
-
-    // nC from the available neighbours
-    if (blk_i.kind == BlkChromaDc) blk_nc = -6'sd1;
-    else if (avail_a && avail_b) blk_nc = 6'((count_a + count_b + TcWidth'(1)) >> 1);
-    else if (avail_a) blk_nc = 6'(count_a);
-    else if (avail_b) blk_nc = 6'(count_b);
-    else blk_nc = '0;
-
-    case (blk_i.kind)
-      BlkLumaAc, BlkChromaAc: blk_max = 5'd15;
-      BlkChromaDc: blk_max = 5'd4;
-      default: blk_max = 5'd16;
-    endcase
-
-    blk_total = '0;
-    for (int i = 0; i < 16; i++) begin
-      blk_total = blk_total + 5'((blk_i.level[i] != '0) && (5'(i) < blk_max));
-    end
-  end
-
-  // Front state and counts
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      front_q <= FrontIdle;
-      front_x_q <= '0;
-      front_left_q <= 1'b0;
-      front_up_q <= 1'b0;
-      front_has_blocks_q <= 1'b0;
-      luma_tc_q <= '0;
-      chroma_tc_q <= '0;
-      left_luma_q <= '0;
-      left_chroma_q <= '0;
-      up_luma_q <= '0;
-      up_chroma_q <= '0;
-    end else begin
-      case (front_q)
-        FrontIdle: begin
-          if (rec_take) begin
-            front_q <= FrontLoad;
-            front_x_q <= ColumnWidth'(rec_i.token.x);
-            front_left_q <= avail_left(rec_i.token);
-            front_up_q <= avail_up(rec_i.token, pic_i.width_mbs);
-            front_has_blocks_q <= has_blocks(rec_i.mb_type, rec_i.cbp);
-            // I_PCM counts 16 in every block, other blocks start at zero
-            for (int i = 0; i < 16; i++) begin
-              luma_tc_q[i] <= (rec_i.mb_type == MbIPcm) ? TcWidth'(16) : '0;
-            end
-            for (int c = 0; c < 2; c++) begin
-              for (int i = 0; i < 4; i++) begin
-                chroma_tc_q[c][i] <= (rec_i.mb_type == MbIPcm) ? TcWidth'(16) : '0;
-              end
-            end
-          end
-        end
-
-        FrontLoad: begin
-          for (int i = 0; i < 4; i++) begin
-            up_luma_q[i] <= row_rdata[i*TcWidth+:TcWidth];
-          end
-          for (int c = 0; c < 2; c++) begin
-            for (int i = 0; i < 2; i++) begin
-              up_chroma_q[c][i] <= row_rdata[(4+2*c+i)*TcWidth+:TcWidth];
-            end
-          end
-          front_q <= front_has_blocks_q ? FrontBlocks : FrontFinish;
-        end
-
-        FrontBlocks: begin
-          if (blk_take) begin
-            if (blk_i.kind == BlkLuma4x4 || blk_i.kind == BlkLumaAc) begin
-              luma_tc_q[{blk_y, blk_x}] <= blk_total;
-            end else if (blk_chroma) begin
-              chroma_tc_q[blk_comp][{blk_y[0], blk_x[0]}] <= blk_total;
-            end
-            if (blk_i.last) front_q <= FrontFinish;
-          end
-        end
-
-        default: begin
-          for (int i = 0; i < 4; i++) begin
-            left_luma_q[i] <= luma_tc_q[{2'(i), 2'd3}];
-          end
-          for (int c = 0; c < 2; c++) begin
-            for (int i = 0; i < 2; i++) begin
-              left_chroma_q[c][i] <= chroma_tc_q[c][{1'(i), 1'b1}];
-            end
-          end
-          front_q <= FrontIdle;
-        end
-      endcase
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Scan and code engine
-
-  scan_blk_t scan;
-  level_t [15:0] scan_list;
-  logic scan_ready;
+  logic emit_in_ready;
   logic queue_valid;
   logic queue_ready;
   scan_blk_t queue_head;
@@ -275,70 +76,36 @@ module kul_ec
   chunk_t engine_chunk;
   logic engine_mb_last;
 
-  assign s1_ready = scan_ready;
+  assign rec_take = rec_valid_i && rec_ready_o;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_blk_q <= '0;
-      s1_nc_q <= '0;
-      s1_max_q <= '0;
-    end else if (!s1_valid_q || s1_ready) begin
-      s1_valid_q <= blk_take;
-      if (blk_take) begin
-        s1_blk_q <= blk_i;
-        s1_nc_q <= blk_nc;
-        s1_max_q <= blk_max;
-      end
-    end
-  end
-
-  kul_cavlc_scan u_scan (
-    .level_i    (s1_blk_q.level),
-    .max_coeff_i(s1_max_q),
-    .total_o    (scan.total),
-    .ones_o     (scan.ones),
-    .ones_sign_o(scan.ones_sign),
-    .zeros_o    (scan.zeros),
-    .list_o     (scan_list),
-    .run_o      (scan.run)
-  );
-
-  always_comb begin
-    scan.kind = s1_blk_q.kind;
-    scan.mb_last = s1_blk_q.last;
-    scan.table_sel = token_table(s1_nc_q);
-    scan.full = (scan.total == s1_max_q);
-    // I_PCM samples pass in block order
-    scan.list = (s1_blk_q.kind == BlkPcm) ? s1_blk_q.level : scan_list;
-  end
-
-  kul_fifo #(
-    .data_t(scan_blk_t),
-    .Depth (2)
-  ) u_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (1'b0),
-    .in_valid_i (s1_valid_q),
-    .in_ready_o (scan_ready),
-    .in_data_i  (scan),
-    .out_valid_o(queue_valid),
-    .out_ready_i(queue_ready),
-    .out_data_o (queue_head),
-    .count_o    ()
+  kul_ec_front #(
+      .Cfg(Cfg)
+  ) u_front (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pic_i         (pic_i),
+      .rec_valid_i   (rec_valid_i),
+      .rec_ready_o   (rec_ready_o),
+      .rec_i         (rec_i),
+      .syntax_ready_i(emit_in_ready),
+      .blk_valid_i   (blk_valid_i),
+      .blk_ready_o   (blk_ready_o),
+      .blk_i         (blk_i),
+      .out_valid_o   (queue_valid),
+      .out_ready_i   (queue_ready),
+      .out_o         (queue_head)
   );
 
   kul_ec_block u_block (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .in_valid_i   (queue_valid),
-    .in_ready_o   (queue_ready),
-    .in_i         (queue_head),
-    .out_valid_o  (engine_valid),
-    .out_ready_i  (engine_ready),
-    .out_o        (engine_chunk),
-    .out_mb_last_o(engine_mb_last)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (queue_valid),
+      .in_ready_o   (queue_ready),
+      .in_i         (queue_head),
+      .out_valid_o  (engine_valid),
+      .out_ready_i  (engine_ready),
+      .out_o        (engine_chunk),
+      .out_mb_last_o(engine_mb_last)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -364,35 +131,35 @@ module kul_ec
   logic head_starts;
 
   assign emit_in = '{
-      token: rec_i.token,
-      mb_type: rec_i.mb_type,
-      transform_8x8: rec_i.transform_8x8,
-      i16_mode: rec_i.i16_mode,
-      chroma_mode: rec_i.chroma_mode,
-      prev_intra_flag: rec_i.prev_intra_flag,
-      rem_intra_mode: rec_i.rem_intra_mode,
-      mvd: rec_i.mvd,
-      cbp: rec_i.cbp,
-      qp_delta: rec_i.qp_delta
-  };
+          token: rec_i.token,
+          mb_type: rec_i.mb_type,
+          transform_8x8: rec_i.transform_8x8,
+          i16_mode: rec_i.i16_mode,
+          chroma_mode: rec_i.chroma_mode,
+          prev_intra_flag: rec_i.prev_intra_flag,
+          rem_intra_mode: rec_i.rem_intra_mode,
+          mvd: rec_i.mvd,
+          cbp: rec_i.cbp,
+          qp_delta: rec_i.qp_delta
+      };
 
   kul_fifo #(
-    .data_t(syntax_t),
-    .Depth (2)
+      .data_t(syntax_t),
+      .Depth (2)
   ) u_emit (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (1'b0),
-    .in_valid_i (rec_take),
-    .in_ready_o (emit_in_ready),
-    .in_data_i  (emit_in),
-    .out_valid_o(emit_valid),
-    .out_ready_i(emit_pop),
-    .out_data_o (emit_head),
-    .count_o    ()
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (rec_take),
+      .in_ready_o (emit_in_ready),
+      .in_data_i  (emit_in),
+      .out_valid_o(emit_valid),
+      .out_ready_i(emit_pop),
+      .out_data_o (emit_head),
+      .count_o    ()
   );
 
-  assign chunk_free = !chunk_valid_q || chunk_ready;
+  assign chunk_free  = !chunk_valid_q || chunk_ready;
   assign head_starts = emit_valid && (emit_head.token.addr == emit_head.token.slice_first);
 
   // Work of an older epoch belongs to macroblocks that a restart or a stop dropped
@@ -408,8 +175,9 @@ module kul_ec
   assign mb_stale = (seq_q != SeqIdle) && (seq_q != SeqDrop) && (mb_q.token.epoch != epoch_i);
 
   // A dropped macroblock whose blocks are not yet consumed drains them in SeqDrop
-  assign stale_blocks = mb_stale && has_blocks(mb_q.mb_type, mb_q.cbp) &&
-      (seq_q inside {SeqStart, SeqBody, SeqHeader, SeqAlign, SeqResidual});
+  assign stale_blocks = mb_stale && has_blocks(
+      mb_q.mb_type, mb_q.cbp
+  ) && (seq_q inside {SeqStart, SeqBody, SeqHeader, SeqAlign, SeqResidual});
 
   function automatic chunk_t data_chunk(input code_t first, input code_t second);
     chunk_t chunk;
@@ -441,10 +209,10 @@ module kul_ec
     for (int unsigned i = first; i < first + count; i++) begin
       if (mb.prev_intra_flag[i]) begin
         code.bits = (code.bits << 1) | 32'd1;
-        code.len = code.len + 6'd1;
+        code.len  = code.len + 6'd1;
       end else begin
         code.bits = (code.bits << 4) | 32'(mb.rem_intra_mode[i]);
-        code.len = code.len + 6'd4;
+        code.len  = code.len + 6'd4;
       end
     end
     return code;
@@ -453,7 +221,7 @@ module kul_ec
   // Header pairs of one macroblock, in syntax order
   code_t [HeaderPairs-1:0] pair_first;
   code_t [HeaderPairs-1:0] pair_second;
-  logic [HeaderPairs-1:0] pair_used;
+  logic  [HeaderPairs-1:0] pair_used;
 
   always_comb begin
     logic [5:0] i_type;
@@ -464,7 +232,8 @@ module kul_ec
 
     intra = is_intra(mb_q.mb_type);
     case (mb_q.mb_type)
-      MbI16x16: i_type = 6'd1 + 6'(mb_q.i16_mode) + 6'd4 * 6'(mb_q.cbp[5:4]) +
+      MbI16x16:
+      i_type = 6'd1 + 6'(mb_q.i16_mode) + 6'd4 * 6'(mb_q.cbp[5:4]) +
           ((mb_q.cbp[3:0] != '0) ? 6'd12 : 6'd0);
       MbIPcm: i_type = 6'd25;
       default: i_type = '0;
@@ -475,7 +244,7 @@ module kul_ec
       case (mb_q.mb_type)
         MbP16x8: type_value = 6'd1;
         MbP8x16: type_value = 6'd2;
-        MbP8x8: type_value = 6'd3;
+        MbP8x8:  type_value = 6'd3;
         default: type_value = 6'd0;
       endcase
     end
@@ -486,7 +255,7 @@ module kul_ec
       default: partitions = 3'd0;
     endcase
 
-    pair_first = '0;
+    pair_first  = '0;
     pair_second = '0;
 
     // mb_skip_run and mb_type
@@ -501,7 +270,7 @@ module kul_ec
     end
     if (mb_q.mb_type == MbI4x4) begin
       pair_second[1] = mode_code(mb_q, 0, 8);
-      pair_first[2] = mode_code(mb_q, 8, 8);
+      pair_first[2]  = mode_code(mb_q, 8, 8);
     end else if (mb_q.mb_type == MbI8x8) begin
       pair_second[1] = mode_code(mb_q, 0, 4);
     end
@@ -510,7 +279,7 @@ module kul_ec
     // mvd_l0
     for (int i = 0; i < 4; i++) begin
       if (3'(i) < partitions) begin
-        pair_first[3+i] = se_code(16'(mb_q.mvd[i].x));
+        pair_first[3+i]  = se_code(16'(mb_q.mvd[i].x));
         pair_second[3+i] = se_code(16'(mb_q.mvd[i].y));
       end
     end
@@ -519,7 +288,7 @@ module kul_ec
     cbp_code = ue_code(17'(cbp_code_num(mb_q.cbp, intra)));
     if (!intra && mb_q.cbp[3:0] != '0) begin
       cbp_code.bits = (cbp_code.bits << 1) | 32'(mb_q.transform_8x8);
-      cbp_code.len = cbp_code.len + 6'd1;
+      cbp_code.len  = cbp_code.len + 6'd1;
     end
     if (mb_q.mb_type != MbI16x16 && mb_q.mb_type != MbIPcm) pair_first[7] = cbp_code;
     if (mb_q.mb_type == MbI16x16 || (mb_q.mb_type != MbIPcm && mb_q.cbp != '0)) begin
@@ -537,11 +306,11 @@ module kul_ec
   logic [HeaderPairs-1:0] pairs_after;
 
   always_comb begin
-    pair_next = '0;
+    pair_next  = '0;
     pair_found = 1'b0;
     for (int i = HeaderPairs - 1; i >= 0; i--) begin
       if (pairs_left_q[i]) begin
-        pair_next = 3'(i);
+        pair_next  = 3'(i);
         pair_found = 1'b1;
       end
     end
@@ -607,7 +376,7 @@ module kul_ec
                 chunk_q <= marker_chunk(FieldSliceEnd, '0);
                 slice_open_q <= 1'b0;
               end else begin
-                mb_q <= emit_head;
+                mb_q  <= emit_head;
                 seq_q <= SeqStart;
               end
             end
@@ -616,8 +385,9 @@ module kul_ec
           SeqStart: begin
             if (mb_q.token.addr == mb_q.token.slice_first) begin
               chunk_valid_q <= 1'b1;
-              chunk_q <= marker_chunk(FieldSliceStart,
-                                      {7'd0, mb_q.token.epoch, mb_q.token.qp, mb_q.token.addr});
+              chunk_q <= marker_chunk(
+                  FieldSliceStart, {7'd0, mb_q.token.epoch, mb_q.token.qp, mb_q.token.addr}
+              );
               slice_open_q <= 1'b1;
               slice_epoch_q <= mb_q.token.epoch;
               skip_run_q <= '0;
@@ -704,33 +474,46 @@ module kul_ec
       !held_stale && !slice_stale && (head_stale || (!held_q && !(head_starts && slice_open_q)));
 
   kul_ec_pack u_pack (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (pic_start_i),
-    .in_valid_i (chunk_valid_q),
-    .in_ready_o (chunk_ready),
-    .in_i       (chunk_q),
-    .out_valid_o(out_valid_o),
-    .out_ready_i(out_ready_i),
-    .out_o      (out_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (pic_start_i),
+      .in_valid_i (chunk_valid_q),
+      .in_ready_o (chunk_ready),
+      .in_i       (chunk_q),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_o      (out_o)
   );
 
 `ifndef SYNTHESIS
-  rec_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_valid_i && !rec_ready_o |=> rec_valid_i && $stable(rec_i))
-    else $error("kul_ec: record changed under backpressure");
-  blk_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      blk_valid_i && !blk_ready_o |=> blk_valid_i && $stable(blk_i))
-    else $error("kul_ec: block changed under backpressure");
-  out_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i && !pic_start_i |=> out_valid_o && $stable(out_o))
-    else $error("kul_ec: field changed under backpressure");
-  pcm_blocks_only_for_pcm : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_q == SeqResidual && engine_valid |-> has_blocks(mb_q.mb_type, mb_q.cbp))
-    else $error("kul_ec: residual chunk for a macroblock without blocks");
-  skip_in_p_only : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  rec_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_valid_i && !rec_ready_o |=> rec_valid_i && $stable(
+      rec_i
+  ))
+  else $error("kul_ec: record changed under backpressure");
+  blk_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      blk_valid_i && !blk_ready_o |=> blk_valid_i && $stable(
+      blk_i
+  ))
+  else $error("kul_ec: block changed under backpressure");
+  out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i && !pic_start_i |=> out_valid_o && $stable(
+      out_o
+  ))
+  else $error("kul_ec: field changed under backpressure");
+  pcm_blocks_only_for_pcm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_q == SeqResidual && engine_valid |-> has_blocks(
+      mb_q.mb_type, mb_q.cbp
+  ))
+  else $error("kul_ec: residual chunk for a macroblock without blocks");
+  skip_in_p_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_q == SeqBody && mb_q.mb_type == MbPSkip |-> pic_i.p_pic)
-    else $error("kul_ec: P_Skip in an I picture");
+  else $error("kul_ec: P_Skip in an I picture");
 `endif
 
 endmodule

@@ -87,7 +87,7 @@ module tb_kul_ec;
   int unsigned cycle;
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > Watchdog) $fatal(1, "tb_kul_ec: watchdog, seq %0d front %0d queue %0d engine %0d chunk %0d observed %s", dut.seq_q, dut.front_q, dut.queue_valid, dut.engine_valid, dut.chunk_valid_q, observed);
+    if (cycle > Watchdog) $fatal(1, "tb_kul_ec: watchdog, seq %0d front %0d queue %0d engine %0d chunk %0d observed %s", dut.seq_q, dut.u_front.front_q, dut.queue_valid, dut.engine_valid, dut.chunk_valid_q, observed);
   end
 
   // ---------------------------------------------------------------------------------------
