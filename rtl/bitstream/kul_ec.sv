@@ -6,22 +6,22 @@ module kul_ec
   import kul_pkg::*;
   import kul_cavlc_pkg::*;
 #(
-    parameter cfg_t Cfg = EncCfg
+  parameter cfg_t Cfg = EncCfg
 ) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  pic_t       pic_i,
-    input  logic       pic_start_i,
-    input  epoch_t     epoch_i,
-    input  logic       rec_valid_i,
-    output logic       rec_ready_o,
-    input  mb_rec_t    rec_i,
-    input  logic       blk_valid_i,
-    output logic       blk_ready_o,
-    input  coef_blk_t  blk_i,
-    output logic       out_valid_o,
-    input  logic       out_ready_i,
-    output bit_field_t out_o
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  pic_t       pic_i,
+  input  logic       pic_start_i,
+  input  epoch_t     epoch_i,
+  input  logic       rec_valid_i,
+  output logic       rec_ready_o,
+  input  mb_rec_t    rec_i,
+  input  logic       blk_valid_i,
+  output logic       blk_ready_o,
+  input  coef_blk_t  blk_i,
+  output logic       out_valid_o,
+  input  logic       out_ready_i,
+  output bit_field_t out_o
 );
 
   localparam int unsigned HeaderPairs = 8;
@@ -79,33 +79,33 @@ module kul_ec
   assign rec_take = rec_valid_i && rec_ready_o;
 
   kul_ec_front #(
-      .Cfg(Cfg)
+    .Cfg(Cfg)
   ) u_front (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .pic_i         (pic_i),
-      .rec_valid_i   (rec_valid_i),
-      .rec_ready_o   (rec_ready_o),
-      .rec_i         (rec_i),
-      .syntax_ready_i(emit_in_ready),
-      .blk_valid_i   (blk_valid_i),
-      .blk_ready_o   (blk_ready_o),
-      .blk_i         (blk_i),
-      .out_valid_o   (queue_valid),
-      .out_ready_i   (queue_ready),
-      .out_o         (queue_head)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .pic_i         (pic_i),
+    .rec_valid_i   (rec_valid_i),
+    .rec_ready_o   (rec_ready_o),
+    .rec_i         (rec_i),
+    .syntax_ready_i(emit_in_ready),
+    .blk_valid_i   (blk_valid_i),
+    .blk_ready_o   (blk_ready_o),
+    .blk_i         (blk_i),
+    .out_valid_o   (queue_valid),
+    .out_ready_i   (queue_ready),
+    .out_o         (queue_head)
   );
 
   kul_ec_block u_block (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .in_valid_i   (queue_valid),
-      .in_ready_o   (queue_ready),
-      .in_i         (queue_head),
-      .out_valid_o  (engine_valid),
-      .out_ready_i  (engine_ready),
-      .out_o        (engine_chunk),
-      .out_mb_last_o(engine_mb_last)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .in_valid_i   (queue_valid),
+    .in_ready_o   (queue_ready),
+    .in_i         (queue_head),
+    .out_valid_o  (engine_valid),
+    .out_ready_i  (engine_ready),
+    .out_o        (engine_chunk),
+    .out_mb_last_o(engine_mb_last)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -131,35 +131,35 @@ module kul_ec
   logic head_starts;
 
   assign emit_in = '{
-          token: rec_i.token,
-          mb_type: rec_i.mb_type,
-          transform_8x8: rec_i.transform_8x8,
-          i16_mode: rec_i.i16_mode,
-          chroma_mode: rec_i.chroma_mode,
-          prev_intra_flag: rec_i.prev_intra_flag,
-          rem_intra_mode: rec_i.rem_intra_mode,
-          mvd: rec_i.mvd,
-          cbp: rec_i.cbp,
-          qp_delta: rec_i.qp_delta
-      };
+      token: rec_i.token,
+      mb_type: rec_i.mb_type,
+      transform_8x8: rec_i.transform_8x8,
+      i16_mode: rec_i.i16_mode,
+      chroma_mode: rec_i.chroma_mode,
+      prev_intra_flag: rec_i.prev_intra_flag,
+      rem_intra_mode: rec_i.rem_intra_mode,
+      mvd: rec_i.mvd,
+      cbp: rec_i.cbp,
+      qp_delta: rec_i.qp_delta
+  };
 
   kul_fifo #(
-      .data_t(syntax_t),
-      .Depth (2)
+    .data_t(syntax_t),
+    .Depth (2)
   ) u_emit (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (rec_take),
-      .in_ready_o (emit_in_ready),
-      .in_data_i  (emit_in),
-      .out_valid_o(emit_valid),
-      .out_ready_i(emit_pop),
-      .out_data_o (emit_head),
-      .count_o    ()
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
+    .in_valid_i (rec_take),
+    .in_ready_o (emit_in_ready),
+    .in_data_i  (emit_in),
+    .out_valid_o(emit_valid),
+    .out_ready_i(emit_pop),
+    .out_data_o (emit_head),
+    .count_o    ()
   );
 
-  assign chunk_free  = !chunk_valid_q || chunk_ready;
+  assign chunk_free = !chunk_valid_q || chunk_ready;
   assign head_starts = emit_valid && (emit_head.token.addr == emit_head.token.slice_first);
 
   // Work of an older epoch belongs to macroblocks that a restart or a stop dropped
@@ -175,9 +175,8 @@ module kul_ec
   assign mb_stale = (seq_q != SeqIdle) && (seq_q != SeqDrop) && (mb_q.token.epoch != epoch_i);
 
   // A dropped macroblock whose blocks are not yet consumed drains them in SeqDrop
-  assign stale_blocks = mb_stale && has_blocks(
-      mb_q.mb_type, mb_q.cbp
-  ) && (seq_q inside {SeqStart, SeqBody, SeqHeader, SeqAlign, SeqResidual});
+  assign stale_blocks = mb_stale && has_blocks(mb_q.mb_type, mb_q.cbp) &&
+      (seq_q inside {SeqStart, SeqBody, SeqHeader, SeqAlign, SeqResidual});
 
   function automatic chunk_t data_chunk(input code_t first, input code_t second);
     chunk_t chunk;
@@ -209,10 +208,10 @@ module kul_ec
     for (int unsigned i = first; i < first + count; i++) begin
       if (mb.prev_intra_flag[i]) begin
         code.bits = (code.bits << 1) | 32'd1;
-        code.len  = code.len + 6'd1;
+        code.len = code.len + 6'd1;
       end else begin
         code.bits = (code.bits << 4) | 32'(mb.rem_intra_mode[i]);
-        code.len  = code.len + 6'd4;
+        code.len = code.len + 6'd4;
       end
     end
     return code;
@@ -221,7 +220,7 @@ module kul_ec
   // Header pairs of one macroblock, in syntax order
   code_t [HeaderPairs-1:0] pair_first;
   code_t [HeaderPairs-1:0] pair_second;
-  logic  [HeaderPairs-1:0] pair_used;
+  logic [HeaderPairs-1:0] pair_used;
 
   always_comb begin
     logic [5:0] i_type;
@@ -232,8 +231,7 @@ module kul_ec
 
     intra = is_intra(mb_q.mb_type);
     case (mb_q.mb_type)
-      MbI16x16:
-      i_type = 6'd1 + 6'(mb_q.i16_mode) + 6'd4 * 6'(mb_q.cbp[5:4]) +
+      MbI16x16: i_type = 6'd1 + 6'(mb_q.i16_mode) + 6'd4 * 6'(mb_q.cbp[5:4]) +
           ((mb_q.cbp[3:0] != '0) ? 6'd12 : 6'd0);
       MbIPcm: i_type = 6'd25;
       default: i_type = '0;
@@ -244,7 +242,7 @@ module kul_ec
       case (mb_q.mb_type)
         MbP16x8: type_value = 6'd1;
         MbP8x16: type_value = 6'd2;
-        MbP8x8:  type_value = 6'd3;
+        MbP8x8: type_value = 6'd3;
         default: type_value = 6'd0;
       endcase
     end
@@ -255,7 +253,7 @@ module kul_ec
       default: partitions = 3'd0;
     endcase
 
-    pair_first  = '0;
+    pair_first = '0;
     pair_second = '0;
 
     // mb_skip_run and mb_type
@@ -270,7 +268,7 @@ module kul_ec
     end
     if (mb_q.mb_type == MbI4x4) begin
       pair_second[1] = mode_code(mb_q, 0, 8);
-      pair_first[2]  = mode_code(mb_q, 8, 8);
+      pair_first[2] = mode_code(mb_q, 8, 8);
     end else if (mb_q.mb_type == MbI8x8) begin
       pair_second[1] = mode_code(mb_q, 0, 4);
     end
@@ -279,7 +277,7 @@ module kul_ec
     // mvd_l0
     for (int i = 0; i < 4; i++) begin
       if (3'(i) < partitions) begin
-        pair_first[3+i]  = se_code(16'(mb_q.mvd[i].x));
+        pair_first[3+i] = se_code(16'(mb_q.mvd[i].x));
         pair_second[3+i] = se_code(16'(mb_q.mvd[i].y));
       end
     end
@@ -288,7 +286,7 @@ module kul_ec
     cbp_code = ue_code(17'(cbp_code_num(mb_q.cbp, intra)));
     if (!intra && mb_q.cbp[3:0] != '0) begin
       cbp_code.bits = (cbp_code.bits << 1) | 32'(mb_q.transform_8x8);
-      cbp_code.len  = cbp_code.len + 6'd1;
+      cbp_code.len = cbp_code.len + 6'd1;
     end
     if (mb_q.mb_type != MbI16x16 && mb_q.mb_type != MbIPcm) pair_first[7] = cbp_code;
     if (mb_q.mb_type == MbI16x16 || (mb_q.mb_type != MbIPcm && mb_q.cbp != '0)) begin
@@ -306,11 +304,11 @@ module kul_ec
   logic [HeaderPairs-1:0] pairs_after;
 
   always_comb begin
-    pair_next  = '0;
+    pair_next = '0;
     pair_found = 1'b0;
     for (int i = HeaderPairs - 1; i >= 0; i--) begin
       if (pairs_left_q[i]) begin
-        pair_next  = 3'(i);
+        pair_next = 3'(i);
         pair_found = 1'b1;
       end
     end
@@ -376,7 +374,7 @@ module kul_ec
                 chunk_q <= marker_chunk(FieldSliceEnd, '0);
                 slice_open_q <= 1'b0;
               end else begin
-                mb_q  <= emit_head;
+                mb_q <= emit_head;
                 seq_q <= SeqStart;
               end
             end
@@ -385,9 +383,8 @@ module kul_ec
           SeqStart: begin
             if (mb_q.token.addr == mb_q.token.slice_first) begin
               chunk_valid_q <= 1'b1;
-              chunk_q <= marker_chunk(
-                  FieldSliceStart, {7'd0, mb_q.token.epoch, mb_q.token.qp, mb_q.token.addr}
-              );
+              chunk_q <= marker_chunk(FieldSliceStart,
+                                      {7'd0, mb_q.token.epoch, mb_q.token.qp, mb_q.token.addr});
               slice_open_q <= 1'b1;
               slice_epoch_q <= mb_q.token.epoch;
               skip_run_q <= '0;
@@ -474,46 +471,33 @@ module kul_ec
       !held_stale && !slice_stale && (head_stale || (!held_q && !(head_starts && slice_open_q)));
 
   kul_ec_pack u_pack (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (pic_start_i),
-      .in_valid_i (chunk_valid_q),
-      .in_ready_o (chunk_ready),
-      .in_i       (chunk_q),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_o      (out_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (pic_start_i),
+    .in_valid_i (chunk_valid_q),
+    .in_ready_o (chunk_ready),
+    .in_i       (chunk_q),
+    .out_valid_o(out_valid_o),
+    .out_ready_i(out_ready_i),
+    .out_o      (out_o)
   );
 
 `ifndef SYNTHESIS
-  rec_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_valid_i && !rec_ready_o |=> rec_valid_i && $stable(
-      rec_i
-  ))
-  else $error("kul_ec: record changed under backpressure");
-  blk_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      blk_valid_i && !blk_ready_o |=> blk_valid_i && $stable(
-      blk_i
-  ))
-  else $error("kul_ec: block changed under backpressure");
-  out_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i && !pic_start_i |=> out_valid_o && $stable(
-      out_o
-  ))
-  else $error("kul_ec: field changed under backpressure");
-  pcm_blocks_only_for_pcm :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_q == SeqResidual && engine_valid |-> has_blocks(
-      mb_q.mb_type, mb_q.cbp
-  ))
-  else $error("kul_ec: residual chunk for a macroblock without blocks");
-  skip_in_p_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  rec_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_valid_i && !rec_ready_o |=> rec_valid_i && $stable(rec_i))
+    else $error("kul_ec: record changed under backpressure");
+  blk_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      blk_valid_i && !blk_ready_o |=> blk_valid_i && $stable(blk_i))
+    else $error("kul_ec: block changed under backpressure");
+  out_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i && !pic_start_i |=> out_valid_o && $stable(out_o))
+    else $error("kul_ec: field changed under backpressure");
+  pcm_blocks_only_for_pcm : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_q == SeqResidual && engine_valid |-> has_blocks(mb_q.mb_type, mb_q.cbp))
+    else $error("kul_ec: residual chunk for a macroblock without blocks");
+  skip_in_p_only : assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_q == SeqBody && mb_q.mb_type == MbPSkip |-> pic_i.p_pic)
-  else $error("kul_ec: P_Skip in an I picture");
+    else $error("kul_ec: P_Skip in an I picture");
 `endif
 
 endmodule

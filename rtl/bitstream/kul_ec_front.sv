@@ -6,21 +6,21 @@ module kul_ec_front
   import kul_pkg::*;
   import kul_cavlc_pkg::*;
 #(
-    parameter cfg_t Cfg = EncCfg
+  parameter cfg_t Cfg = EncCfg
 ) (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  pic_t      pic_i,
-    input  logic      rec_valid_i,
-    output logic      rec_ready_o,
-    input  mb_rec_t   rec_i,
-    input  logic      syntax_ready_i,
-    input  logic      blk_valid_i,
-    output logic      blk_ready_o,
-    input  coef_blk_t blk_i,
-    output logic      out_valid_o,
-    input  logic      out_ready_i,
-    output scan_blk_t out_o
+  input  logic      clk_i,
+  input  logic      rst_ni,
+  input  pic_t      pic_i,
+  input  logic      rec_valid_i,
+  output logic      rec_ready_o,
+  input  mb_rec_t   rec_i,
+  input  logic      syntax_ready_i,
+  input  logic      blk_valid_i,
+  output logic      blk_ready_o,
+  input  coef_blk_t blk_i,
+  output logic      out_valid_o,
+  input  logic      out_ready_i,
+  output scan_blk_t out_o
 );
 
   localparam int unsigned ColumnWidth = $clog2(Cfg.max_width_mbs);
@@ -81,16 +81,16 @@ module kul_ec_front
   end
 
   kul_ram_1r1w #(
-      .Depth(Cfg.max_width_mbs),
-      .Width(RowStoreWidth)
+    .Depth(Cfg.max_width_mbs),
+    .Width(RowStoreWidth)
   ) u_row_store (
-      .clk_i  (clk_i),
-      .we_i   (row_write),
-      .waddr_i(front_x_q),
-      .wdata_i(row_wdata),
-      .re_i   (rec_take),
-      .raddr_i(ColumnWidth'(rec_i.token.x)),
-      .rdata_o(row_rdata)
+    .clk_i  (clk_i),
+    .we_i   (row_write),
+    .waddr_i(front_x_q),
+    .wdata_i(row_wdata),
+    .re_i   (rec_take),
+    .raddr_i(ColumnWidth'(rec_i.token.x)),
+    .rdata_o(row_rdata)
   );
 
   // Block position and its nC
@@ -108,7 +108,7 @@ module kul_ec_front
 
   always_comb begin
     blk_chroma = (blk_i.kind == BlkChromaAc);
-    blk_comp   = blk_i.index[2];
+    blk_comp = blk_i.index[2];
     if (blk_chroma) begin
       blk_x = {1'b0, blk_i.index[0]};
       blk_y = {1'b0, blk_i.index[1]};
@@ -128,8 +128,8 @@ module kul_ec_front
       count_b = (blk_y != '0) ? chroma_tc_q[blk_comp][{1'b0, blk_x[0]}] :
           up_chroma_q[blk_comp][blk_x[0]];
     end else begin
-      count_a = (blk_x != '0) ? luma_tc_q[{blk_y, blk_x-2'd1}] : left_luma_q[blk_y];
-      count_b = (blk_y != '0) ? luma_tc_q[{blk_y-2'd1, blk_x}] : up_luma_q[blk_x];
+      count_a = (blk_x != '0) ? luma_tc_q[{blk_y, blk_x - 2'd1}] : left_luma_q[blk_y];
+      count_b = (blk_y != '0) ? luma_tc_q[{blk_y - 2'd1, blk_x}] : up_luma_q[blk_x];
     end
 
     // nC from the available neighbours
@@ -242,21 +242,21 @@ module kul_ec_front
       s1_valid_q <= blk_take;
       if (blk_take) begin
         s1_blk_q <= blk_i;
-        s1_nc_q  <= blk_nc;
+        s1_nc_q <= blk_nc;
         s1_max_q <= blk_max;
       end
     end
   end
 
   kul_cavlc_scan u_scan (
-      .level_i    (s1_blk_q.level),
-      .max_coeff_i(s1_max_q),
-      .total_o    (scan.total),
-      .ones_o     (scan.ones),
-      .ones_sign_o(scan.ones_sign),
-      .zeros_o    (scan.zeros),
-      .list_o     (scan_list),
-      .run_o      (scan.run)
+    .level_i    (s1_blk_q.level),
+    .max_coeff_i(s1_max_q),
+    .total_o    (scan.total),
+    .ones_o     (scan.ones),
+    .ones_sign_o(scan.ones_sign),
+    .zeros_o    (scan.zeros),
+    .list_o     (scan_list),
+    .run_o      (scan.run)
   );
 
   always_comb begin
@@ -269,32 +269,31 @@ module kul_ec_front
   end
 
   kul_fifo #(
-      .data_t(scan_blk_t),
-      .Depth (2)
+    .data_t(scan_blk_t),
+    .Depth (2)
   ) u_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (s1_valid_q),
-      .in_ready_o (scan_ready),
-      .in_data_i  (scan),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_o),
-      .count_o    ()
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
+    .in_valid_i (s1_valid_q),
+    .in_ready_o (scan_ready),
+    .in_data_i  (scan),
+    .out_valid_o(out_valid_o),
+    .out_ready_i(out_ready_i),
+    .out_data_o (out_o),
+    .count_o    ()
   );
 
 `ifndef SYNTHESIS
-  nc_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  nc_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
       blk_take && blk_i.kind != BlkChromaDc |-> blk_nc >= 0 && blk_nc <= 6'sd16)
-  else $error("kul_ec_front: nC out of range");
-  total_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) blk_take |-> blk_total <= blk_max)
-  else $error("kul_ec_front: more coefficients than the block holds");
-  rec_only_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_take |-> front_q == FrontIdle)
-  else $error("kul_ec_front: record taken while a macroblock is open");
+    else $error("kul_ec_front: nC out of range");
+  total_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      blk_take |-> blk_total <= blk_max)
+    else $error("kul_ec_front: more coefficients than the block holds");
+  rec_only_when_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_take |-> front_q == FrontIdle)
+    else $error("kul_ec_front: record taken while a macroblock is open");
 `endif
 
 endmodule
