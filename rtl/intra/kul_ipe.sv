@@ -1,7 +1,7 @@
 // Intra estimation on source samples. A macroblock and its upper neighbours are captured
 // from the fetch beats, then two prediction front ends feed two SATD engines with every
 // 4x4 block of every Intra4x4, Intra8x8, Intra16x16 and chroma mode, and the decision
-// logic keeps the cheapest mode of each block. P pictures get a result with maximum costs.
+// logic keeps the cheapest mode of each block. I and P pictures are estimated alike.
 module kul_ipe
   import kul_pkg::*;
   import kul_ipe_pkg::*;
@@ -13,7 +13,7 @@ module kul_ipe
   // verilator lint_off SYNCASYNCNET
   input  logic        rst_ni,
   // verilator lint_on SYNCASYNCNET
-  // Only the width and the picture type are used
+  // Only the width is used
   // verilator lint_off UNUSEDSIGNAL
   input  pic_t        pic_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -52,7 +52,6 @@ module kul_ipe
   state_e state_q;
   logic [4:0] beat_q;
   mb_token_t token_q;
-  logic bypass_q;
   logic mb_left_q;
   logic mb_up_q;
   logic mb_up_left_q;
@@ -128,7 +127,9 @@ module kul_ipe
   assign in_handshake = in_valid_i && in_ready_o;
   assign result_push  = (state_q == StOut) && result_ready;
 
-  // Upper modes row store, written from the final records
+  // Upper modes row store, written from the final records of every picture. Any other
+  // type (inter, P_Skip, Intra16x16, I_PCM) enters the predicted mode as 2, because
+  // constrained_intra_pred_flag is 0 and such a neighbour is available.
   always_comb begin
     row_wdata = {4{4'd2}};
     if (final_i.mb_type == MbI4x4 || final_i.mb_type == MbI8x8) begin
@@ -320,7 +321,6 @@ module kul_ipe
       state_q <= StCapture;
       beat_q <= '0;
       token_q <= '0;
-      bypass_q <= 1'b0;
       mb_left_q <= 1'b0;
       mb_up_q <= 1'b0;
       mb_up_left_q <= 1'b0;
@@ -347,13 +347,12 @@ module kul_ipe
               mb_up_right_q <= avail_up_right(in_token_i, pic_i.width_mbs);
             end
             if (in_beat_i.last) begin
-              beat_q   <= '0;
-              bypass_q <= pic_i.p_pic;
-              state_q  <= pic_i.p_pic ? StOut : StEval;
-              phase_q  <= JobI4;
-              outer_q  <= '0;
-              inner_q  <= '0;
-              pair_q   <= '0;
+              beat_q  <= '0;
+              state_q <= StEval;
+              phase_q <= JobI4;
+              outer_q <= '0;
+              inner_q <= '0;
+              pair_q  <= '0;
             end
           end
         end
@@ -412,11 +411,9 @@ module kul_ipe
         end
         StOut: begin
           if (result_push) begin
-            state_q <= StCapture;
-            if (!bypass_q) begin
-              left_i4_q <= i4_right;
-              left_i8_q <= i8_right;
-            end
+            state_q   <= StCapture;
+            left_i4_q <= i4_right;
+            left_i8_q <= i8_right;
           end
         end
         default: state_q <= StCapture;
@@ -496,23 +493,13 @@ module kul_ipe
   // Result
   always_comb begin
     result.token = token_q;
-    if (bypass_q) begin
-      result.i4_modes = {16{4'd2}};
-      result.i4_cost = '1;
-      result.i8_modes = {4{4'd2}};
-      result.i8_cost = '1;
-      result.i16_mode = 2'd2;
-      result.i16_cost = '1;
-      result.chroma_mode = 2'd2;
-    end else begin
-      result.i4_modes = i4_modes;
-      result.i4_cost = i4_cost;
-      result.i8_modes = i8_modes;
-      result.i8_cost = i8_cost;
-      result.i16_mode = i16_mode;
-      result.i16_cost = i16_cost;
-      result.chroma_mode = chroma_mode;
-    end
+    result.i4_modes = i4_modes;
+    result.i4_cost = i4_cost;
+    result.i8_modes = i8_modes;
+    result.i8_cost = i8_cost;
+    result.i16_mode = i16_mode;
+    result.i16_cost = i16_cost;
+    result.chroma_mode = chroma_mode;
   end
 
   kul_fifo #(

@@ -64,6 +64,11 @@ module tb_kul_ipe;
   int mismatches;
   int out_ready_pct;
   int finals_sent;
+  // Final types: 0 intra only, 1 intra and inter, 2 inter only
+  int final_style;
+  // 4x4 and 8x8 blocks whose predicted mode came from an available non-intra upper
+  // neighbour as 2 and a left mode below 2
+  int inter_up_blocks;
   int in_gap_pct;
   byte unsigned luma[MaxH*16][MaxW*16];
   byte unsigned chroma[2][MaxH*8][MaxW*8];
@@ -107,8 +112,14 @@ module tb_kul_ipe;
     return 0;
   endfunction
 
+  function automatic bit is_nxn(mb_rec_t r);
+    return r.mb_type == MbI4x4 || r.mb_type == MbI8x8;
+  endfunction
+
+  // 8.3.1.1 with constrained_intra_pred_flag 0: an available neighbour that is not
+  // Intra4x4 or Intra8x8 counts as mode 2
   function automatic int mode_of_final(mb_rec_t r, int blk);
-    if (r.mb_type == MbI4x4 || r.mb_type == MbI8x8) return int'(r.intra_modes[blk]);
+    if (is_nxn(r)) return int'(r.intra_modes[blk]);
     return 2;
   endfunction
 
@@ -169,6 +180,7 @@ module tb_kul_ipe;
       if (by > 0) mb = chosen4[blk4_index(bx, by-1)];
       else mb = b_ok ? mode_of_final(finals[n-width], blk4_index(bx, 3)) : 2;
       pm = (a_ok && b_ok) ? ((ma < mb) ? ma : mb) : 2;
+      if (by == 0 && b_ok && a_ok && ma < 2 && !is_nxn(finals[n-width])) inter_up_blocks++;
       best = -1;
       best_cost = 0;
       for (int m = 0; m < 9; m++) begin
@@ -211,6 +223,7 @@ module tb_kul_ipe;
       else if (finals[n-width].mb_type == MbI8x8) mb = int'(finals[n-width].intra_modes[4*(b+2)]);
       else mb = mode_of_final(finals[n-width], 4 * (b + 2) + 2);
       pm = (a_ok && b_ok) ? ((ma < mb) ? ma : mb) : 2;
+      if (by == 0 && b_ok && a_ok && ma < 2 && !is_nxn(finals[n-width])) inter_up_blocks++;
       best = -1;
       best_cost = 0;
       for (int m = 0; m < 9; m++) begin
@@ -349,8 +362,19 @@ module tb_kul_ipe;
       r = '0;
       r.token.x = mb_x_t'(n % width);
       r.token.addr = mb_addr_t'(n);
-      t = $urandom_range(3);
-      r.mb_type = (t == 0) ? MbI4x4 : (t == 1) ? MbI8x8 : (t == 2) ? MbI16x16 : MbIPcm;
+      if (final_style == 0) t = $urandom_range(3);
+      else if (final_style == 1) t = $urandom_range(7);
+      else t = $urandom_range(4, 7);
+      case (t)
+        0: r.mb_type = MbI4x4;
+        1: r.mb_type = MbI8x8;
+        2: r.mb_type = MbI16x16;
+        3: r.mb_type = MbIPcm;
+        4: r.mb_type = MbPSkip;
+        5: r.mb_type = MbP16x16;
+        6: r.mb_type = MbP8x16;
+        default: r.mb_type = MbP8x8;
+      endcase
       for (int b = 0; b < 16; b++) r.intra_modes[b] = 4'($urandom_range(8));
       if (r.mb_type == MbI8x8) begin
         for (int b = 0; b < 16; b++) r.intra_modes[b] = r.intra_modes[b/4*4];
@@ -474,15 +498,6 @@ module tb_kul_ipe;
         for (int n = 0; n < w * h; n++) begin
           while (finals_sent < n - w + 1) @(posedge clk);
           build_expected(n);
-          if (p_pic) begin
-            expected[n].i4_modes = {16{4'd2}};
-            expected[n].i8_modes = {4{4'd2}};
-            expected[n].i4_cost = '1;
-            expected[n].i8_cost = '1;
-            expected[n].i16_cost = '1;
-            expected[n].i16_mode = 2'd2;
-            expected[n].chroma_mode = 2'd2;
-          end
           send_mb(n);
         end
       end
@@ -535,6 +550,7 @@ module tb_kul_ipe;
 
   initial begin
     errors = 0;
+    final_style = 0;
     rst_n = 1'b0;
     pic_start = 1'b0;
     in_valid = 1'b0;
@@ -559,7 +575,21 @@ module tb_kul_ipe;
     run_picture("ipe_slices_noise", 5, 3, 0, 0, 6, 9, 28, 28);
     run_picture("ipe_one_column", 1, 4, 3, 0, 2, -1, 24, 30);
     run_picture("ipe_two_columns", 2, 3, 1, 0, -1, -1, 24, 30);
+
+    // P pictures are estimated like I pictures, with inter and P_Skip neighbours above
+    final_style = 1;
     run_picture("ipe_p_picture", 3, 2, 0, 1, -1, -1, 24, 30);
+    run_picture("ipe_p_slices", 5, 4, 3, 1, 4, 12, 0, 51);
+    final_style = 2;
+    inter_up_blocks = 0;
+    run_picture("ipe_p_inter_above", 4, 4, 3, 1, -1, -1, 20, 34);
+    if (inter_up_blocks > 0) begin
+      $display("TEST ipe_p_inter_above_mode2 PASS (%0d blocks)", inter_up_blocks);
+    end else begin
+      $display("TEST ipe_p_inter_above_mode2 FAIL (no block with an inter upper neighbour)");
+      errors++;
+    end
+    final_style = 0;
     reset_mid_picture(3, 2, 2);
     run_picture("ipe_after_reset", 3, 2, 3, 0, -1, -1, 20, 30);
 
