@@ -13,4 +13,5 @@ rtl/rec/kul_rec_nbr.sv
 rtl/rec/kul_rec_issue.sv
 rtl/rec/kul_rec_pix.sv
 rtl/rec/kul_rec_result.sv
+rtl/rec/kul_rec_seq.sv
 rtl/rec/kul_rec.sv

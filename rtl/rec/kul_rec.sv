@@ -122,8 +122,6 @@ module kul_rec
   assign {div6, rem6} = qp_div6_rem6(token_q.qp);
   assign chroma_qp_value = chroma_qp(int'(token_q.qp) + int'(pic_i.cmd.seq.chroma_qp_offset));
   assign {chroma_div6, chroma_rem6} = qp_div6_rem6(chroma_qp_value);
-  assign intra_mb = (type_q == MbI4x4) || (type_q == MbI8x8) || (type_q == MbI16x16);
-  assign block8 = (type_q == MbI8x8);
   assign forced_dc = token_q.forced && (state_q == StPred16) && (count_q == 5'd17);
 
   // Neighbour state
@@ -433,274 +431,44 @@ module kul_rec
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
-  logic pass_last;
+  kul_rec_seq u_seq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .p_pic_i          (pic_i.p_pic),
+      .take_i           (core_take),
+      .in_token_i       (in_token),
+      .in_part_i        (in_part),
+      .in_mv_i          (in_mv),
+      .in_skip_mv_i     (in_skip_mv),
+      .in_skip_i        (in_skip),
+      .ipe_i            (ipe_q),
+      .row_rdata_i      (row_rdata),
+      .skip_mv_i        (skip_mv),
+      .tsize_done_i     (tsize_done),
+      .tsize_use_8x8_i  (tsize_use_8x8),
+      .issuing_i        (issuing),
+      .eng_busy_i       (eng_busy),
+      .dc_busy_i        (dc_busy),
+      .dc_done_i        (dc_done),
+      .eng_resid_valid_i(eng_resid_valid),
+      .count_done_i     (count_done),
+      .state_o          (state_q),
+      .count_o          (count_q),
+      .blk_o            (blk_q),
+      .dc_start_o       (dc_start),
+      .token_o          (token_q),
+      .part_o           (part_q),
+      .part_mv_o        (part_mv_q),
+      .modes_o          (ipe_cur_q),
+      .type_o           (type_q),
+      .mv_o             (mv_q),
+      .use_8x8_o        (use_8x8_q),
+      .intra_o          (intra_mb),
+      .block8_o         (block8),
+      .up_o             (up_q),
+      .up_right_o       (up_right_q)
+  );
 
-  assign pass_last = (state_q == StChromaDcPass || state_q == StChromaAcPass) ?
-                     (count_q == 5'd7) : (count_q == 5'd15);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= StIdle;
-      count_q <= '0;
-      blk_q <= '0;
-      dc_start <= 1'b0;
-      token_q <= '0;
-      part_q <= Part16x16;
-      part_mv_q <= '0;
-      ipe_cur_q <= '0;
-      type_q <= MbPSkip;
-      mv_q <= '0;
-      use_8x8_q <= 1'b0;
-      up_q <= '0;
-      up_right_q <= '0;
-    end else begin
-      dc_start <= 1'b0;
-
-      case (state_q)
-        StIdle: begin
-          if (core_take) begin
-            state_q <= StRowUp;
-            token_q <= in_token;
-            part_q <= in_part;
-            part_mv_q <= in_mv;
-            ipe_cur_q.i4_modes <= ipe_q.i4_modes;
-            ipe_cur_q.i8_modes <= ipe_q.i8_modes;
-            ipe_cur_q.i16_mode <= ipe_q.i16_mode;
-            ipe_cur_q.chroma_mode <= ipe_q.chroma_mode;
-            count_q <= '0;
-            blk_q <= '0;
-            if (!pic_i.p_pic) begin
-              if (ipe_q.i16_cost <= ipe_q.i8_cost && ipe_q.i16_cost <= ipe_q.i4_cost) begin
-                type_q <= MbI16x16;
-              end else if (ipe_q.i8_cost <= ipe_q.i4_cost) begin
-                type_q <= MbI8x8;
-              end else begin
-                type_q <= MbI4x4;
-              end
-              mv_q <= '0;
-            end else if (in_skip) begin
-              type_q <= MbP16x16;
-              mv_q   <= {4{in_skip_mv}};
-            end else begin
-              case (in_part)
-                Part16x16: type_q <= MbP16x16;
-                Part16x8:  type_q <= MbP16x8;
-                Part8x16:  type_q <= MbP8x16;
-                default:   type_q <= MbP8x8;
-              endcase
-              mv_q <= quadrants(in_part, in_mv);
-            end
-            if (in_skip) begin
-              part_q <= Part16x16;
-              part_mv_q <= {4{in_skip_mv}};
-            end
-
-            // Forced: the skip candidate when there is one, Intra16x16 DC otherwise
-            if (in_token.forced) begin
-              ipe_cur_q.i16_mode <= 2'd2;
-              ipe_cur_q.chroma_mode <= 2'd0;
-              if (!pic_i.p_pic || !in_skip) begin
-                type_q <= MbI16x16;
-                mv_q   <= '0;
-              end
-            end
-          end
-        end
-
-        StRowUp: state_q <= StRowUpRight;
-
-        StRowUpRight: begin
-          state_q <= StRowWait;
-          up_q <= row_rdata;
-        end
-
-        StRowWait: begin
-          state_q <= StDecide;
-          up_right_q <= row_rdata;
-        end
-
-        // The predictor registers settle here
-        StDecide: begin
-          count_q <= '0;
-          if (token_q.forced) begin
-            state_q <= (type_q == MbI16x16) ? StPred16 : StForceSkip;
-          end else if (pic_i.p_pic) begin
-            state_q <= StTsize;
-          end else if (type_q == MbI16x16) begin
-            state_q <= StPred16;
-          end else begin
-            state_q <= StBlockPred;
-          end
-        end
-
-        // The skip candidate becomes P_Skip only with the vector from final neighbours.
-        // The left macroblock can have fallen back to I_PCM after its notice, and then
-        // we code Intra16x16 DC, which stays within the forced size bound.
-        StForceSkip: begin
-          if (mv_q[0] == skip_mv) begin
-            state_q <= StFinish;
-          end else begin
-            type_q  <= MbI16x16;
-            mv_q    <= '0;
-            state_q <= StPred16;
-          end
-        end
-
-        StTsize: begin
-          count_q <= count_q + 5'd1;
-          if (count_q == 5'd3) begin
-            state_q <= StTsizeWait;
-          end
-        end
-
-        StTsizeWait: begin
-          if (tsize_done) begin
-            use_8x8_q <= tsize_use_8x8;
-            count_q   <= '0;
-            state_q   <= StInterLuma;
-          end
-        end
-
-        StInterLuma: begin
-          if (issuing) begin
-            count_q <= count_q + 5'd1;
-            if ((use_8x8_q && count_q == 5'd3) || count_q == 5'd15) begin
-              count_q <= '0;
-              state_q <= StChromaDcPass;
-            end
-          end
-        end
-
-        StPred16: begin
-          count_q <= count_q + 5'd1;
-          if (count_q == 5'd17) begin
-            count_q <= '0;
-            state_q <= token_q.forced ? StChromaPred : StLumaDcPass;
-          end
-        end
-
-        StLumaDcPass: begin
-          count_q <= count_q + 5'd1;
-          if (pass_last) begin
-            state_q <= StLumaDcRun;
-          end
-        end
-
-        StLumaDcRun: begin
-          if (!eng_busy && !dc_busy && !dc_start && count_q != '0) begin
-            dc_start <= 1'b1;
-            count_q  <= '0;
-          end
-          if (dc_done) begin
-            count_q <= '0;
-            state_q <= StLumaAcPass;
-          end
-        end
-
-        StLumaAcPass: begin
-          count_q <= count_q + 5'd1;
-          if (pass_last) begin
-            count_q <= '0;
-            state_q <= StChromaPred;
-          end
-        end
-
-        // Intra4x4 and Intra8x8 blocks, one at a time through the engine
-        StBlockPred: state_q <= StBlockStore;
-
-        StBlockStore: state_q <= StBlockIssue;
-
-        StBlockIssue: begin
-          if (issuing) begin
-            state_q <= StBlockWait;
-          end
-        end
-
-        StBlockWait: begin
-          if (eng_resid_valid) begin
-            blk_q <= blk_q + 4'd1;
-            if ((block8 && blk_q == 4'd3) || blk_q == 4'd15) begin
-              count_q <= '0;
-              state_q <= StChromaPred;
-            end else begin
-              state_q <= StBlockPred;
-            end
-          end
-        end
-
-        StChromaPred: begin
-          if (!intra_mb) begin
-            if (!eng_busy) begin
-              count_q <= '0;
-              state_q <= StChromaDcPass;
-            end
-          end else begin
-            count_q <= count_q + 5'd1;
-            if (count_q == 5'd9) begin
-              count_q <= '0;
-              state_q <= token_q.forced ? StFinish : StChromaDcPass;
-            end
-          end
-        end
-
-        StChromaDcPass: begin
-          if (issuing) begin
-            count_q <= count_q + 5'd1;
-            if (pass_last) begin
-              state_q <= StChromaDcRun;
-            end
-          end
-        end
-
-        StChromaDcRun: begin
-          if (!eng_busy && !dc_busy && !dc_start && count_q != '0) begin
-            dc_start <= 1'b1;
-            count_q  <= '0;
-          end
-          if (dc_done) begin
-            count_q <= '0;
-            state_q <= StChromaAcPass;
-          end
-        end
-
-        StChromaAcPass: begin
-          count_q <= count_q + 5'd1;
-          if (pass_last) begin
-            count_q <= '0;
-            state_q <= StFinish;
-          end
-        end
-
-        // Wait for the last blocks, the record is frozen on the way out
-        StFinish: begin
-          if (!eng_busy) begin
-            state_q <= StCount;
-            count_q <= '0;
-          end
-        end
-
-        // I_PCM when the coded size is over the limit
-        StCount: begin
-          if (count_q != '1) count_q <= count_q + 5'd1;
-          if (count_done) begin
-            state_q <= StWrite;
-            count_q <= '0;
-          end
-        end
-
-        StWrite: begin
-          count_q <= count_q + 5'd1;
-          if (count_q == 5'd26) begin
-            state_q <= StCommit;
-          end
-        end
-
-        StCommit: state_q <= StIdle;
-
-        default: state_q <= StIdle;
-      endcase
-    end
-  end
 
 `ifndef SYNTHESIS
   issue_accepted :
