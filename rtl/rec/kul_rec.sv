@@ -53,6 +53,8 @@ module kul_rec
   mv_t [3:0] in_mv;
   mv_t in_skip_mv;
   logic in_skip;
+  logic in_intra;
+  mb_type_e in_intra_type;
   mb_pix_t in_src;
   mb_pix_t in_pred;
   logic ipe_full;
@@ -82,6 +84,8 @@ module kul_rec
       .mv_o        (in_mv),
       .skip_mv_o   (in_skip_mv),
       .skip_o      (in_skip),
+      .intra_o     (in_intra),
+      .intra_type_o(in_intra_type),
       .src_o       (in_src),
       .pred_o      (in_pred),
       .ipe_full_o  (ipe_full),
@@ -441,6 +445,8 @@ module kul_rec
       .in_mv_i          (in_mv),
       .in_skip_mv_i     (in_skip_mv),
       .in_skip_i        (in_skip),
+      .in_intra_i       (in_intra),
+      .in_intra_type_i  (in_intra_type),
       .ipe_i            (ipe_q),
       .row_rdata_i      (row_rdata),
       .skip_mv_i        (skip_mv),

@@ -1,6 +1,7 @@
 // Input join of kul_rec. The refine beats of one macroblock are collected with the intra
-// estimate, keeping the source and either the inter or the skip prediction as the
-// decision on the header says, and the mode decision notice leaves with the first beat.
+// estimate, keeping the source and either the inter or the skip prediction as the header
+// says. On a P picture the intra candidate then competes with the kept one, and the mode
+// decision notice leaves once both the first beat and the intra cost are in.
 module kul_rec_in
   import kul_pkg::*;
   import kul_rec_pkg::*;
@@ -24,6 +25,8 @@ module kul_rec_in
     output mv_t         [3:0] mv_o,
     output mv_t               skip_mv_o,
     output logic              skip_o,
+    output logic              intra_o,
+    output mb_type_e          intra_type_o,
     output mb_pix_t           src_o,
     output mb_pix_t           pred_o,
     output logic              ipe_full_o,
@@ -41,13 +44,18 @@ module kul_rec_in
   mb_pix_t in_pred_q;
   logic ipe_full_q;
   ipe_result_t ipe_q;
+  logic cost_valid_q;
+  mb_type_e intra_type_q;
+  intra_cost_t intra_cost_q;
   logic take_beat;
+  logic first_beat;
   logic use_skip;
   logic forced_intra;
 
   assign fme_ready_o = !in_full_q;
   assign ipe_ready_o = !ipe_full_q;
   assign take_beat = fme_valid_i && fme_ready_o;
+  assign first_beat = take_beat && (in_count_q == '0);
   assign use_skip = p_pic_i && fme_result_i.skip_valid &&
                     (fme_result_i.token.forced || (fme_result_i.skip_cost <= fme_result_i.cost));
   assign forced_intra = fme_result_i.token.forced && !use_skip;
@@ -86,6 +94,29 @@ module kul_rec_in
     end
   end
 
+  // Intra candidate a cycle after the estimate, ties to Intra16x16, then Intra8x8
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cost_valid_q <= 1'b0;
+      intra_type_q <= MbI16x16;
+      intra_cost_q <= '0;
+    end else if (take_i) begin
+      cost_valid_q <= 1'b0;
+    end else if (ipe_full_q && !cost_valid_q) begin
+      cost_valid_q <= 1'b1;
+      if (ipe_q.i16_cost <= ipe_q.i8_cost && ipe_q.i16_cost <= ipe_q.i4_cost) begin
+        intra_type_q <= MbI16x16;
+        intra_cost_q <= intra_cost_t'(ipe_q.i16_cost) + intra_penalty(ipe_q.token.qp);
+      end else if (ipe_q.i8_cost <= ipe_q.i4_cost) begin
+        intra_type_q <= MbI8x8;
+        intra_cost_q <= intra_cost_t'(ipe_q.i8_cost) + intra_penalty(ipe_q.token.qp);
+      end else begin
+        intra_type_q <= MbI4x4;
+        intra_cost_q <= intra_cost_t'(ipe_q.i4_cost) + intra_penalty(ipe_q.token.qp);
+      end
+    end
+  end
+
   // Source beats first, then the inter or the skip prediction that the decision keeps
   always_ff @(posedge clk_i) begin
     if (take_beat) begin
@@ -99,36 +130,70 @@ module kul_rec_in
     end
   end
 
-  // Mode decision notice as soon as the first beat shows the refine header
+  // Mode decision notice. An I picture or a forced macroblock does not wait for the
+  // intra cost, since its type does not depend on it.
+  logic notice_pending_q;
+  logic decided_q;
+  logic intra_q;
+  cost_t kept_cost_q;
+  mv_t [3:0] kept_mv_q;
+  logic early_notice;
+  logic late_notice;
+  logic intra_wins;
+  cost_t kept_cost;
+  mv_t [3:0] kept_mv;
+
+  assign early_notice = first_beat && (!p_pic_i || fme_result_i.token.forced || cost_valid_q);
+  assign late_notice = notice_pending_q && cost_valid_q;
+  assign kept_cost = first_beat ? (use_skip ? fme_result_i.skip_cost : fme_result_i.cost) :
+                     kept_cost_q;
+  assign kept_mv = !first_beat ? kept_mv_q : use_skip ? {4{fme_result_i.skip_mv}} : quadrants(
+      fme_result_i.part, fme_result_i.mv
+  );
+  assign intra_wins = p_pic_i && !(first_beat && fme_result_i.token.forced) &&
+                      (intra_cost_q < intra_cost_t'(kept_cost));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       md_valid_o <= 1'b0;
       md_o <= '0;
+      notice_pending_q <= 1'b0;
+      decided_q <= 1'b0;
+      intra_q <= 1'b0;
+      kept_cost_q <= '0;
+      kept_mv_q <= '0;
     end else begin
-      md_valid_o <= take_beat && (in_count_q == '0);
-      if (take_beat && (in_count_q == '0)) begin
-        md_o.addr  <= fme_result_i.token.addr;
-        md_o.intra <= !p_pic_i || forced_intra;
-        if (!p_pic_i || forced_intra) begin
-          md_o.mv <= '0;
-        end else if (use_skip) begin
-          md_o.mv <= {4{fme_result_i.skip_mv}};
-        end else begin
-          md_o.mv <= quadrants(fme_result_i.part, fme_result_i.mv);
-        end
+      md_valid_o <= early_notice || late_notice;
+      if (first_beat) begin
+        md_o.addr <= fme_result_i.token.addr;
+        kept_cost_q <= kept_cost;
+        kept_mv_q <= kept_mv;
+        notice_pending_q <= !early_notice;
+      end
+      if (early_notice || late_notice) begin
+        notice_pending_q <= 1'b0;
+        decided_q <= 1'b1;
+        intra_q <= intra_wins;
+        md_o.intra <= !p_pic_i || (first_beat && forced_intra) || intra_wins;
+        md_o.mv <= (!p_pic_i || (first_beat && forced_intra) || intra_wins) ? '0 : kept_mv;
+      end
+      if (take_i) begin
+        decided_q <= 1'b0;
       end
     end
   end
 
-  assign full_o = in_full_q;
+  assign full_o = in_full_q && decided_q;
   assign token_o = in_token_q;
   assign part_o = in_part_q;
   assign mv_o = in_mv_q;
   assign skip_mv_o = in_skip_mv_q;
   assign skip_o = in_skip_q;
+  assign intra_o = intra_q;
+  assign intra_type_o = intra_type_q;
   assign src_o = in_src_q;
   assign pred_o = in_pred_q;
-  assign ipe_full_o = ipe_full_q;
+  assign ipe_full_o = cost_valid_q;
   assign ipe_o = ipe_q;
 
 `ifndef SYNTHESIS
@@ -143,6 +208,16 @@ module kul_rec_in
   take_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> (in_full_q && ipe_full_q))
   else $error("kul_rec_in: take without a complete macroblock");
+  take_after_notice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> decided_q && cost_valid_q)
+  else $error("kul_rec_in: take before the mode decision notice");
+  one_notice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (early_notice || late_notice) |-> !decided_q)
+  else $error("kul_rec_in: second notice for a macroblock");
+  intra_only_in_p :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i && intra_q |-> p_pic_i)
+  else $error("kul_rec_in: intra candidate chosen outside a P picture");
 `endif
 
 endmodule

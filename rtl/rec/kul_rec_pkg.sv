@@ -560,4 +560,12 @@ package kul_rec_pkg;
     logic [1:0] chroma_mode;
   } intra_choice_t;
 
+  // Intra candidate cost on a P picture, a bit wider than cost_t so the penalty never wraps
+  typedef logic [kul_pkg::CostWidth:0] intra_cost_t;
+
+  // Four bits of lambda, the growth of an I_NxN mb_type in a P slice
+  function automatic intra_cost_t intra_penalty(input kul_pkg::qp_t qp);
+    return intra_cost_t'(kul_pkg::lambda(qp)) << 2;
+  endfunction
+
 endpackage

@@ -15,7 +15,9 @@ module kul_rec_seq
     input  mv_t           [3:0] in_mv_i,
     input  mv_t                 in_skip_mv_i,
     input  logic                in_skip_i,
-    // The costs are read here, the token of the intra result is not
+    input  logic                in_intra_i,
+    input  mb_type_e            in_intra_type_i,
+    // The modes are read here, the costs and the token were read in kul_rec_in
     /* verilator lint_off UNUSEDSIGNAL */
     input  ipe_result_t         ipe_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -101,15 +103,9 @@ module kul_rec_seq
             ipe_cur_q.chroma_mode <= ipe_i.chroma_mode;
             count_q <= '0;
             blk_q <= '0;
-            if (!p_pic_i) begin
-              if (ipe_i.i16_cost <= ipe_i.i8_cost && ipe_i.i16_cost <= ipe_i.i4_cost) begin
-                type_q <= MbI16x16;
-              end else if (ipe_i.i8_cost <= ipe_i.i4_cost) begin
-                type_q <= MbI8x8;
-              end else begin
-                type_q <= MbI4x4;
-              end
-              mv_q <= '0;
+            if (!p_pic_i || in_intra_i) begin
+              type_q <= in_intra_type_i;
+              mv_q   <= '0;
             end else if (in_skip_i) begin
               type_q <= MbP16x16;
               mv_q   <= {4{in_skip_mv_i}};
@@ -156,7 +152,7 @@ module kul_rec_seq
           count_q <= '0;
           if (token_q.forced) begin
             state_q <= (type_q == MbI16x16) ? StPred16 : StForceSkip;
-          end else if (p_pic_i) begin
+          end else if (!intra_mb) begin
             state_q <= StTsize;
           end else if (type_q == MbI16x16) begin
             state_q <= StPred16;

@@ -21,6 +21,12 @@ module tb_kul_rec;
   int forced_intra;
   int forced_fallback;
   int forced_p_sized;
+  int wins[Runs][3];
+  int ties[Runs][3];
+  int p_intra_types[Runs][3];
+  int p_intra_pcm[Runs];
+  int forced_after_intra[Runs];
+  int mode2[Runs];
 
   initial begin
     clk = 1'b0;
@@ -49,6 +55,12 @@ module tb_kul_rec;
       .qp_low_i  (0),
       .qp_high_i (51),
       .force_pct_i(0),
+      .wins_o    (wins[0]),
+      .ties_o    (ties[0]),
+      .p_intra_types_o(p_intra_types[0]),
+      .p_intra_pcm_o(p_intra_pcm[0]),
+      .forced_after_intra_o(forced_after_intra[0]),
+      .mode2_o   (mode2[0]),
       .done_o    (mb_done[0]),
       .errors_o  (mb_errors[0]),
       .mbs_o     (mb_count[0]),
@@ -75,6 +87,12 @@ module tb_kul_rec;
       .qp_low_i  (0),
       .qp_high_i (51),
       .force_pct_i(0),
+      .wins_o    (wins[1]),
+      .ties_o    (ties[1]),
+      .p_intra_types_o(p_intra_types[1]),
+      .p_intra_pcm_o(p_intra_pcm[1]),
+      .forced_after_intra_o(forced_after_intra[1]),
+      .mode2_o   (mode2[1]),
       .done_o    (mb_done[1]),
       .errors_o  (mb_errors[1]),
       .mbs_o     (mb_count[1]),
@@ -101,6 +119,12 @@ module tb_kul_rec;
       .qp_low_i  (0),
       .qp_high_i (6),
       .force_pct_i(0),
+      .wins_o    (wins[2]),
+      .ties_o    (ties[2]),
+      .p_intra_types_o(p_intra_types[2]),
+      .p_intra_pcm_o(p_intra_pcm[2]),
+      .forced_after_intra_o(forced_after_intra[2]),
+      .mode2_o   (mode2[2]),
       .done_o    (mb_done[2]),
       .errors_o  (mb_errors[2]),
       .mbs_o     (mb_count[2]),
@@ -127,6 +151,12 @@ module tb_kul_rec;
       .qp_low_i  (0),
       .qp_high_i (51),
       .force_pct_i(80),
+      .wins_o    (wins[3]),
+      .ties_o    (ties[3]),
+      .p_intra_types_o(p_intra_types[3]),
+      .p_intra_pcm_o(p_intra_pcm[3]),
+      .forced_after_intra_o(forced_after_intra[3]),
+      .mode2_o   (mode2[3]),
       .done_o    (mb_done[3]),
       .errors_o  (mb_errors[3]),
       .mbs_o     (mb_count[3]),
@@ -222,6 +252,55 @@ module tb_kul_rec;
     $display("TEST rec_forced_p_size %s (%0d forced Intra16x16 sizes in P pictures)",
              (forced_p_sized > 0 && mb_errors[3] == 0) ? "PASS" : "FAIL", forced_p_sized);
     if (forced_p_sized == 0) total++;
+
+    // Intra candidates of P pictures: every winner and tie of the decision, every intra type,
+    // the I_PCM fallback, forcing after intra and the mode 2 rule, each checked above on
+    // every macroblock and asked here to have occurred
+    begin
+      int win_total[3];
+      int tie_total[3];
+      int type_total[3];
+      int pcm_total;
+      int mode2_total;
+      bit clean;
+      win_total = '{0, 0, 0};
+      tie_total = '{0, 0, 0};
+      type_total = '{0, 0, 0};
+      pcm_total = 0;
+      mode2_total = 0;
+      clean = 1'b1;
+      for (int r = 0; r < Runs; r++) begin
+        for (int k = 0; k < 3; k++) begin
+          win_total[k] += wins[r][k];
+          tie_total[k] += ties[r][k];
+          type_total[k] += p_intra_types[r][k];
+        end
+        pcm_total += p_intra_pcm[r];
+        mode2_total += mode2[r];
+        if (mb_errors[r] != 0) clean = 1'b0;
+      end
+      $display("TEST rec_p_decision %s (skip %0d, inter %0d, intra %0d, ties skip/inter %0d, skip/intra %0d, inter/intra %0d)",
+               (clean && win_total[0] > 0 && win_total[1] > 0 && win_total[2] > 0 &&
+                tie_total[0] > 0 && tie_total[1] > 0 && tie_total[2] > 0) ? "PASS" : "FAIL",
+               win_total[0], win_total[1], win_total[2], tie_total[0], tie_total[1], tie_total[2]);
+      if (win_total[0] == 0 || win_total[1] == 0 || win_total[2] == 0 || tie_total[0] == 0 ||
+          tie_total[1] == 0 || tie_total[2] == 0)
+        total++;
+      $display("TEST rec_p_intra_types %s (Intra16x16 %0d, Intra8x8 %0d, Intra4x4 %0d)",
+               (clean && type_total[0] > 0 && type_total[1] > 0 && type_total[2] > 0) ?
+               "PASS" : "FAIL", type_total[0], type_total[1], type_total[2]);
+      if (type_total[0] == 0 || type_total[1] == 0 || type_total[2] == 0) total++;
+      $display("TEST rec_p_intra_pcm %s (%0d intra macroblocks of P pictures as I_PCM)",
+               (clean && pcm_total > 0) ? "PASS" : "FAIL", pcm_total);
+      if (pcm_total == 0) total++;
+      $display("TEST rec_p_forced_after_intra %s (%0d forced macroblocks right of an intra one)",
+               (mb_errors[3] == 0 && forced_after_intra[3] > 0) ? "PASS" : "FAIL",
+               forced_after_intra[3]);
+      if (forced_after_intra[3] == 0) total++;
+      $display("TEST rec_p_mode2 %s (%0d blocks with an inter left and an upper mode 0)",
+               (clean && mode2_total > 0) ? "PASS" : "FAIL", mode2_total);
+      if (mode2_total == 0) total++;
+    end
 
     if (total != 0) begin
       $fatal(1, "tb_kul_rec: %0d errors", total);

@@ -2,6 +2,8 @@
 // reference model functions
 `include "kul_dpi.svh"
 
+import "DPI-C" function int kul_lambda(input int qp);
+
 module tb_rec_mb
   import kul_pkg::*;
 #(
@@ -26,7 +28,13 @@ module tb_rec_mb
     output int   forced_skip_o,
     output int   forced_intra_o,
     output int   forced_fallback_o,
-    output int   forced_p_sized_o
+    output int   forced_p_sized_o,
+    output int   wins_o            [3],
+    output int   ties_o            [3],
+    output int   p_intra_types_o   [3],
+    output int   p_intra_pcm_o,
+    output int   forced_after_intra_o,
+    output int   mode2_o
 );
 
   localparam int unsigned MaxW = Width;
@@ -126,6 +134,15 @@ module tb_rec_mb
   int forced_fallback_seen;
   int sizes_checked;
   int exp_size[$];
+
+  // P picture decision: winners skip, inter, intra, ties skip/inter, skip/intra, inter/intra
+  int wins[3];
+  int ties[3];
+  int p_intra_types[3];
+  int p_intra_pcm;
+  int forced_after_intra;
+  int mode2_seen;
+  int mb_p_intra[MaxW*MaxH];
 
   const int blk_x[16] = '{0, 1, 0, 1, 2, 3, 2, 3, 0, 1, 0, 1, 2, 3, 2, 3};
   const int blk_y[16] = '{0, 0, 1, 1, 0, 0, 1, 1, 2, 2, 3, 3, 2, 2, 3, 3};
@@ -285,6 +302,26 @@ module tb_rec_mb
     return kul_ec_mb(mb, blocks, nb, bits) - (p_picture ? 1 : 0);
   endfunction
 
+  // Mode decision of a macroblock that is not forced: 0 skip, 1 inter, 2 intra
+  function automatic int decide(input fme_result_t fr, input ipe_result_t ir, input bit p,
+                                input bit count);
+    bit skip;
+    longint kept, j_intra, best;
+    if (!p) return 2;
+    skip = fr.skip_valid && (fr.skip_cost <= fr.cost);
+    kept = skip ? longint'(fr.skip_cost) : longint'(fr.cost);
+    best = longint'(ir.i16_cost);
+    if (longint'(ir.i8_cost) < best) best = longint'(ir.i8_cost);
+    if (longint'(ir.i4_cost) < best) best = longint'(ir.i4_cost);
+    j_intra = best + 4 * longint'(kul_lambda(int'(fr.token.qp)));
+    if (count) begin
+      if (fr.skip_valid && fr.skip_cost == fr.cost && j_intra >= kept) ties[0]++;
+      if (j_intra == kept) ties[skip ? 1 : 2]++;
+    end
+    if (j_intra < kept) return 2;
+    return skip ? 0 : 1;
+  endfunction
+
   task automatic model_mb(input mb_token_t token, input fme_result_t fr, input ipe_result_t ir,
                           input mb_pixels_t px);
     int cur = int'(token.addr);
@@ -303,6 +340,7 @@ module tb_rec_mb
     int tc_chroma[2][4];
     int cbp_l, cbp_c;
     bit intra, use8, use_skip, is_i16, is_i4, is_i8;
+    int win;
     mb_type_e mtype;
     int modes[16];
     int qx[4], qy[4];
@@ -315,8 +353,10 @@ module tb_rec_mb
     coef_blk_t blks[$];
 
     qpc = kul_chroma_qp(qp, chroma_offset);
-    intra = !p_picture;
-    use_skip = p_picture && fr.skip_valid && (fr.skip_cost <= fr.cost);
+    win = decide(fr, ir, p_picture, 1'b1);
+    intra = (win == 2);
+    use_skip = (win == 0);
+    if (p_picture) wins[win]++;
     is_i16 = 0;
     is_i4 = 0;
     is_i8 = 0;
@@ -331,7 +371,7 @@ module tb_rec_mb
     nparts = 0;
 
     // Decision and inter prediction
-    if (p_picture) begin
+    if (!intra) begin
       part_e part;
       mv_t [3:0] pm;
       part = use_skip ? Part16x16 : fr.part;
@@ -394,13 +434,14 @@ module tb_rec_mb
       is_i16 = (mtype == MbI16x16);
       is_i8  = (mtype == MbI8x8);
       is_i4  = (mtype == MbI4x4);
+      if (p_picture) p_intra_types[is_i16 ? 0 : is_i8 ? 1 : 2]++;
       if (is_i4) for (int k = 0; k < 16; k++) modes[k] = int'(ir.i4_modes[k]);
       if (is_i8) for (int k = 0; k < 16; k++) modes[k] = int'(ir.i8_modes[k/4]);
     end
 
     // Luma
     for (int k = 0; k < 16; k++) tc_luma[k] = 0;
-    if (p_picture) begin
+    if (!intra) begin
       int satd = 0, sa8d = 0;
       for (int b8 = 0; b8 < 4; b8++) begin
         int d64[64];
@@ -539,7 +580,7 @@ module tb_rec_mb
     end
 
     // Chroma
-    if (!p_picture) begin
+    if (intra) begin
       bit up = sample_avail(cur, sf, 0, -1, 16);
       bit lf = sample_avail(cur, sf, -1, 0, 16);
       bit ul = sample_avail(cur, sf, -1, -1, 16);
@@ -634,7 +675,7 @@ module tb_rec_mb
       r.qp_dbf = qp_t'(coded);
       qp_prev = coded;
     end
-    r.transform_8x8 = is_i8 || (p_picture && use8 && cbp_l != 0);
+    r.transform_8x8 = is_i8 || (!intra && use8 && cbp_l != 0);
     r.i16_mode = is_i16 ? ir.i16_mode : 2'd0;
     r.chroma_mode = intra ? ir.chroma_mode : 2'd0;
     for (int k = 0; k < 16; k++) r.intra_modes[k] = 4'(modes[k]);
@@ -656,6 +697,9 @@ module tb_rec_mb
         m = is_i8 ? int'(ir.i8_modes[b]) : int'(ir.i4_modes[b]);
         r.prev_intra_flag[b] = (m == pm);
         r.rem_intra_mode[b] = 3'((m < pm) ? m : m - 1);
+        // An inter left neighbour counts as mode 2, so an upper mode 0 predicts 0
+        if (p_picture && bx == 0 && aok && mb_intra[cur-1] == 0 && bok && mb == 0 && m == 0)
+          mode2_seen++;
       end
     end
     for (int q = 0; q < 4; q++) begin
@@ -775,12 +819,14 @@ module tb_rec_mb
         end
       end
       if (size > int'(MaxMbBits)) pcm_seen++;
+      if (size > int'(MaxMbBits) && p_picture && win == 2) p_intra_pcm++;
       else coded_seen++;
       if (size > int'(MaxMbBits) - 200 && size <= int'(MaxMbBits) + 200) near_seen++;
     end
 
     // Final state for later macroblocks
     mb_intra[cur] = intra ? 1 : 0;
+    mb_p_intra[cur] = (p_picture && win == 2) ? 1 : 0;
     for (int q = 0; q < 4; q++) begin
       mb_mvx[cur][q] = qx[q];
       mb_mvy[cur][q] = qy[q];
@@ -854,6 +900,8 @@ module tb_rec_mb
     mb_rec_t r;
 
     skip = 0;
+    if (p_picture && cur != sf && cur % width_mbs != 0 && mb_p_intra[cur-1] != 0)
+      forced_after_intra++;
     if (p_picture && fr.skip_valid) begin
       int nbv[16], smv[2];
       cur_motion_t empty;
@@ -933,6 +981,7 @@ module tb_rec_mb
     for (int p = 0; p < 2; p++)
       for (int y = 0; y < 8; y++) for (int x = 0; x < 8; x++) rec_c[p][cy0+y][cx0+x] = out_c[p][y][x];
     mb_intra[cur] = skip ? 0 : 1;
+    mb_p_intra[cur] = 0;
     for (int q = 0; q < 4; q++) begin
       mb_mvx[cur][q] = int'(r.mv[q].x);
       mb_mvy[cur][q] = int'(r.mv[q].y);
@@ -1114,16 +1163,55 @@ module tb_rec_mb
         sample_avail(
             cur, sf, -1, -1, 16)
     ));
+
+    // P pictures: intra wins about a third of the time, and some costs tie
+    if (p_picture) begin
+      int lambda4 = 4 * kul_lambda(qp);
+      case ($urandom_range(2))
+        0: ;
+        1: begin
+          ir.i4_cost  = cost_t'(500 + $urandom_range(2000));
+          ir.i8_cost  = cost_t'(500 + $urandom_range(2000));
+          ir.i16_cost = cost_t'(500 + $urandom_range(2000));
+        end
+        default: begin
+          // Intra4x4 with vertical blocks on the left edge
+          ir.i4_cost = cost_t'($urandom_range(300));
+          ir.i8_cost = cost_t'(300 + $urandom_range(1000));
+          ir.i16_cost = cost_t'(300 + $urandom_range(1000));
+          if (sample_avail(cur, sf, 0, -1, 16)) ir.i4_modes[0] = 4'd0;
+          ir.i4_modes[10] = 4'd0;
+        end
+      endcase
+      case ($urandom_range(5))
+        0: if (fr.skip_valid) fr.skip_cost = fr.cost;
+        1: begin
+          int kept = (fr.skip_valid && fr.skip_cost <= fr.cost) ? int'(fr.skip_cost) : int'(fr.cost);
+          if (kept >= lambda4) begin
+            case ($urandom_range(2))
+              0: ir.i16_cost = cost_t'(kept - lambda4);
+              1: ir.i8_cost = cost_t'(kept - lambda4);
+              default: ir.i4_cost = cost_t'(kept - lambda4);
+            endcase
+            if (ir.i16_cost < cost_t'(kept - lambda4)) ir.i16_cost = cost_t'(kept - lambda4);
+            if (ir.i8_cost < cost_t'(kept - lambda4)) ir.i8_cost = cost_t'(kept - lambda4);
+            if (ir.i4_cost < cost_t'(kept - lambda4)) ir.i4_cost = cost_t'(kept - lambda4);
+          end
+        end
+        default: ;
+      endcase
+    end
   endtask
 
-  function automatic md_notice_t make_md(fme_result_t fr, bit p);
+  function automatic md_notice_t make_md(fme_result_t fr, ipe_result_t ir, bit p);
     md_notice_t n;
     bit skip = p && fr.skip_valid && (fr.token.forced || fr.skip_cost <= fr.cost);
     bit forced_intra = fr.token.forced && !skip;
+    bit intra_wins = p && !fr.token.forced && (decide(fr, ir, p, 1'b0) == 2);
     n.addr = fr.token.addr;
-    n.intra = !p || forced_intra;
+    n.intra = !p || forced_intra || intra_wins;
     n.mv = '0;
-    if (p && !forced_intra) begin
+    if (p && !forced_intra && !intra_wins) begin
       if (skip) n.mv = {4{fr.skip_mv}};
       else begin
         case (fr.part)
@@ -1352,6 +1440,19 @@ module tb_rec_mb
     forced_fallback_seen = 0;
     sizes_checked = 0;
     foreach (types_seen[i]) types_seen[i] = 0;
+    foreach (wins[i]) wins[i] = 0;
+    foreach (ties[i]) ties[i] = 0;
+    foreach (p_intra_types[i]) p_intra_types[i] = 0;
+    foreach (mb_p_intra[i]) mb_p_intra[i] = 0;
+    p_intra_pcm = 0;
+    forced_after_intra = 0;
+    mode2_seen = 0;
+    foreach (wins_o[i]) wins_o[i] = 0;
+    foreach (ties_o[i]) ties_o[i] = 0;
+    foreach (p_intra_types_o[i]) p_intra_types_o[i] = 0;
+    p_intra_pcm_o = 0;
+    forced_after_intra_o = 0;
+    mode2_o = 0;
     done_o = 1'b0;
     errors_o = 0;
     mbs_o = 0;
@@ -1399,7 +1500,7 @@ module tb_rec_mb
         if (cur == second_slice && cur != 0) sf = cur;
         make_mb(cur, sf, qp, tok, fr, ir, px);
         if (cur >= force_from) force_mb(cur, sf, tok, fr, ir);
-        exp_md.push_back(make_md(fr, p_picture));
+        exp_md.push_back(make_md(fr, ir, p_picture));
         if (tok.forced) model_forced_mb(tok, fr, px);
         else model_mb(tok, fr, ir, px);
         send_mb(fr, ir, px);
@@ -1428,6 +1529,14 @@ module tb_rec_mb
     forced_intra_o = forced_intra_seen;
     forced_fallback_o = forced_fallback_seen;
     forced_p_sized_o = forced_p_sized;
+    $display("tb_rec_mb: P decision skip %0d inter %0d intra %0d, ties %p, intra types %p",
+             wins[0], wins[1], wins[2], ties, p_intra_types);
+    wins_o = wins;
+    ties_o = ties;
+    p_intra_types_o = p_intra_types;
+    p_intra_pcm_o = p_intra_pcm;
+    forced_after_intra_o = forced_after_intra;
+    mode2_o = mode2_seen;
     done_o = 1'b1;
   end
 
