@@ -265,6 +265,51 @@ result without an inter candidate. ``kul_nal_stream`` cuts the byte stream into 
 units at each start code, at every slice end and at every flush, four bytes a beat.
 
 
+Reconstruction stage
+--------------------
+
+``kul_rec_in`` collects the refine beats and the intra estimate of a macroblock while
+``kul_rec_seq`` works on the one before it. The sequencer takes a macroblock only when
+all of its beats, its estimate and its mode decision are in, and then runs it alone
+through the transform engine. So the 72 beats of a P macroblock arrive beside the
+schedule of its predecessor (73 cycles at one beat a cycle) and never lengthen it.
+
+The intra candidate (the intra type of lowest cost and ``J_intra``) is registered one
+cycle after the estimate arrives. On a P picture the mode decision notice waits for it
+and for the first beat, whichever comes later, and the macroblock is taken only after
+its notice. An I picture or a forced macroblock does not depend on the intra cost, so
+its notice leaves the cycle after the first beat.
+
+The longest schedule is an Intra4x4 macroblock, on I and P pictures alike, because each
+4x4 block is predicted from the reconstruction of the blocks before it and passes the
+seven-stage engine alone. Counted from the take cycle, with the engine stages of
+``kul_rec_xform`` and the DC unit of ``kul_rec_dc``:
+
+==========================================================  ======
+Step                                                        Cycles
+==========================================================  ======
+Take, upper and upper-right row store reads, decision       5
+Sixteen 4x4 blocks: predict, store, issue, 7 engine stages  160
+Chroma prediction                                           10
+Chroma DC pass, one block a cycle                           8
+Chroma DC Hadamard, quantization and scaling                22
+Chroma AC pass                                              8
+Engine drain                                                8
+Bit count for the I_PCM decision                            5
+Record write                                                27
+Commit                                                      1
+Total, take to the next possible take                       254
+==========================================================  ======
+
+The chroma DC step waits 4 cycles for the three forward stages of the last DC block to
+drain, starts the DC unit, and takes 8 cycles each to quantize and to scale the eight
+DC coefficients, plus a cycle for the done pulse. The next macroblock can be taken in the cycle in which the final record is published.
+An Intra8x8 macroblock needs 52 cycles for its luma blocks and an Intra16x16 macroblock
+88, and an inter macroblock less than either. The bound assumes that the next
+macroblock's inputs and a free output buffer slot are waiting. The unit testbench
+(``make unit U=kul_rec``) measures the same interval on every macroblock of its runs,
+I and P pictures with intra candidates, and reports 254 cycles at most.
+
 Budgets
 -------
 
@@ -276,4 +321,5 @@ Average cycles per macroblock, 720p P         at most 370
 Design budget of every stage                  330
 Search stage                                  316 plus pipeline
 Coder, largest non-I_PCM macroblock           about 230
+Reconstruction, Intra4x4 macroblock (bound)   254
 ============================================  =============
