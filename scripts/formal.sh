@@ -30,6 +30,8 @@ proofs=(
   "mutant_m29_prove kul_mutant_equiv.sby m29"
   "nal_hold_prove kul_nal_hold.sby prove"
   "nal_hold_cover20 kul_nal_hold.sby cover"
+  "mb_ctrl_done_prove kul_mb_ctrl.sby prove"
+  "mb_ctrl_done_cover20 kul_mb_ctrl.sby cover"
 )
 
 run_proof() {
