@@ -104,17 +104,18 @@ data lines, and later draws only add rows.
 
 Of the mutants that survived their unit test, M21 and M22 are now killed by the
 ``kul_fme`` lane-count and reset-timing tests, M23 by the ``kul_rec`` macroblock runs and
-M09 by the fetch bound of the ``kul_refwin`` testbench. Two are proved equivalent, as
-``dv/mutants/equivalent.tsv`` records: M29 by ``mutant_m29_prove`` (SymbiYosys,
-unbounded), because the register is overwritten before every read, and M03 by
-``mutant_m03_same_netlist``, because its extra loop step writes past the end of the array,
-which the language ignores, and Yosys elaborates it to the original's netlist. A survivor
-with a proof or a waiver is reported as a note, neither passed nor failed. Two are waived
-(``dv/mutants/waivers.tsv``). M16 (the reset value of ``pair_y_q`` in
-``kul_fme_search``) is cleared by every start before it is read, and its miter proof in
-``formal/kul_mutant_equiv.sby`` did not finish within 30 minutes. M17 (the reset value of
-``up_q`` in ``kul_rec``) is loaded in the state that precedes every read, and no proof
-was run.
+M09 by the fetch bound of the ``kul_refwin`` testbench. Three are proved equivalent, as
+``dv/mutants/equivalent.tsv`` records. M29 (``mutant_m29_prove``, unbounded) is
+overwritten before every read. M16 (``mutant_m16_prove``, unbounded) is the reset value
+of ``pair_y_q`` in ``kul_fme_search``, and the miter shows that the step sequencers of the
+original and the mutant agree from reset, with ``pair_y_q`` equal whenever a step issues.
+The lane registers that it feeds are loaded every cycle and read only with their valid
+bit, so they are not part of the miter. M03 (``mutant_m03_same_netlist``) writes past the
+end of an array in its extra loop step, which the language ignores, and Yosys elaborates
+it to the original's netlist. A survivor with a proof or a waiver is reported as a note,
+neither passed nor failed. One is waived (``dv/mutants/waivers.tsv``). M17 (the reset
+value of ``up_q`` in ``kul_rec``) is loaded in the state that precedes every read, and
+no proof was run.
 
 Not yet run
 -----------

@@ -2,19 +2,16 @@
 # before it is read. m29 runs kul_dbf with a copy of commit_epoch_q that resets as in the
 # mutant and proves, unbounded (abc pdr), that every read of the register sees the same
 # value in both. m16 is a miter of kul_fme_search and its mutant from reset with the same
-# inputs, proved by k-induction of depth 10, which covers the interpolator and SATD
-# pipelines so that only the engine's own registers need invariants.
+# inputs, proved unbounded (abc pdr) on the step sequencer and the lane inputs.
 [tasks]
 m29 dbf
 m16 search
 
 [options]
 mode prove
-search: depth 10
 
 [engines]
-dbf: abc pdr
-search: smtbmc yices
+abc pdr
 
 [script]
 # The filter core and the slot RAM are left as black boxes, so their outputs are

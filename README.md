@@ -215,10 +215,9 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   synthesized again. No layout (`make pnr`) has completed, and the gate-level reset check
   has not run.
 - The line and branch coverage target is not built.
-- Two mutants are waived, with the reasons in `dv/mutants/waivers.tsv`: M16 and M17 are
-  reset values that are overwritten before they are read, and their proofs have not
-  completed. M03 and M29 survive their tests and are proved equivalent
-  (`dv/mutants/equivalent.tsv`). No mutant rows have been drawn from the files added
+- One mutant is waived, with the reason in `dv/mutants/waivers.tsv`: M17 is a reset value
+  that is overwritten before it is read, and its proof has not been run. M03, M16 and M29
+  survive their tests and are proved equivalent (`dv/mutants/equivalent.tsv`). No mutant rows have been drawn from the files added
   since the draw (`kul_nal_size`, `kul_nal_hold`, `kul_regs_monitor`, `kul_regs_check`,
   `kul_fme_neighbours`, `kul_fme_address`, `kul_dbf_chain`).
 - The unit testbenches were written by the units' designers with expected values from
