@@ -91,6 +91,84 @@ after 15 minutes in CI, any other case after 40 minutes. A planted-fault run pas
 ``+stop_on_fail`` to its unit testbench, and the ``kul_rec`` and ``kul_fme`` testbenches
 then end at their first mismatch.
 
+Proofs
+------
+
+``make formal`` runs the SymbiYosys proofs of ``formal/`` at small sizes. Each property
+is written once in a checker module as a clocked ``assert property`` of one expression,
+which SymbiYosys proves and Verilator runs as a concurrent assertion. The checkers of
+``kul_nal_hold``, ``kul_mb_ctrl``, ``kul_dma_rd`` and ``kul_nal_stream`` are bound into
+those units' testbenches. A checker follows one item that a free input picks, so a
+proof covers every item. An undecided proof fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Property
+     - Size
+     - Engine
+     - Depth
+   * - ``fifo_*_prove``, ``fifo_equiv*_prove``
+     - ``kul_fifo`` order and occupancy, flops against RAM cycle by cycle
+     - depth 3 to 6
+     - abc pdr
+     - unbounded
+   * - ``dma_split_prove``
+     - bursts of at most 16 beats inside a 4 KB page that add up to the command
+     - one command
+     - abc pdr
+     - unbounded
+   * - ``dma_read_bmc12``, ``dma_write_bmc12``
+     - ``kul_dma`` beats, last flags and responses per command
+     - 2 bursts in flight a side, 14 address bits
+     - abc bmc3
+     - 12 cycles
+   * - ``dma_rd_route4_prove``
+     - every R beat reaches the client of its ID, in order, once, with any R traffic
+     - 4 bursts in flight, 1 data bit
+     - abc pdr
+     - unbounded
+   * - ``nal_hold_prove``
+     - ``kul_nal_hold`` items leave in order, only accepted ones, each once, a rollback
+       returns to the last accepted item, no overflow
+     - 4 items, 2 data bits
+     - abc pdr
+     - unbounded
+   * - ``mb_ctrl_done_prove``
+     - one done record per command, in order, aborted for a stopped picture and
+       discarded (status 3) for every command queued behind it
+     - the full unit
+     - abc pdr
+     - unbounded
+   * - ``nal_stream_prove`` (known)
+     - ``kul_nal_stream`` bytes leave in order, once, with ``tlast`` on the last beat of
+       every NAL unit, and a packet cut by a stop is closed before the next picture
+     - the full unit, 1 data bit
+     - abc pdr
+     - fails
+   * - ``mutant_m16_prove``, ``mutant_m29_prove``
+     - mutant equivalence (see Mutants)
+     - the full unit
+     - abc pdr
+     - unbounded
+
+The ``*_cover*`` entries show that the assumptions leave the interesting traffic
+possible, for example a full queue behind a rollback or four bursts in flight on both
+IDs, within the depth in their name.
+
+``nal_stream_prove`` finds a beat that is lost when a pending cut beat and a data beat
+load in the same cycle. This happens when a picture starts while the cut beat of an
+abort still waits at the port, or when a second stop comes in the cycle the first cut
+beat leaves. It is in the known-issues list.
+
+The ``kul_mb_ctrl`` proof covers the records at their source. The command and done
+queues of ``kul_regs`` between CTRL.PUSH, that source and DONE_INFO are ``kul_fifo``
+instances, which the FIFO proofs cover. The command-level checks of the ``kul_dma_rd``
+checker (bursts asked for, beats owed, ``data_last`` on the last beat of each command)
+run in the ``kul_dma`` testbench and are covered formally only by the bounded
+``dma_read_bmc12``. The reference window (``kul_refwin``) has no proof.
+
 Mutants
 -------
 

@@ -33,7 +33,7 @@ list=$build/$mode.list
   echo "elab"
   grep -E '^(known )?unit ' dv/tests/tests.list
   cases | grep -E 'p720|1080|rc_|_1mbps'
-  scripts/formal.sh --list | sed 's/^/formal /'
+  scripts/formal.sh --list | sed -E 's/^(known )?/\1formal /'
   cases | grep -v -E 'p720|1080|rc_|_1mbps'
   models
   echo "lint"

@@ -33,6 +33,15 @@ proofs=(
   "nal_hold_cover20 kul_nal_hold.sby cover"
   "mb_ctrl_done_prove kul_mb_ctrl.sby prove"
   "mb_ctrl_done_cover20 kul_mb_ctrl.sby cover"
+  "dma_rd_route4_prove kul_dma_rd.sby route4"
+  "dma_rd_cover24 kul_dma_rd.sby cover"
+  "nal_stream_prove kul_nal_stream.sby prove"
+  "nal_stream_cover24 kul_nal_stream.sby cover"
+)
+
+# Proofs that fail on the current design, each in the known-issues list of the README
+known=(
+  "nal_stream_prove"
 )
 
 run_proof() {
@@ -108,7 +117,12 @@ if [ "${1:-}" = --list ]; then
   echo sim_dma
   echo mutant_m03_same_netlist
   for proof in "${proofs[@]}"; do
-    echo "${proof%% *}"
+    name=${proof%% *}
+    if [[ " ${known[*]} " == *" $name "* ]]; then
+      echo "known $name"
+    else
+      echo "$name"
+    fi
   done
   exit 0
 fi

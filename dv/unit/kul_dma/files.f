@@ -7,3 +7,5 @@ rtl/mem/kul_dma.sv
 dv/tb/kul_axi_mem.sv
 dv/tb/kul_axi_checker.sv
 dv/unit/kul_dma/tb_kul_dma.sv
+formal/kul_dma_rd_checker.sv
+dv/unit/kul_dma/kul_dma_binds.sv
