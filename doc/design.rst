@@ -204,6 +204,25 @@ final ``mb_skip_run``, whose bits then belong to the skipped macroblock. So a ch
 send two commits in consecutive cycles, the held one first. Without a slice limit every
 macroblock commits at its own check. Commits are always in address order.
 
+Source fetch
+------------
+
+``kul_fetch`` reads the source in groups of four macroblocks of a row, once the rows of
+the group are in memory, into two group buffers. An issued macroblock waits at the head
+of the fetch until its group has a buffer and every read of the group has returned, and
+its output starts from there.
+
+``src_stall_o`` is high in a cycle in which the head macroblock's group has no buffer,
+the picture is not stopped, and its source rows are not available. A macroblock reaches
+the head one cycle after its issue handshake at the earliest and leaves it when its
+output starts, a few cycles before its first beat is on ``out_valid_o``. The rows are
+judged by ``src_rows_i`` and ``src_tag_i`` of the cycle before, because the fetch
+registers them, and a macroblock of row ``y`` needs ``16 y + 16`` rows or every row of
+the picture. For example, with a 48-row picture and ``src_rows_i`` at 20 for its tag, a
+head macroblock of row 1 stalls up to and including the cycle in which ``src_rows_i``
+becomes 32. A wait for the memory or for a free buffer is never a stall, because the rows
+are available by then.
+
 Reference window
 ----------------
 

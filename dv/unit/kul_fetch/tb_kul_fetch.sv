@@ -28,6 +28,7 @@ module tb_kul_fetch;
   logic out_ready;
   mb_token_t out_token;
   mb_beat_t out_beat;
+  logic src_stall;
 
   always #5 clk = !clk;
 
@@ -49,7 +50,8 @@ module tb_kul_fetch;
     .out_valid_o  (out_valid),
     .out_ready_i  (out_ready),
     .out_token_o  (out_token),
-    .out_beat_o   (out_beat)
+    .out_beat_o   (out_beat),
+    .src_stall_o  (src_stall)
   );
 
   // Picture under test and the one before it
@@ -270,6 +272,88 @@ module tb_kul_fetch;
       end
       out_ready <= ($urandom % 100) < out_ready_percent;
     end
+  end
+
+  // Source stall checker. We see a macroblock waiting from its issue until its first beat
+  // is presented, but kul_fetch takes it from its head a few cycles earlier. A cycle in
+  // which the oldest waiting macroblock has its rows and a later one does not is therefore
+  // left open. The high rule also needs rows that never go back within a picture, because
+  // only then can a macroblock without rows not be in a fetch buffer.
+  mb_token_t waiting [$];
+  logic [11:0] rows_before;
+  logic [3:0] tag_before;
+  int unsigned rows_seen;
+  bit rows_went_back;
+  longint unsigned stall_high = 0;
+  longint unsigned stall_low = 0;
+  longint unsigned stall_open = 0;
+  int unsigned stall_failures = 0;
+
+  function automatic int unsigned rows_for_picture(logic [11:0] rows, logic [3:0] rows_tag);
+    logic [3:0] distance;
+    distance = rows_tag - pic.cmd.frame.src_tag;
+    if (distance == 0) return int'(rows);
+    if (distance < 8) return 1 << 16;
+    return 0;
+  endfunction
+
+  function automatic bit rows_ready_for(mb_token_t token, int unsigned rows);
+    int unsigned needed;
+    needed = 16 * int'(token.y) + 16;
+    if (needed > int'(pic.cmd.seq.height)) needed = int'(pic.cmd.seq.height);
+    return rows >= needed;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting.delete();
+      rows_seen = 0;
+      rows_went_back = 1'b0;
+    end else if (pic_start) begin
+      waiting.delete();
+      rows_seen = 0;
+      rows_went_back = 1'b0;
+    end else begin
+      int unsigned rows;
+      bit any_short;
+      bit known;
+      bit expected;
+      rows = rows_for_picture(rows_before, tag_before);
+      any_short = 1'b0;
+      known = 1'b1;
+      expected = 1'b0;
+      if (rows < rows_seen) rows_went_back = 1'b1;
+      rows_seen = rows;
+      foreach (waiting[i]) begin
+        if (!rows_ready_for(waiting[i], rows)) any_short = 1'b1;
+      end
+      if (stopped || !any_short) begin
+        expected = 1'b0;
+      end else if (!rows_went_back && !rows_ready_for(waiting[0], rows)) begin
+        expected = 1'b1;
+      end else begin
+        known = 1'b0;
+      end
+
+      if (!known) begin
+        stall_open++;
+      end else begin
+        if (expected) stall_high++;
+        else stall_low++;
+        if (src_stall !== expected) begin
+          stall_failures++;
+          fail($sformatf("src_stall_o %b, expected %b (%0d macroblocks waiting, %0d rows)",
+                         src_stall, expected, waiting.size(), rows));
+        end
+      end
+
+      if (out_valid && waiting.size() != 0 && out_token == waiting[0]) begin
+        void'(waiting.pop_front());
+      end
+      if (issue_valid && issue_ready) waiting.push_back(issue);
+    end
+    rows_before = src_rows;
+    tag_before  = src_tag;
   end
 
   // Watchdog
@@ -576,6 +660,15 @@ module tb_kul_fetch;
                real'(cycle - start_cycle) / real'(mbs_out - start_mbs));
     end
     report("fetch_rate", base_failures);
+
+    // The stall checks of every test above, which must have seen both values
+    $display("fetch_stall: %0d cycles checked high, %0d low, %0d left open", stall_high,
+             stall_low, stall_open);
+    if (stall_high < 1000 || stall_low < 1000) begin
+      fail("too few stall cycles checked");
+      stall_failures++;
+    end
+    $display("TEST fetch_stall %s", (stall_failures == 0) ? "PASS" : "FAIL");
 
     if (failures != 0) $fatal(1, "tb_kul_fetch: %0d failures", failures);
     $finish;
