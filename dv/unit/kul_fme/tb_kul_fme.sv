@@ -79,6 +79,9 @@ module tb_kul_fme;
   // Skip vector of every macroblock with all three neighbours, when edge_skip is set
   bit edge_skip;
   mv_t edge_mv;
+  // Intra macroblocks where (x + 2y) mod 4 is 0, so that every mix of intra and inter A, B,
+  // C and D occurs
+  bit intra_grid;
 
   // Progress and coverage
   int cycle;
@@ -93,6 +96,11 @@ module tb_kul_fme;
   bit chroma_frac_seen[64];
   int skip_zero_seen[3];
   int wide_vector_seen;
+  // Skip vector from an inter A, an intra B and an inter C; skip vector from an intra A
+  // and a nonzero inter B; a partition predictor with an intra C and an inter D
+  int skip_intra_b_seen;
+  int skip_intra_a_seen;
+  int intra_c_seen;
 
   // Cycle logs of input and output handshakes, and replay of the neighbour stimulus
   bit logging;
@@ -313,6 +321,9 @@ module tb_kul_fme;
       int cy = int'(mb_search[addr].mv[k].y);
       part_rect(part, k, px, py, pw, ph);
       neighbours(addr, part, k, mvx, mvy, 0, nb);
+      if (nb[8] && nb[9] < 0 && nb[12] && nb[13] == 0 && (nb[14] != 0 || nb[15] != 0)) begin
+        intra_c_seen++;
+      end
       kul_mvp(part, k, nb, mvp);
       for (int step = 0; step < 2; step++) begin
         int bx = (step == 0) ? cx : best_x;
@@ -370,6 +381,13 @@ module tb_kul_fme;
     // Skip candidate from the left mode decision and the final records
     neighbours(addr, 0, 0, mvx, mvy, 1, nb);
     kul_pskip_mv(nb, skip_mv);
+    if (nb[0] && nb[1] == 0 && (nb[2] != 0 || nb[3] != 0) && nb[4] && nb[5] < 0 && nb[8] &&
+        nb[9] == 0) begin
+      skip_intra_b_seen++;
+    end
+    if (nb[0] && nb[1] < 0 && nb[4] && nb[5] == 0 && (nb[6] != 0 || nb[7] != 0)) begin
+      skip_intra_a_seen++;
+    end
     if (!nb[0] || !nb[4]) skip_zero_seen[0]++;
     else if (nb[1] == 0 && nb[2] == 0 && nb[3] == 0) skip_zero_seen[1]++;
     else if (nb[5] == 0 && nb[6] == 0 && nb[7] == 0) skip_zero_seen[2]++;
@@ -519,6 +537,17 @@ module tb_kul_fme;
     end
   end
 
+  function automatic bit grid_intra(int addr);
+    return ((addr % width_mbs) + 2 * (addr / width_mbs)) % 4 == 0;
+  endfunction
+
+  function automatic mv_t nonzero_mv();
+    mv_t mv;
+    mv.x = mv_comp_t'(int'($urandom_range(1, 90)) * ($urandom_range(1) ? 1 : -1));
+    mv.y = mv_comp_t'(int'($urandom_range(0, 50)) - 25);
+    return mv;
+  endfunction
+
   function automatic md_notice_t make_notice(int addr);
     md_notice_t n;
     n = '0;
@@ -536,6 +565,11 @@ module tb_kul_fme;
     end
     if (edge_skip) begin
       n.mv = {4{edge_mv}};
+      return n;
+    end
+    if (intra_grid) begin
+      n.intra = grid_intra(addr);
+      n.mv = {4{nonzero_mv()}};
       return n;
     end
     n.intra = ($urandom_range(5) == 0);
@@ -567,6 +601,12 @@ module tb_kul_fme;
     if (edge_skip) begin
       r.mb_type = MbP16x16;
       r.mv = {4{edge_mv}};
+      return r;
+    end
+    if (intra_grid) begin
+      // intra records carry stray vectors, which must not be read
+      r.mb_type = !grid_intra(addr) ? MbP16x16 : (addr % 2) ? MbI16x16 : MbIPcm;
+      r.mv = {4{nonzero_mv()}};
       return r;
     end
     kind = $urandom_range(9);
@@ -915,6 +955,7 @@ module tb_kul_fme;
     sweep = 0;
     serial = 0;
     edge_skip = 0;
+    intra_grid = 0;
     edge_mv = '0;
     logging = 0;
     replay = 0;
@@ -1015,6 +1056,23 @@ module tb_kul_fme;
       run_picture($sformatf("fme_skip_edge_%0d", i), 4, 4, 1, 0, 20, 40, -1, one_slice);
     end
     edge_skip = 0;
+
+    // Intra neighbours for the skip vector and the partition predictors
+    intra_grid = 1;
+    skip_intra_b_seen = 0;
+    skip_intra_a_seen = 0;
+    intra_c_seen = 0;
+    run_picture("fme_intra_grid", 6, 5, 1, 0, 16, 40, -1, one_slice);
+    run_picture("fme_intra_grid_slices", 7, 4, 1, 0, 16, 40, -1, two_slices);
+    intra_grid = 0;
+    $display("INFO skip with intra B %0d, skip with intra A %0d, predictor with intra C %0d",
+             skip_intra_b_seen, skip_intra_a_seen, intra_c_seen);
+    if (skip_intra_b_seen > 0 && skip_intra_a_seen > 0 && intra_c_seen > 0) begin
+      $display("TEST fme_intra_neighbour_cases PASS");
+    end else begin
+      $display("TEST fme_intra_neighbour_cases FAIL");
+      errors++;
+    end
 
     if (errors == 0) begin
       $display("TEST fme_all PASS");
