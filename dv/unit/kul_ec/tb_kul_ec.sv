@@ -106,6 +106,8 @@ module tb_kul_ec;
   bit p_picture;
   int valid_gap;
   int ready_gap;
+  // Share of intra macroblocks in P pictures, in percent
+  int p_intra_pct;
 
   // Conditions seen by the reference encoder
   int seen_full;
@@ -116,6 +118,8 @@ module tb_kul_ec;
   int seen_suffix_one;
   int seen_only_left;
   int seen_only_up;
+  // Intra macroblocks of a P picture that end a pending mb_skip_run, by type
+  int seen_intra_after_skip[4];
   int model_blocks;
   int model_mismatches;
 
@@ -190,7 +194,10 @@ module tb_kul_ec;
     r.token.qp = qp_t'(qp);
     r.token.last = (addr == num_mbs - 1);
     pick = $urandom_range(0, 99);
-    if (p_picture) begin
+    if (p_picture && p_intra_pct > 0 && $urandom_range(0, 99) < p_intra_pct) begin
+      pick = $urandom_range(0, 3);
+      r.mb_type = (pick == 0) ? MbI4x4 : (pick == 1) ? MbI8x8 : (pick == 2) ? MbI16x16 : MbIPcm;
+    end else if (p_picture) begin
       if (pick < 25) r.mb_type = MbPSkip;
       else if (pick < 45) r.mb_type = MbP16x16;
       else if (pick < 60) r.mb_type = MbP16x8;
@@ -471,6 +478,15 @@ module tb_kul_ec;
         end
         continue;
       end
+      if (p_picture && skip_run > 0) begin
+        case (r.mb_type)
+          MbI4x4: seen_intra_after_skip[0]++;
+          MbI8x8: seen_intra_after_skip[1]++;
+          MbI16x16: seen_intra_after_skip[2]++;
+          MbIPcm: seen_intra_after_skip[3]++;
+          default: ;
+        endcase
+      end
       expected = {expected, mb_header(r, skip_run)};
       skip_run = 0;
       if (r.mb_type == MbIPcm) begin
@@ -668,6 +684,7 @@ module tb_kul_ec;
     string worked;
 
     failures = 0;
+    p_intra_pct = 0;
     cycle = 0;
     monitor_on = 1'b1;
     rst_n = 1'b0;
@@ -861,6 +878,51 @@ module tb_kul_ec;
     len_valid = 1'b0;
     repeat (10) @(negedge clk);
     report("block_length", len_checked == 3000 && len_errors == 0 && len_expected.size() == 0);
+
+    // Intra macroblocks of every type in P pictures, after runs of skipped macroblocks
+    begin
+      bit all_pass;
+      mb_type_e order[12];
+      all_pass = 1'b1;
+      seen_intra_after_skip = '{default: 0};
+      order = '{MbPSkip, MbPSkip, MbI4x4, MbPSkip, MbI8x8, MbPSkip, MbPSkip, MbPSkip, MbI16x16,
+                MbPSkip, MbIPcm, MbI16x16};
+      new_picture(4, 3, 1'b1);
+      for (int addr = 0; addr < num_mbs; addr++) begin
+        mbs[addr] = random_mb(addr, (addr >= 7) ? 7 : 0, 28);
+        mbs[addr].mb_type = order[addr];
+        mbs[addr].transform_8x8 = (order[addr] == MbI8x8);
+        if (order[addr] inside {MbPSkip, MbIPcm}) mbs[addr].cbp = '0;
+        if (order[addr] == MbI16x16) mbs[addr].cbp = (addr == 8) ? 6'h0f : 6'h20;
+        add_blocks(addr, 40, 1);
+      end
+      run_picture(pass);
+      all_pass &= pass;
+      p_intra_pct = 40;
+      valid_gap = 15;
+      ready_gap = 25;
+      for (int picture = 0; picture < 12; picture++) begin
+        int slice_first;
+        new_picture($urandom_range(1, MaxWidth), $urandom_range(1, 4), 1'b1);
+        slice_first = 0;
+        for (int addr = 0; addr < num_mbs; addr++) begin
+          if (addr > 0 && $urandom_range(0, 7) == 0) slice_first = addr;
+          mbs[addr] = random_mb(addr, slice_first, $urandom_range(0, 51));
+          add_blocks(addr, $urandom_range(5, 100), $urandom_range(0, 3));
+        end
+        run_picture(pass);
+        all_pass &= pass;
+      end
+      p_intra_pct = 0;
+      valid_gap = 0;
+      ready_gap = 0;
+      $display("tb_kul_ec: intra after a pending skip run: I4x4 %0d, I8x8 %0d, I16x16 %0d, I_PCM %0d",
+               seen_intra_after_skip[0], seen_intra_after_skip[1], seen_intra_after_skip[2],
+               seen_intra_after_skip[3]);
+      report("p_intra_types", all_pass && seen_intra_after_skip[0] > 0 &&
+             seen_intra_after_skip[1] > 0 && seen_intra_after_skip[2] > 0 &&
+             seen_intra_after_skip[3] > 0);
+    end
 
     report("model_agreement", model_blocks > 0 && model_mismatches == 0);
     $display("tb_kul_ec: %0d blocks checked against the C model", model_blocks);
