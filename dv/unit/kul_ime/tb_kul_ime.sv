@@ -189,6 +189,10 @@ module tb_kul_ime;
     nb[4*slot+3] = vy;
   endfunction
 
+  // Predictors with an intra C (reference index -1) beside an inter D with a vector, which
+  // must not replace it
+  int intra_c_seen;
+
   // 16x16 predictor: A from the left search result, B, C and D from final records
   function automatic void predictor(int addr, output int px, output int py);
     int nb[16];
@@ -216,6 +220,9 @@ module tb_kul_ime;
     if (nb_avail(addr, -1, -1)) begin
       rec_quadrant(addr - width_mbs - 1, 3, inter, vx, vy);
       put_nb(nb, 3, 1, inter ? 0 : -1, vx, vy);
+    end
+    if (nb[8] && nb[9] < 0 && nb[12] && nb[13] == 0 && (nb[14] != 0 || nb[15] != 0)) begin
+      intra_c_seen++;
     end
     kul_mvp(0, 0, nb, mvp);
     px = mvp[0];
@@ -657,6 +664,7 @@ module tb_kul_ime;
     two_slices = {0, 13};
     three_slices = {0, 4, 11};
     errors = 0;
+    intra_c_seen = 0;
     cycle = 0;
     drv_active = 0;
     drv_fire = 0;
@@ -720,6 +728,14 @@ module tb_kul_ime;
     // Narrow pictures
     run_picture("ime_width_one", 1, 3, 1, ContentRandom, 20, 30, one_slice, 50);
     run_picture("ime_width_two", 2, 3, 1, ContentFlat, 40, 51, one_slice, 100);
+
+    $display("INFO predictors with an intra C beside an inter D: %0d", intra_c_seen);
+    if (intra_c_seen > 0) begin
+      $display("TEST ime_intra_c_kept PASS");
+    end else begin
+      $display("TEST ime_intra_c_kept FAIL");
+      errors++;
+    end
 
     if (errors == 0) begin
       $display("TEST ime_all PASS");

@@ -130,7 +130,7 @@ Targets are those of the requirements.
 | Integer search, cycles per macroblock | 330 | 321 | `make unit U=kul_ime` |
 | Refinement, cycles per macroblock (16x16 to 8x8) | 330 | 242 to 317 | `make unit U=kul_fme` |
 | Reconstruction, cycles per macroblock (worst) | 330 | 254 | `make unit U=kul_rec` |
-| Intra estimation, cycles per macroblock | 330 | 236 to 246 | `make unit U=kul_ipe` |
+| Intra estimation, cycles per macroblock (I and P pictures) | 330 | 236 to 246 | `make unit U=kul_ipe` |
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` |
