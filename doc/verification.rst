@@ -126,7 +126,8 @@ Case                       Content and counts
                            then the underflow guard forces the last 7
 ``p_intra_abort``          Abort of picture 1, the cut picture (all 99 macroblocks intra in the
                            attempt), while it waits on its source rows. ``run_case.sh`` prints the
-                           type of the first macroblock dropped after the cut.
+                           type of the first macroblock dropped after the cut (with seed 1 the cut
+                           falls after macroblock 43, and macroblock 44 is Intra8x8).
 ``p_intra_cut_720p``       1280x720, one P picture after the cut: 3,590 of 3,600 intra, cycles per
                            macroblock at 200 cycles of read latency, target 370
 ``p_intra_cut_720p_perf``  The same with two more P pictures of the new scene (``make regress``)
