@@ -15,6 +15,15 @@ endif
 # of kul_ime_sad and gains nothing measurable in simulation speed
 VBASE := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -fno-reorder -j $(NPROC)
+# COVERAGE=1 builds the testbenches with line, branch and cover-point counters, and each
+# run writes its own data file for make coverage. It is off by default because the
+# instrumented kul_ec testbench codes some pictures differently (see the README).
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+VBASE += --coverage-line --coverage-user --coverage-per-instance dv/cover/coverage.vlt
+COVER_FILES := -f dv/cover/cover.f
+endif
+
 # The code that runs once at start-up is compiled without optimization
 VFLAGS := $(VBASE) -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0
 # Unit testbenches run for seconds, while optimizing their generated C++ takes many
@@ -23,7 +32,8 @@ UNIT_VFLAGS := $(VBASE) -CFLAGS "-O0" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLO
   -MAKEFLAGS OPT_GLOBAL=-O0
 MODEL_SRC := $(wildcard dv/model/*.c)
 
-.PHONY: all lint elab test unit top top_intra model mutants synth pnr formal clean ci regress
+.PHONY: all lint elab test unit top top_intra model mutants synth pnr formal clean ci regress \
+  coverage
 
 all: lint elab test
 
@@ -39,22 +49,24 @@ test:
 # One unit testbench: make unit U=kul_dma
 unit:
 	@mkdir -p $(BUILD)/unit/$(U)
-	$(VERILATOR) $(UNIT_VFLAGS) -f dv/unit/$(U)/files.f --top-module tb_$(U) \
+	$(VERILATOR) $(UNIT_VFLAGS) -f dv/unit/$(U)/files.f $(COVER_FILES) --top-module tb_$(U) \
 	  -Mdir $(BUILD)/unit/$(U) -o Vtb_$(U) $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/unit/$(U)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit/$(U)/build.log; exit 1)
-	$(BUILD)/unit/$(U)/Vtb_$(U) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(ARGS)
+	@rm -f $(BUILD)/unit/$(U)/coverage.dat
+	$(BUILD)/unit/$(U)/Vtb_$(U) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(BUILD)/unit/$(U)/coverage.dat $(ARGS)
 
 # Top-level testbench binary
 top:
 	@mkdir -p $(BUILD)/top
-	$(VERILATOR) $(VFLAGS) -f rtl/kul_enc.f -f dv/tb/files.f --top-module tb_enc_top \
+	$(VERILATOR) $(VFLAGS) -f rtl/kul_enc.f -f dv/tb/files.f $(COVER_FILES) --top-module tb_enc_top \
 	  -Mdir $(BUILD)/top -o Vtb_enc_top $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/top/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top/build.log; exit 1)
 
 # Intra-only build's testbench binary
 top_intra:
 	@mkdir -p $(BUILD)/top_intra
-	$(VERILATOR) $(VFLAGS) -f dv/tb_intra/files.f --top-module tb_enc_intra_top \
+	$(VERILATOR) $(VFLAGS) -f dv/tb_intra/files.f $(COVER_FILES) --top-module tb_enc_intra_top \
 	  -Mdir $(BUILD)/top_intra -o Vtb_enc_intra_top $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/top_intra/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top_intra/build.log; exit 1)
 
@@ -62,6 +74,10 @@ top_intra:
 model:
 	@mkdir -p $(BUILD)/model
 	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model
+
+# Line, branch and cover-point report of the data files of the last make test or make ci
+coverage:
+	scripts/coverage.py $(BUILD)/coverage $(wildcard $(BUILD)/tests/coverage/*.dat)
 
 mutants:
 	scripts/mutants.sh $(BUILD)/mutants

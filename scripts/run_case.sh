@@ -72,7 +72,7 @@ run_intra_case() {
   local status
   timeout "${KUL_CASE_TIMEOUT:-3600}" "$sim" +case="$case_file" +input="$input" \
     +outdir="$dir/rtl" +seed="$seed" +axis_seed="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 > "$dir/rtl/sim.log" 2>&1
+    +verilator+rand+reset+2 +verilator+coverage+file+"$dir/rtl/coverage.dat" > "$dir/rtl/sim.log" 2>&1
   status=$?
   grep -h '^LATENCY' "$dir/rtl/tb.log" 2>/dev/null | sed "s/^/  $name: /"
   if [ $status -ne 0 ] || ! grep -q '^TB PASS' "$dir/rtl/tb.log" 2>/dev/null; then
@@ -226,7 +226,7 @@ abort_cycle=()
 if [ "$(value abort_on)" = restart ]; then
   timeout "${KUL_CASE_TIMEOUT:-3600}" "$sim" +case="$case_file" +input="$input" \
     +outdir="$dir/rtl" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +restart_probe > "$dir/rtl/probe.log" 2>&1
+    +restart_probe +verilator+coverage+file+"$dir/rtl/probe_coverage.dat" > "$dir/rtl/probe.log" 2>&1
   restart_cycle=$(awk '/^PROBE restart_cycle/ { print $3; exit }' "$dir/rtl/tb.log" 2>/dev/null)
   if [ -z "$restart_cycle" ]; then
     problem "the first run found no restart to abort on (see $dir/rtl/probe.log)"
@@ -239,7 +239,7 @@ fi
 # RTL testbench
 timeout "${KUL_CASE_TIMEOUT:-3600}" "$sim" +case="$case_file" +input="$input" \
   +outdir="$dir/rtl" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 "${trace[@]}" \
-  "${abort_cycle[@]}" > "$dir/rtl/sim.log" 2>&1
+  "${abort_cycle[@]}" +verilator+coverage+file+"$dir/rtl/coverage.dat" > "$dir/rtl/sim.log" 2>&1
 status=$?
 grep -E 'P pictures average|first divergence' "$dir/rtl/sim.log" | sed "s/^/  $name: /"
 if [ $status -ne 0 ] || ! grep -q '^TB PASS' "$dir/rtl/tb.log" 2>/dev/null; then

@@ -12,7 +12,7 @@ list=$(realpath "$2")
 jobs=$(nproc)
 out=$build/tests
 rm -rf "$out"
-mkdir -p "$out"
+mkdir -p "$out/coverage"
 cd "$root"
 
 # Entries as "known kind argument". Lines marked "regress" run only when KUL_REGRESS=1.
@@ -79,6 +79,9 @@ run_entry() {
         tail -20 "$result.raw" | grep -v '^TEST ' | sed 's/^/  /' >> "$result"
         grep -q '^TEST .* FAIL' "$result" || echo "TEST unit_$argument FAIL" >> "$result"
       fi
+      if [ -f "$build/unit/$argument/coverage.dat" ]; then
+        cp "$build/unit/$argument/coverage.dat" "$out/coverage/unit_$argument.dat"
+      fi
       if grep -q '^TEST .* FAIL' "$result"; then
         echo FAIL > "$out/unit_$argument.status"
       else
@@ -91,9 +94,18 @@ run_entry() {
       [ "$known" = 1 ] && limit=${KUL_KNOWN_TIMEOUT:-900}
       wait_for_top
       KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=$limit scripts/run_case.sh "$argument" "$build" > "$result" 2>&1
+      local name
+      name=$(basename "$argument" .case)
       if ! grep -q '^TEST ' "$result"; then
-        echo "TEST $(basename "$argument" .case) FAIL" >> "$result"
+        echo "TEST $name FAIL" >> "$result"
       fi
+      if [ -f "$build/cases/$name/rtl/coverage.dat" ]; then
+        cp "$build/cases/$name/rtl/coverage.dat" "$out/coverage/case_$name.dat"
+      fi
+      ;;
+    coverage)
+      scripts/coverage.py "$build/coverage" "$out"/coverage/*.dat > "$result" 2>&1
+      grep -q '^TEST ' "$result" || echo "TEST coverage FAIL" >> "$result"
       ;;
     model)
       wait_for_top
@@ -153,8 +165,17 @@ export out build make_build jobs list
 start=$(date +%s)
 for index in "${!entries[@]}"; do
   read -r known kind argument <<< "${entries[$index]}"
+  [ "$kind" = coverage ] && continue
   echo "$index $known $kind $argument"
 done | xargs -P "$jobs" -L 1 bash -c 'run_timed "$0" "$1" "$2" "$3"'
+
+# Coverage merges the data files of the other entries, so it runs after the pool
+for index in "${!entries[@]}"; do
+  read -r known kind argument <<< "${entries[$index]}"
+  if [ "$kind" = coverage ]; then
+    run_timed "$index" "$known" "$kind" "$argument"
+  fi
+done
 
 # Results in list order; failures of known issues are reported apart
 passed=0

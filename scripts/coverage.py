@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+"""Merged RTL coverage of a test run: coverage.py OUTDIR DATAFILE..."""
+import collections
+import os
+import re
+import subprocess
+import sys
+
+LIMIT = 90.0
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+EXCLUSIONS = os.path.join(ROOT, "dv/cover/exclusions.tsv")
+KNOWN = os.path.join(ROOT, "dv/cover/known.tsv")
+COVER_LIST = os.path.join(ROOT, "dv/cover/cover.f")
+
+# Line points that stand for one arm of a decision
+ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+# Files that belong to a unit other than the one their name starts with
+UNIT_OF = {
+    "kul_mv_rowstore": "kul_ime",
+    "kul_cavlc_len": "kul_ec",
+    "kul_cavlc_pkg": "kul_ec",
+    "kul_cavlc_scan": "kul_ec",
+    "kul_mb_slice": "kul_mb_ctrl",
+    "kul_stream_pass": "kul_stream_in",
+    "kul_enc_top": "top",
+    "kul_enc_intra_top": "top",
+}
+UNITS = ["kul_regs", "kul_mb_ctrl", "kul_rc", "kul_dma", "kul_fetch", "kul_refwin", "kul_ime",
+         "kul_fme", "kul_ipe", "kul_rec", "kul_ec", "kul_nal", "kul_dbf", "kul_stream_in"]
+
+
+def unit_of(path):
+    name = os.path.basename(path)[:-3]
+    if name in UNIT_OF:
+        return UNIT_OF[name]
+    for unit in sorted(UNITS, key=len, reverse=True):
+        if name == unit or name.startswith(unit + "_"):
+            return unit
+    return "common"
+
+
+def rtl_path(path):
+    """Repository path of an RTL file, or None for testbench files"""
+    index = path.find("rtl/")
+    return path[index:] if index >= 0 else None
+
+
+def read_points(data):
+    """Coverage points of a Verilator data file as (fields, count)"""
+    points = []
+    with open(data, encoding="utf-8", errors="replace") as handle:
+        for line in handle:
+            match = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
+            if not match:
+                continue
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if "\x02" in item:
+                    key, value = item.split("\x02", 1)
+                    fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_tsv(path, columns):
+    rows = []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            parts = line.rstrip("\n").split("\t")
+            if len(parts) != columns or not parts[-1].strip():
+                sys.exit(f"{path}:{number}: expected {columns} tab-separated fields with a reason")
+            rows.append(parts)
+    return rows
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    if len(sys.argv) < 3:
+        print("usage: coverage.py OUTDIR DATAFILE...", file=sys.stderr)
+        print("TEST coverage FAIL (no coverage data)")
+        return 1
+    out = sys.argv[1]
+    inputs = [path for path in sys.argv[2:] if os.path.isfile(path)]
+    os.makedirs(out, exist_ok=True)
+    if not inputs:
+        print("TEST coverage FAIL (no coverage data)")
+        return 1
+
+    # Merge with the standard tool, and keep lcov data and annotated sources for reading
+    merged = os.path.join(out, "merged.dat")
+    for command in (["verilator_coverage", "--write", merged] + inputs,
+                    ["verilator_coverage", "--write-info", os.path.join(out, "merged.info"), merged],
+                    ["verilator_coverage", "--annotate-min", "1", "--annotate",
+                     os.path.join(out, "annotated"), merged]):
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        if result.returncode != 0:
+            print(result.stderr[-2000:])
+            print(f"TEST coverage FAIL ({command[0]} {command[1]} failed)")
+            return 1
+    print(f"coverage: {len(inputs)} data files merged into {merged}")
+
+    # Exclusions: file, line, text on that line, reason
+    excluded = set()
+    stale = []
+    for path, line, text, _reason in read_tsv(EXCLUSIONS, 4):
+        try:
+            with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+                source = handle.read().split("\n")
+            found = text.strip() in source[int(line) - 1]
+        except (OSError, ValueError, IndexError):
+            found = False
+        if found:
+            excluded.add((path, int(line)))
+        else:
+            stale.append(f"{path}:{line}")
+
+    # Lines from the lcov data, branches and cover points from the raw points
+    lines = collections.defaultdict(dict)
+    source_file = None
+    with open(os.path.join(out, "merged.info"), encoding="utf-8") as handle:
+        for row in handle:
+            if row.startswith("SF:"):
+                source_file = rtl_path(row[3:].strip())
+            elif row.startswith("DA:") and source_file:
+                number, count = row[3:].strip().split(",")[:2]
+                key = int(number)
+                lines[source_file][key] = max(lines[source_file].get(key, 0), int(count))
+
+    arms = collections.defaultdict(int)
+    covers = collections.defaultdict(int)
+    for fields, count in read_points(merged):
+        page = fields.get("page", "")
+        path = rtl_path(fields.get("f", ""))
+        if page.startswith("v_user/"):
+            module = page.split("/", 1)[1]
+            hier = fields.get("h", "")
+            for code, text in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
+                hier = hier.replace(code, text)
+            name = re.sub(r"^.*u_cover_[a-z]+\W", "", hier)
+            covers[(module, name)] += count
+        elif path and (page.startswith("v_branch") or fields.get("o") in ARMS):
+            arms[(path, int(fields.get("l", 0)), fields.get("n", ""), fields.get("o", ""))] += count
+
+    # Per-unit tallies
+    tally = collections.defaultdict(lambda: [0, 0, 0, 0])
+    missed_lines = []
+    for path, counts in lines.items():
+        for number, count in counts.items():
+            if (path, number) in excluded:
+                continue
+            for unit in (unit_of(path), "all"):
+                tally[unit][0] += count > 0
+                tally[unit][1] += 1
+            if count == 0:
+                missed_lines.append(f"{path}:{number}")
+    missed_arms = []
+    for (path, number, _column, kind), count in arms.items():
+        if (path, number) in excluded:
+            continue
+        for unit in (unit_of(path), "all"):
+            tally[unit][2] += count > 0
+            tally[unit][3] += 1
+        if count == 0:
+            missed_arms.append(f"{path}:{number} {kind}")
+
+    with open(os.path.join(out, "missed.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(sorted(set(missed_lines))) + "\n")
+        handle.write("\n".join(sorted(set(missed_arms))) + "\n")
+
+    print(f"{'unit':<16} {'lines':>14} {'%':>6} {'branches':>14} {'%':>6}")
+    for unit in sorted(tally, key=lambda name: (name == "all", name)):
+        line_hit, line_total, arm_hit, arm_total = tally[unit]
+        print(f"{unit:<16} {line_hit:>6} / {line_total:<6}{percent(line_hit, line_total):>6.1f}"
+              f" {arm_hit:>6} / {arm_total:<6}{percent(arm_hit, arm_total):>6.1f}")
+
+    # Cover points, every module of the cover list present
+    known = {row[0]: row[1] for row in read_tsv(KNOWN, 2)}
+    with open(COVER_LIST, encoding="utf-8") as handle:
+        modules = [os.path.basename(row.strip())[:-3] for row in handle
+                   if row.strip() and "bind" not in row]
+    print("cover points:")
+    unhit = []
+    known_unhit = []
+    for (module, name), count in sorted(covers.items()):
+        label = f"{module.replace('kul_cover_', '')}.{name}"
+        state = "hit" if count else ("not hit, known" if label in known else "NOT HIT")
+        print(f"  {label:<48} {count:>10}  {state}")
+        if not count:
+            (known_unhit if label in known else unhit).append(label)
+    absent = [module for module in modules if not any(key[0] == module for key in covers)]
+
+    failed = False
+    all_lines = percent(tally["all"][0], tally["all"][1])
+    all_arms = percent(tally["all"][2], tally["all"][3])
+    print(f"TEST coverage_lines {'PASS' if all_lines >= LIMIT else 'FAIL'} "
+          f"({all_lines:.1f}% of {tally['all'][1]} RTL lines, limit {LIMIT:.0f}%)")
+    print(f"TEST coverage_branches {'PASS' if all_arms >= LIMIT else 'FAIL'} "
+          f"({all_arms:.1f}% of {tally['all'][3]} RTL branches, limit {LIMIT:.0f}%)")
+    failed |= all_lines < LIMIT or all_arms < LIMIT
+    if stale:
+        print(f"TEST coverage_exclusions FAIL (text not found at {', '.join(stale)})")
+        failed = True
+    if absent or unhit:
+        reasons = ([f"no data from {', '.join(absent)}"] if absent else []) + \
+                  ([f"not hit: {', '.join(unhit)}"] if unhit else [])
+        print(f"TEST cover_points FAIL ({len(covers) - len(unhit) - len(known_unhit)} of "
+              f"{len(covers)} hit; {'; '.join(reasons)})")
+        failed = True
+    else:
+        print(f"TEST cover_points PASS ({len(covers) - len(known_unhit)} of {len(covers)} hit)")
+    for label in known_unhit:
+        print(f"KNOWN cover_{label} FAIL ({known[label]})")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
