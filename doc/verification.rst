@@ -195,7 +195,101 @@ neither passed nor failed. One is waived (``dv/mutants/waivers.tsv``). M17 (the 
 value of ``up_q`` in ``kul_rec``) is loaded in the state that precedes every read, and
 no proof was run.
 
+Coverage
+--------
+
+Coverage comes from the test builds themselves. With ``COVERAGE=1`` the testbenches are
+built with Verilator's line and user coverage (``--coverage-line --coverage-user
+--coverage-per-instance``), every unit run and case writes its own data file
+(``coverage.dat`` in its unit build folder or in the case's ``rtl`` folder), and
+``scripts/run_tests.sh`` copies them to ``tests/coverage`` of the build. ``make coverage``
+merges them with ``verilator_coverage``, writes the lcov file and annotated sources to
+``coverage/`` of the build, and prints line and branch figures for the whole RTL and per
+unit and the count of every cover point. The testbench and model files are not
+instrumented (``dv/cover/coverage.vlt``).
+
+Verilator 5.052 has no separate branch coverage. It counts each arm of an ``if``, a
+``case`` and a ``?:`` as its own point, and we take these arms as the branches. A line
+counts as hit when any point on it is hit. The target is 90% of lines and 90% of branches
+of the whole RTL. An exclusion is allowed only for code that cannot be reached, and each
+one is a row of ``dv/cover/exclusions.tsv`` with the file, the line, the text that must
+still stand on that line, and the reason. A row whose text has moved fails the report.
+Code that ends in ``$error`` or ``$fatal`` and the concurrent assertions carry no points.
+
+The cover points are ``cover property`` statements in modules bound into the RTL
+(``dv/cover/kul_cover_bind.sv``), which read internal signals through the bind
+connections, so the RTL itself is unchanged. A cover point that no test hits fails the
+report, except the points of ``dv/cover/known.tsv``, which are reported as known failures
+with their reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Hit when
+   * - ``cavlc.sixteen_coefficients``
+     - A block with TotalCoeff 16 reaches coeff_token, so total_zeros is absent
+   * - ``cavlc.level_prefix_14_suffix_0``
+     - A level with levelCode 14 to 29 at suffixLength 0
+   * - ``cavlc.level_prefix_15_suffix_0``
+     - A level with levelCode 30 to 4125 at suffixLength 0 (the escape with level_prefix 15)
+   * - ``cavlc.first_level_ones_N``
+     - The first level of a block with N trailing ones, N = 0, 1, 2
+   * - ``cavlc.nc_0_to_1``
+     - coeff_token from the table of nC 0 to 1, and likewise ``nc_2_to_3``, ``nc_4_to_7``, ``nc_8_up``
+   * - ``cavlc.nc_chroma_dc``
+     - coeff_token of a chroma DC block (nC = -1)
+   * - ``mb.nbr_X_picture_edge``
+     - Neighbour X (A, B, C or D) of a macroblock is outside the picture
+   * - ``mb.g_slice.nbr_X_slice_edge``
+     - Neighbour X is inside the picture but in an earlier slice (frame encoder)
+   * - ``mb.g_row_slice.nbr_X_row_slice``
+     - The same at the row slices of the intra-only build
+   * - ``mb.g_intra4x4[M].in_i_picture``
+     - An Intra4x4 macroblock uses mode M (0 to 8) in an I picture, and ``in_p_picture`` in a P picture
+   * - ``mb.g_intra8x8[M]``
+     - The same for Intra8x8
+   * - ``mb.g_intra16x16[M]``
+     - Intra16x16 with mode M (0 to 3), in I and in P pictures
+   * - ``mb.g_chroma[M]``
+     - An intra macroblock with chroma mode M (0 to 3), in I and in P pictures
+   * - ``mb.p_16x16``, ``p_16x8``, ``p_8x16``, ``p_8x8``, ``p_skip``
+     - The partition or P_Skip is coded
+   * - ``mb.i_pcm_in_i_picture``
+     - I_PCM in an I picture, and ``i_pcm_in_p_picture`` in a P picture
+   * - ``mb.qp_0``, ``mb.qp_51``
+     - A coded macroblock at QP 0 or 51
+   * - ``mb.skip_run_picture_end``
+     - A skip run is written because the picture ends in P_Skip
+   * - ``mb.skip_run_slice_end``
+     - A skip run is written because a new slice starts after it
+   * - ``nal.skip_run_restart``
+     - A skip run closes a slice that ends at a restart
+   * - ``nal.hd_1080_cropped``
+     - A 1920x1080 picture starts, coded as 1088 rows with a crop of 8 rows
+   * - ``ring.ring_full``
+     - The ring writer stalls on a full ring
+   * - ``ring.ring_full_after_stop``
+     - A stopped picture drops its bytes at a full ring
+   * - ``regs.abort_while_busy``
+     - CTRL.ABORT while a picture is encoded, and ``abort_while_idle``, ``abort_while_stopping``
+   * - ``regs.error_stop``
+     - An AXI error response stops the encoder
+   * - ``regs.irq_NAME``
+     - The event of each IRQ_STATUS bit (PIC_DONE, CPB_UNDERFLOW, DMA_ERROR, CMD_ERROR, ABORTED, SLICE_DONE, RING_LEVEL)
+   * - ``dma.read_slverr``
+     - A read response with SLVERR, and ``read_decerr``, ``write_slverr``, ``write_decerr``
+
+The ``in_p_picture`` points of the intra modes wait for intra macroblocks in P pictures
+and stand in ``dv/cover/known.tsv`` until then.
+
 Not yet run
 -----------
 
-Line and branch coverage and the layout target are not part of the per-landing run.
+Coverage is not part of ``make ci``. The instrumented ``kul_ec`` testbench fails
+``random_pictures`` and takes 231 cycles for the densest macroblock, where the plain build
+passes with 229, so the counters change what Verilator simulates there. Until that is
+resolved the test builds stay uninstrumented by default, and line, branch and cover-point
+figures of the whole test list have not been measured. The layout target is not part of
+the per-landing run either.

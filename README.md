@@ -64,6 +64,7 @@ jobs, prints each entry's wall and CPU seconds, and ends with a line
 | `make model` | The reference model's command-line encoder |
 | `make formal` | The SymbiYosys proofs |
 | `make mutants` | The planted-fault table on copies of the RTL |
+| `make coverage` | Line, branch and cover-point report of the last `make test` or `make ci` run built with `COVERAGE=1` |
 | `make synth` | Synthesis and timing on ASAP7 (`make synth U=<unit>` for one unit) |
 
 `make ci` is the run of every landing, and it covers every target of the requirements with
@@ -195,6 +196,12 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
 
 ## Known issues
 
+- Coverage is not yet part of `make ci`, and no line, branch or cover-point figure of the
+  whole test list has been measured. With Verilator's coverage counters (`COVERAGE=1`)
+  the `kul_ec` testbench fails `random_pictures` and takes 231 cycles for its densest
+  macroblock instead of 229, so the instrumented build does not simulate the same design
+  and the test builds stay uninstrumented by default. The `in_p_picture` cover points of
+  the intra modes wait for intra macroblocks in P pictures.
 - `rc_306048_cut` misses the 3% window target in its first window (+4.55%, then -2.75%):
   the scene cut at picture 20 drains the CPB, and the picture QP moves too slowly to
   spend it back within the window. The model's stream misses the same window, so the
