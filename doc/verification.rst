@@ -147,7 +147,7 @@ proof covers every item. An undecided proof fails.
      - the full unit, 1 data bit
      - abc pdr
      - fails
-   * - ``mutant_m16_prove``, ``mutant_m29_prove``
+   * - ``mutant_m16_prove``, ``mutant_m17_prove``, ``mutant_m29_prove``
      - mutant equivalence (see Mutants)
      - the full unit
      - abc pdr
@@ -182,7 +182,7 @@ data lines, and later draws only add rows.
 
 Of the mutants that survived their unit test, M21 and M22 are now killed by the
 ``kul_fme`` lane-count and reset-timing tests, M23 by the ``kul_rec`` macroblock runs and
-M09 by the fetch bound of the ``kul_refwin`` testbench. Three are proved equivalent, as
+M09 by the fetch bound of the ``kul_refwin`` testbench. Four are proved equivalent, as
 ``dv/mutants/equivalent.tsv`` records. M29 (``mutant_m29_prove``, unbounded) is
 overwritten before every read. M16 (``mutant_m16_prove``, unbounded) is the reset value
 of ``pair_y_q`` in ``kul_fme_search``, and the miter shows that the step sequencers of the
@@ -190,10 +190,14 @@ original and the mutant agree from reset, with ``pair_y_q`` equal whenever a ste
 The lane registers that it feeds are loaded every cycle and read only with their valid
 bit, so they are not part of the miter. M03 (``mutant_m03_same_netlist``) writes past the
 end of an array in its extra loop step, which the language ignores, and Yosys elaborates
-it to the original's netlist. A survivor with a proof or a waiver is reported as a note,
-neither passed nor failed. One is waived (``dv/mutants/waivers.tsv``). M17 (the reset
-value of ``up_q`` in ``kul_rec``) is loaded in the state that precedes every read, and
-no proof was run.
+it to the original's netlist. M17 (``mutant_m17_prove``, unbounded) is the reset value of
+``up_q`` in ``kul_rec``. The proof runs ``kul_rec`` with its submodules and RAMs as black
+boxes and a copy of ``up_q`` that resets as in the mutant. It shows that the sequencer
+passes no state after ``StRowUpRight`` before ``up_q`` is first loaded there, and that
+the copy equals ``up_q`` from then on. That the readers of ``up_q`` use it only in those
+later states was checked by reading the RTL. No mutant is waived
+(``dv/mutants/waivers.tsv`` is empty). A survivor with a proof or a waiver is reported as
+a note, neither passed nor failed.
 
 Coverage
 --------

@@ -29,6 +29,7 @@ proofs=(
   "dma_cover16 kul_dma.sby cover"
   "mutant_m29_prove kul_mutant_equiv.sby m29"
   "mutant_m16_prove kul_mutant_equiv.sby m16"
+  "mutant_m17_prove kul_mutant_equiv.sby m17"
   "nal_hold_prove kul_nal_hold.sby prove"
   "nal_hold_cover20 kul_nal_hold.sby cover"
   "mb_ctrl_done_prove kul_mb_ctrl.sby prove"

@@ -135,7 +135,7 @@ Targets are those of the requirements.
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` |
-| Proofs | all pass | `nal_hold_prove`, `mb_ctrl_done_prove`, `dma_rd_route4_prove`, `mutant_m16_prove` and their cover entries pass, each run alone; `nal_stream_prove` fails (known). The whole `make formal` was not run after these were added. Unbounded: `kul_fifo`, `kul_dma_split`, `kul_dma_rd` routing at 4 bursts in flight, `kul_nal_hold`, `kul_mb_ctrl` done records, mutants M16 and M29; bounded at 12 cycles: `kul_dma` per command | `make formal` |
+| Proofs | all pass | `nal_hold_prove`, `mb_ctrl_done_prove`, `dma_rd_route4_prove`, `mutant_m16_prove`, `mutant_m17_prove` and their cover entries pass, each run alone; `nal_stream_prove` fails (known). The whole `make formal` was not run after these were added. Unbounded: `kul_fifo`, `kul_dma_split`, `kul_dma_rd` routing at 4 bursts in flight, `kul_nal_hold`, `kul_mb_ctrl` done records, mutants M16, M17 and M29; bounded at 12 cycles: `kul_dma` per command | `make formal` |
 | CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.54% and +0.10% (`rc_1mbps`) | `make test` |
 | The same, further rates | within 3% | 1 Mbit/s: 0.00% and 0.00% (`static_1mbps`); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`); 100 Mbit/s: 0.00% and 0.00% (`rc_100mbps`); the 4Kp30 bits a macroblock of 20 Mbit/s (61,440 bit/s): 0.00% and 0.00% (`rc_61440_pan`, `rc_61440_cut`); of 100 Mbit/s (306,048 bit/s): +1.89% and +1.20% (`rc_306048_pan`), +4.55% and -2.75% (`rc_306048_cut`, missed); of 1 Mbit/s (3,072 bit/s): +133.85% and +95.31% (`rc_3072_pan` and `rc_3072_cut`, missed) | `make regress` |
 | Intra-only build, CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 733,312 bit/s (240 Mbit/s at 3840x2160): +1.95% and +0.69% (`intra_rc_733k`); 122,880 bit/s: +0.63% and -0.44% (`intra_rc_122k`) | `make regress` |
@@ -229,10 +229,10 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
 - `kul_refwin` (a slot never overwritten while a reader holds it, every fetched strip
   released within a bound) has no proof. The DMA read path is proved for routing and order
   only. Its command-level checks are bounded at 12 cycles.
-- One mutant is waived, with the reason in `dv/mutants/waivers.tsv`: M17 is a reset value
-  that is overwritten before it is read, and its proof has not been run. M03, M16 and M29
-  survive their tests and are proved equivalent (`dv/mutants/equivalent.tsv`). No mutant
-  rows have been drawn from the files added
+- No mutant is waived. M03, M16, M17 and M29 survive their tests and are proved
+  equivalent (`dv/mutants/equivalent.tsv`). For M16 and M17 the proofs cover the
+  sequencer state, and that the registers fed from it are read only in later states was
+  checked by reading the RTL. No mutant rows have been drawn from the files added
   since the draw (`kul_nal_size`, `kul_nal_hold`, `kul_regs_monitor`, `kul_regs_check`,
   `kul_fme_neighbours`, `kul_fme_address`, `kul_dbf_chain`).
 - The unit testbenches were written by the units' designers with expected values from
