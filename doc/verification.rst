@@ -149,7 +149,7 @@ proof covers every item. An undecided proof fails.
      - fails
    * - ``mutant_m16_prove``, ``mutant_m17_prove``, ``mutant_m29_prove``
      - mutant equivalence (see Mutants)
-     - the full unit
+     - the unit, with free submodule outputs for M17 and M29
      - abc pdr
      - unbounded
 
