@@ -167,7 +167,10 @@ queues of ``kul_regs`` between CTRL.PUSH, that source and DONE_INFO are ``kul_fi
 instances, which the FIFO proofs cover. The command-level checks of the ``kul_dma_rd``
 checker (bursts asked for, beats owed, ``data_last`` on the last beat of each command)
 run in the ``kul_dma`` testbench and are covered formally only by the bounded
-``dma_read_bmc12``. The reference window (``kul_refwin``) has no proof.
+``dma_read_bmc12``. The reference window (``kul_refwin``) has no proof. Its checker
+(``formal/kul_refwin_checker.sv``, a completed strip is never replaced or written while a
+held lock or a granted request covers it) runs only in the ``kul_refwin`` testbench, and
+no bound on the release of a fetched strip is checked.
 
 Mutants
 -------

@@ -226,9 +226,10 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
 - `kul_nal_stream` loses the four bytes of a data beat that loads in the same cycle as a
   pending cut beat, after an abort whose cut beat still waits at the port when the next
   picture starts. `formal_nal_stream_prove` fails with this counterexample (known).
-- `kul_refwin` (a slot never overwritten while a reader holds it, every fetched strip
-  released within a bound) has no proof. The DMA read path is proved for routing and order
-  only. Its command-level checks are bounded at 12 cycles.
+- `kul_refwin` has no proof. Its slot ownership (a strip never replaced or written while a
+  reader holds it) is checked only by assertions in its unit testbench, and no bound on
+  the release of a fetched strip is checked. The DMA read path is proved for routing and
+  order only. Its command-level checks are bounded at 12 cycles.
 - No mutant is waived. M03, M16, M17 and M29 survive their tests and are proved
   equivalent (`dv/mutants/equivalent.tsv`). For M16 and M17 the proofs cover the
   sequencer state, and that the registers fed from it are read only in later states was
