@@ -149,6 +149,23 @@ The figures of `make regress` are from single runs of those cases with
 commits changed the ring writer's behaviour at a full ring and the intra-only build's
 slice end, which those cases do not reach (their rings are never full) or do not use.
 
+### Coverage
+
+The figures below come from four unit testbenches alone, each run with
+`make unit U=<unit> COVERAGE=1` and merged by `scripts/coverage.py`, the report behind
+`make coverage`. The whole test list has not been run instrumented, so there is no
+whole-RTL figure yet. The target is 90% of lines and of branches.
+
+| Unit | Lines | Branches | Cover points these runs reach but do not hit |
+| --- | --- | --- | --- |
+| `kul_nal` (with its ring writer, packer, size tracker and item queue) | 606 of 616 (98.4%) | 327 of 353 (92.6%) | `nal.hd_1080_cropped` |
+| `kul_regs` | 317 of 317 (100%) | 157 of 157 (100%) | `regs.abort_while_stopping` |
+| `kul_dma` | 106 of 106 (100%) | 55 of 55 (100%) | `dma.read_decerr`, `dma.write_decerr` |
+| `kul_fifo` and the RAM wrapper | 74 of 74 (100%) | 37 of 37 (100%) | |
+
+The counters cost 38% more CPU time in the `kul_ec` testbench (7.8 against 5.6 seconds,
+one run each on a loaded machine). No top-level case has been run instrumented.
+
 ### Synthesis
 
 Each block was synthesized on its own at the shipped configuration (4096 pixels wide,
@@ -200,8 +217,12 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   whole test list has been measured. With Verilator's coverage counters (`COVERAGE=1`)
   the `kul_ec` testbench fails `random_pictures` and takes 231 cycles for its densest
   macroblock instead of 229, so the instrumented build does not simulate the same design
-  and the test builds stay uninstrumented by default. The `in_p_picture` cover points of
-  the intra modes wait for intra macroblocks in P pictures.
+  and the test builds stay uninstrumented by default. Turning the counters off for
+  `kul_ec_pack.sv` alone or for `kul_ec_block.sv` alone does not remove the difference.
+  The `in_p_picture` cover points of the intra modes wait for intra macroblocks in P
+  pictures.
+- Coverage has been measured on four unit testbenches only (see "Coverage" under
+  "Measured results").
 - `rc_306048_cut` misses the 3% window target in its first window (+4.55%, then -2.75%):
   the scene cut at picture 20 drains the CPB, and the picture QP moves too slowly to
   spend it back within the window. The model's stream misses the same window, so the
