@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Planted one-line RTL faults. These are deliberate test bugs, applied to copies only.
-#   scripts/mutants.sh draw SEED COUNT   append COUNT rows (half control, half data) to the table
+#   scripts/mutants.sh draw SEED COUNT [LIST]
+#                                        append COUNT rows (half control, half data) to the table,
+#                                        with LIST only from the files it names, one row a file
 #   scripts/mutants.sh run OUTDIR        run every row of a unit listed in dv/mutants/units.txt
 #   scripts/mutants.sh one OUTDIR ID     run one row
 set -u
@@ -50,29 +52,58 @@ apply_operator() {
 }
 
 draw() {
-  local seed=$1 count=$2 want_control=$(( $2 / 2 )) want_data got_control=0 got_data=0
+  local seed=$1 count=$2 list=${3:-} want_control=$(( $2 / 2 )) want_data got_control=0 got_data=0
   want_data=$(( count - want_control ))
   [ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
   local next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
-  while IFS=$'\t' read -r unit file line; do
-    grep -q "^[0-9]*	$unit	$file	$line	" "$table" && continue
-    local text new class
-    text=$(sed -n "${line}p" "$file")
-    new=$(apply_operator "$text") || continue
-    if grep -qiE 'valid|ready|state|count|ptr|last|busy|done|start|enable|stall|full|empty|lock|issue|commit' <<< "$text"; then
-      class=control
-      [ $got_control -ge $want_control ] && continue
-      got_control=$((got_control + 1))
-    else
-      class=data
-      [ $got_data -ge $want_data ] && continue
-      got_data=$((got_data + 1))
-    fi
-    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\tunit %s\n' "$next" "$unit" "$file" "$line" "$class" \
-      "$(sed 's/^[[:space:]]*//' <<< "$text")" "$(sed 's/^[[:space:]]*//' <<< "$new")" "$unit" >> "$table"
-    next=$((next + 1))
-    [ $((got_control + got_data)) -ge "$count" ] && break
-  done < <(candidates | shuf --random-source=<(yes "$seed"))
+  local drawn
+  drawn=$(mktemp)
+
+  # The full draw keeps its original candidate order, repeats included, so that its seed
+  # still gives the rows it gave. A listed draw takes each candidate line once.
+  if [ -n "$list" ]; then
+    local file
+    for file in $(grep -v '^#' "$list"); do
+      grep -q "	$file\$" dv/mutants/unit_files.txt && continue
+      echo "mutants: $file is not in dv/mutants/unit_files.txt" >&2
+      rm -f "$drawn"
+      return 1
+    done
+    candidates | awk -F'\t' 'NR == FNR { keep[$1] = 1; next } keep[$2] && !seen[$0]++' \
+      <(grep -v '^#' "$list") - | shuf --random-source=<(yes "$seed") > "$drawn"
+  else
+    candidates | shuf --random-source=<(yes "$seed") > "$drawn"
+  fi
+
+  # A listed draw first keeps the control and data halves. A file left without a row
+  # after that takes its first line of either class, because every file gets a row.
+  local pass
+  local -A has_row=()
+  for pass in 1 2; do
+    [ "$pass" = 2 ] && [ -z "$list" ] && break
+    while IFS=$'\t' read -r unit file line; do
+      [ $((got_control + got_data)) -ge "$count" ] && break
+      grep -q "^M[0-9]*	$unit	$file	$line	" "$table" && continue
+      [ -n "$list" ] && [ -n "${has_row[$file]:-}" ] && continue
+      local text new class
+      text=$(sed -n "${line}p" "$file")
+      new=$(apply_operator "$text") || continue
+      if grep -qiE 'valid|ready|state|count|ptr|last|busy|done|start|enable|stall|full|empty|lock|issue|commit' <<< "$text"; then
+        class=control
+        [ "$pass" = 1 ] && [ $got_control -ge $want_control ] && continue
+        got_control=$((got_control + 1))
+      else
+        class=data
+        [ "$pass" = 1 ] && [ $got_data -ge $want_data ] && continue
+        got_data=$((got_data + 1))
+      fi
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\tunit %s\n' "$next" "$unit" "$file" "$line" "$class" \
+        "$(sed 's/^[[:space:]]*//' <<< "$text")" "$(sed 's/^[[:space:]]*//' <<< "$new")" "$unit" >> "$table"
+      has_row[$file]=1
+      next=$((next + 1))
+    done < "$drawn"
+  done
+  rm -f "$drawn"
 }
 
 # One row: apply the fault to a copy and run the row's test there
@@ -160,8 +191,8 @@ one() {
 export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m build/ccache)}
 
 case ${1:-} in
-  draw) draw "$2" "$3" ;;
+  draw) draw "$2" "$3" "${4:-}" ;;
   run) run "${2:-build/mutants}" ;;
   one) one "${2:-build/mutants}" "$3" ;;
-  *) echo "usage: $0 draw SEED COUNT | run OUTDIR | one OUTDIR ID" >&2; exit 2 ;;
+  *) echo "usage: $0 draw SEED COUNT [LIST] | run OUTDIR | one OUTDIR ID" >&2; exit 2 ;;
 esac
