@@ -181,7 +181,9 @@ repository, never to the product, and runs the unit test named in its row. A mut
 killed when that test fails or its watchdog fires. A mutant that does not build counts
 as no kill. The rows were drawn once with ``shuf`` over the RTL lines of all units that
 contain an operator of the fixed list in the script, half on control lines and half on
-data lines, and later draws only add rows.
+data lines, and later draws only add rows. A later draw can be limited to a list of files
+(``scripts/mutants.sh draw SEED COUNT LIST``). It then takes one line from each listed
+file, still half control and half data where the files allow it.
 
 Of the mutants that survived their unit test, M21 and M22 are now killed by the
 ``kul_fme`` lane-count and reset-timing tests, M23 by the ``kul_rec`` macroblock runs and
