@@ -659,4 +659,61 @@ package kul_cavlc_pkg;
     return updated;
   endfunction
 
+  // Bit items of kul_nal. The controls pass through the packer to the ring or stream writer.
+  localparam logic [2:0] CtlData = 3'd0;
+  localparam logic [2:0] CtlNalStart = 3'd1;
+  localparam logic [2:0] CtlMark = 3'd2;
+  localparam logic [2:0] CtlFlush = 3'd3;
+  localparam logic [2:0] CtlSliceEnd = 3'd4;
+  localparam logic [2:0] CtlCheck = 3'd5;
+
+  // Header that kul_nal_header builds, one item a step
+  typedef enum logic [2:0] {
+    HeaderNone,
+    HeaderSps,
+    HeaderPps,
+    HeaderSei,
+    HeaderSlice
+  } nal_header_e;
+
+  // An item with keep set accepts every item before it, the others wait for a check
+  typedef struct packed {
+    logic used;
+    logic keep;
+    logic [2:0] ctl;
+    logic [31:0] bits;
+    logic [5:0] len;
+  } nal_item_t;
+
+  // ue(v) of values up to 32 bits, leading zeros implied past 32 bits
+  function automatic nal_item_t ue_item(input logic [31:0] value);
+    logic [32:0] plus_one;
+    logic [5:0] length;
+    plus_one = {1'b0, value} + 33'd1;
+    length = '0;
+    for (int i = 0; i < 33; i++) begin
+      if (plus_one[i]) length = 6'(i + 1);
+    end
+    return '{used: 1'b1, keep: 1'b1, ctl: CtlData, bits: plus_one[31:0],
+             len: 6'(2 * length - 6'd1)};
+  endfunction
+
+  function automatic nal_item_t se_item(input logic signed [15:0] value);
+    code_t code;
+    code = se_code(value);
+    return '{used: 1'b1, keep: 1'b1, ctl: CtlData, bits: code.bits, len: code.len};
+  endfunction
+
+  function automatic nal_item_t fixed_item(input logic [31:0] bits, input int unsigned len);
+    return '{used: 1'b1, keep: 1'b1, ctl: CtlData, bits: bits, len: 6'(len)};
+  endfunction
+
+  function automatic nal_item_t nal_item(input logic [7:0] header);
+    return '{used: 1'b1, keep: 1'b1, ctl: CtlNalStart, bits: 32'(header), len: 6'd0};
+  endfunction
+
+  function automatic nal_item_t ctl_item(input logic [2:0] ctl);
+    return '{used: 1'b1, keep: 1'b1, ctl: ctl, bits: '0, len: 6'd0};
+  endfunction
+
 endpackage

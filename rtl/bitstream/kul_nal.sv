@@ -48,14 +48,7 @@ module kul_nal
   output logic        ring_stall_o
 );
 
-  localparam logic [2:0] CtlData = 3'd0;
-  localparam logic [2:0] CtlNalStart = 3'd1;
-  localparam logic [2:0] CtlMark = 3'd2;
-  localparam logic [2:0] CtlFlush = 3'd3;
-  localparam logic [2:0] CtlSliceEnd = 3'd4;
-  localparam logic [2:0] CtlCheck = 3'd5;
   localparam int unsigned RunWidth = 17;
-  localparam int unsigned HoldWidth = 3 + 32 + 6;
 
   typedef enum logic [4:0] {
     NalIdle,
@@ -80,15 +73,6 @@ module kul_nal
     NalSliceEnd,
     NalDoneWait
   } state_e;
-
-  // An item with keep set accepts every item before it, the others wait for a check
-  typedef struct packed {
-    logic used;
-    logic keep;
-    logic [2:0] ctl;
-    logic [31:0] bits;
-    logic [5:0] len;
-  } item_t;
 
   state_e state_q;
   logic [4:0] step_q;
@@ -120,7 +104,7 @@ module kul_nal
   logic close_step_q;
 
   logic item_valid_q;
-  item_t item_q;
+  nal_item_t item_q;
   logic item_ready;
   logic item_free;
 
@@ -134,158 +118,33 @@ module kul_nal
   logic flush_done;
   logic [31:0] flush_bytes;
 
-  // ue(v) of values up to 32 bits, leading zeros implied past 32 bits
-  function automatic item_t ue_item(input logic [31:0] value);
-    logic [32:0] plus_one;
-    logic [5:0] length;
-    plus_one = {1'b0, value} + 33'd1;
-    length = '0;
-    for (int i = 0; i < 33; i++) begin
-      if (plus_one[i]) length = 6'(i + 1);
-    end
-    return '{used: 1'b1, keep: 1'b1, ctl: CtlData, bits: plus_one[31:0],
-             len: 6'(2 * length - 6'd1)};
-  endfunction
-
-  function automatic item_t se_item(input logic signed [15:0] value);
-    code_t code;
-    code = se_code(value);
-    return '{used: 1'b1, keep: 1'b1, ctl: CtlData, bits: code.bits, len: code.len};
-  endfunction
-
-  function automatic item_t fixed_item(input logic [31:0] bits, input int unsigned len);
-    return '{used: 1'b1, keep: 1'b1, ctl: CtlData, bits: bits, len: 6'(len)};
-  endfunction
-
-  function automatic item_t nal_item(input logic [7:0] header);
-    return '{used: 1'b1, keep: 1'b1, ctl: CtlNalStart, bits: 32'(header), len: 6'd0};
-  endfunction
-
-  function automatic item_t ctl_item(input logic [2:0] ctl);
-    return '{used: 1'b1, keep: 1'b1, ctl: ctl, bits: '0, len: 6'd0};
-  endfunction
-
-  // Sequence parameters derived from the picture context
-  logic [MbXWidth:0] width_mbs;
-  logic [MbYWidth:0] height_mbs;
-  logic cropping;
-  logic [31:0] crop_right;
-  logic [31:0] crop_bottom;
   logic idr;
   logic rc;
-  logic [2:0] trailing_len;
 
-  assign width_mbs = pic_i.width_mbs;
-  assign height_mbs = pic_i.height_mbs;
-  assign crop_right = (32'({width_mbs, 4'd0}) - 32'(pic_i.cmd.seq.width)) >> 1;
-  assign crop_bottom = (32'({height_mbs, 4'd0}) - 32'(pic_i.cmd.seq.height)) >> 1;
-  assign cropping = (crop_right != '0) || (crop_bottom != '0);
   assign idr = pic_i.cmd.frame.idr;
   assign rc = pic_i.cmd.seq.rc_enable;
-  assign trailing_len = 3'd0 - bit_pos_q;
 
-  // rbsp_trailing_bits, a one and zeros to the byte boundary
-  item_t trailing;
-  assign trailing = fixed_item(32'd1 << (4'd7 - 4'(bit_pos_q)), 32'd8 - 32'(bit_pos_q));
-
-  // Header items by step
-  item_t item;
+  // Header and field items
+  nal_header_e header;
+  nal_item_t item;
   logic last_step;
-
-  always_comb begin
-    item = '0;
-    last_step = 1'b0;
-    case (state_q)
-      NalSps: begin
-        case (step_q)
-          5'd0: item = nal_item(8'h67);
-          5'd1: item = fixed_item(32'({8'd100, 8'd0, 8'd51}), 24);
-          5'd2: item = fixed_item(32'hacb4, 16);
-          5'd3: item = ue_item(32'(width_mbs) - 32'd1);
-          5'd4: item = ue_item(32'(height_mbs) - 32'd1);
-          5'd5: item = fixed_item({29'd0, 2'b11, cropping}, 3);
-          5'd6: if (cropping) item = ue_item('0);
-          5'd7: if (cropping) item = ue_item(crop_right);
-          5'd8: if (cropping) item = ue_item('0);
-          5'd9: if (cropping) item = ue_item(crop_bottom);
-          5'd10: item = fixed_item(32'h21, 6);
-          5'd11: item = fixed_item(32'(pic_i.cmd.seq.fps_den), 32);
-          5'd12: item = fixed_item({15'd0, pic_i.cmd.seq.fps_num, 1'b0}, 32);
-          5'd13: item = fixed_item({31'd1, rc}, 2);
-          5'd14: if (rc) item = fixed_item(32'h100, 9);
-          5'd15: if (rc) item = ue_item((pic_i.cmd.seq.bitrate >> 6) - 32'd1);
-          5'd16: if (rc) item = ue_item((pic_i.cmd.seq.cpb_size >> 4) - 32'd1);
-          5'd17: if (rc) item = fixed_item(32'({1'b1, 5'd23, 5'd23, 5'd23, 5'd24}), 21);
-          5'd18: item = fixed_item('0, rc ? 4 : 3);
-          default: begin
-            item = trailing;
-            last_step = 1'b1;
-          end
-        endcase
-      end
-
-      NalPps: begin
-        case (step_q)
-          5'd0: item = nal_item(8'h68);
-          5'd1: item = fixed_item(32'hce3, 12);
-          5'd2: item = se_item(16'(pic_i.cmd.seq.chroma_qp_offset));
-          5'd3: item = fixed_item(32'h12, 5);
-          5'd4: item = se_item(16'(pic_i.cmd.seq.chroma_qp_offset));
-          default: begin
-            item = trailing;
-            last_step = 1'b1;
-          end
-        endcase
-      end
-
-      NalSei: begin
-        case (step_q)
-          5'd0: item = nal_item(8'h06);
-          5'd1: if (idr) item = fixed_item(32'h0007, 16);
-          5'd2: if (idr) item = fixed_item({7'd0, 1'b1, init_cpb_delay_i}, 25);
-          5'd3: if (idr) item = fixed_item(32'h40, 31);
-          5'd4: item = fixed_item(32'h0106, 16);
-          5'd5: item = fixed_item(32'({7'd0, pic_i.pics_since_idr, 1'b0}), 24);
-          5'd6: item = fixed_item('0, 24);
-          default: begin
-            item = trailing;
-            last_step = 1'b1;
-          end
-        endcase
-      end
-
-      NalSlice: begin
-        case (step_q)
-          5'd0: item = nal_item(idr ? 8'h65 : 8'h61);
-          5'd1: item = ue_item(32'(first_mb_q));
-          5'd2: item = ue_item(pic_i.p_pic ? 32'd0 : 32'd2);
-          5'd3: item = fixed_item(32'({27'd1, pic_i.frame_num}), 5);
-          5'd4: if (idr) item = ue_item(32'(pic_i.idr_pic_id));
-          5'd5: if (pic_i.p_pic) item = fixed_item('0, 2);
-          5'd6: item = fixed_item('0, idr ? 2 : 1);
-          5'd7: item = se_item(16'(slice_qp_q) - 16'sd26);
-          5'd8: item = ue_item(32'(pic_i.cmd.seq.deblock_disable));
-          5'd9: if (!pic_i.cmd.seq.deblock_disable) item = se_item(16'(pic_i.cmd.seq.alpha_offset_div2));
-          default: begin
-            if (!pic_i.cmd.seq.deblock_disable) item = se_item(16'(pic_i.cmd.seq.beta_offset_div2));
-            last_step = 1'b1;
-          end
-        endcase
-      end
-
-      default: ;
-    endcase
-  end
-
-  assign item_free = !item_valid_q || item_ready;
-
-  // Fields from kul_ec
+  nal_item_t field_item;
+  nal_item_t trailing;
   logic field_take;
-  item_t field_item;
   logic mb_skipped;
   logic [RunWidth-1:0] check_run;
   logic [15:0] slice_max;
   logic hold_skips;
+
+  always_comb begin
+    case (state_q)
+      NalSps: header = HeaderSps;
+      NalPps: header = HeaderPps;
+      NalSei: header = HeaderSei;
+      NalSlice: header = HeaderSlice;
+      default: header = HeaderNone;
+    endcase
+  end
 
   assign mb_skipped = pic_i.p_pic && (mb_bits_q == '0);
   assign check_run = mb_skipped ? run_q + RunWidth'(1) : '0;
@@ -294,82 +153,71 @@ module kul_nal
   // Only a slice limit can move a skip run's last code into the commit before it
   assign hold_skips = (slice_max != '0);
 
-  always_comb begin
-    field_item = '0;
-    case (in_i.kind)
-      FieldData: begin
-        if (in_i.len != '0) begin
-          field_item = '{used: 1'b1, keep: 1'b0, ctl: CtlData, bits: in_i.bits, len: in_i.len};
-        end else if (bit_pos_q != '0) begin
-          // pcm_alignment_zero_bit up to the byte boundary
-          field_item = fixed_item('0, 32'(trailing_len));
-          field_item.keep = 1'b0;
-        end
-      end
-      FieldMbEnd: begin
-        field_item = '{used: 1'b1, keep: 1'b0, ctl: CtlCheck, bits: 32'(check_run), len: 6'd0};
-      end
-      FieldSliceEnd: field_item = trailing;
-      default: ;
-    endcase
-  end
+  kul_nal_items u_items (
+    .header_i        (header),
+    .step_i          (step_q),
+    .pic_i           (pic_i),
+    .init_cpb_delay_i(init_cpb_delay_i),
+    .first_mb_i      (first_mb_q),
+    .slice_qp_i      (slice_qp_q),
+    .bit_pos_i       (bit_pos_q),
+    .field_i         (in_i),
+    .check_run_i     (check_run),
+    .item_o          (item),
+    .last_o          (last_step),
+    .field_item_o    (field_item),
+    .trailing_o      (trailing)
+  );
+
+  assign item_free = !item_valid_q || item_ready;
 
   // Everything is dropped once a stop is seen, and before the new epoch's first slice
   assign field_take = (state_q == NalFields) && in_valid_i && item_free && !stop_seen_q;
   assign in_ready_o = ((state_q == NalFields) && item_free) || (state_q == NalDrop) ||
       stop_seen_q;
 
-  // Size check
-  logic size_ready;
-  logic size_valid;
-  logic [31:0] size;
+  // Size check, item queue and packer
   logic [2:0] saved_bit_pos;
-  logic hold_ready;
-  logic to_size;
-  logic to_hold;
-  logic fits;
   logic stop_act;
   logic accept;
   logic reject;
-  logic rollback;
-
-  assign to_size = (item_q.ctl == CtlData) || (item_q.ctl == CtlNalStart) ||
-      (item_q.ctl == CtlCheck);
-  assign to_hold = (item_q.ctl != CtlCheck);
-  assign item_ready = (!to_size || size_ready) && (!to_hold || hold_ready);
+  logic bytes_valid;
+  logic bytes_ready;
+  logic [3:0] bytes_count;
+  logic [7:0][7:0] bytes;
+  logic [2:0] bytes_ctl;
 
   assign stop_act = stop_i && !stop_seen_q &&
       (state_q inside {NalSeiWait, NalFields, NalCheck, NalDrop, NalFillerWait});
-  assign fits = (slice_max == '0) || (size <= 32'(slice_max)) || (check_addr_q == first_mb_q);
-  assign accept = (state_q == NalCheck) && size_valid && fits && !stop_act;
-  assign reject = (state_q == NalCheck) && size_valid && !fits && !stop_act;
-  assign rollback = reject || ((state_q == NalStop) && !item_valid_q);
 
-  kul_nal_size u_size (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_valid_i  (item_valid_q && to_size && (!to_hold || hold_ready)),
-    .in_ready_o  (size_ready),
-    .in_kind_i   ((item_q.ctl == CtlCheck) ? 2'd2 : (item_q.ctl == CtlNalStart) ? 2'd1 : 2'd0),
-    .in_bits_i   (item_q.bits),
-    .in_len_i    (item_q.len),
-    .in_run_i    (item_q.bits[RunWidth-1:0]),
-    .size_valid_o(size_valid),
-    .size_o      (size),
-    .accept_i    (accept),
-    .restore_i   (reject),
-    .bit_pos_o   (saved_bit_pos)
+  kul_nal_check #(
+    .RunWidth(RunWidth)
+  ) u_check (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .item_valid_i (item_valid_q),
+    .item_ready_o (item_ready),
+    .item_i       (item_q),
+    .check_i      (state_q == NalCheck),
+    .first_mb_i   (check_addr_q == first_mb_q),
+    .slice_max_i  (slice_max),
+    .stop_i       (stop_act),
+    .drop_i       ((state_q == NalStop) && !item_valid_q),
+    .accept_o     (accept),
+    .reject_o     (reject),
+    .bit_pos_o    (saved_bit_pos),
+    .bytes_valid_o(bytes_valid),
+    .bytes_ready_i(bytes_ready),
+    .bytes_count_o(bytes_count),
+    .bytes_o      (bytes),
+    .bytes_ctl_o  (bytes_ctl),
+    .hold_empty_o (hold_empty),
+    .pack_idle_o  (pack_idle)
   );
 
-  item_t run_item;
+  nal_item_t run_item;
 
   assign run_item = ue_item(32'(run_q));
-
-  // Commit of a macroblock
-  function automatic commit_t commit_of(input mb_addr_t addr, input epoch_t epoch,
-                                        input logic [15:0] bits);
-    return '{addr: addr, epoch: epoch, bits: bits};
-  endfunction
 
   // Sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -503,7 +351,7 @@ module kul_nal
               state_q <= NalFields;
               if (held_q) begin
                 commit_valid_o <= 1'b1;
-                commit_o <= commit_of(held_addr_q, held_epoch_q, '0);
+                commit_o <= '{addr: held_addr_q, epoch: held_epoch_q, bits: '0};
               end
               if (check_skip_q && hold_skips) begin
                 held_q <= 1'b1;
@@ -514,7 +362,7 @@ module kul_nal
                 state_q <= NalCommit;
               end else begin
                 commit_valid_o <= 1'b1;
-                commit_o <= commit_of(check_addr_q, check_epoch_q, check_bits_q);
+                commit_o <= '{addr: check_addr_q, epoch: check_epoch_q, bits: check_bits_q};
               end
             end else if (reject) begin
               bit_pos_q <= saved_bit_pos;
@@ -528,7 +376,7 @@ module kul_nal
 
           NalCommit: begin
             commit_valid_o <= 1'b1;
-            commit_o <= commit_of(check_addr_q, check_epoch_q, check_bits_q);
+            commit_o <= '{addr: check_addr_q, epoch: check_epoch_q, bits: check_bits_q};
             state_q <= NalFields;
           end
 
@@ -556,7 +404,7 @@ module kul_nal
                   bit_pos_q <= bit_pos_q + 3'(run_item.len);
                   if (held_q) begin
                     commit_valid_o <= 1'b1;
-                    commit_o <= commit_of(held_addr_q, held_epoch_q, 16'(run_item.len));
+                    commit_o <= '{addr: held_addr_q, epoch: held_epoch_q, bits: 16'(run_item.len)};
                   end
                 end
                 held_q <= 1'b0;
@@ -669,57 +517,6 @@ module kul_nal
   // The filler body bypasses the packer once its header bytes have left it
   assign fill_valid = (state_q == NalFillerBody) && !item_valid_q && hold_empty && pack_idle;
   assign fill_count = (filler_left_q >= 32'd16) ? 5'd16 : 5'(filler_left_q);
-
-  // Accepted items
-  logic held_valid;
-  logic held_ready;
-  logic [HoldWidth-1:0] held_data;
-  logic [2:0] pack_ctl;
-  logic [31:0] pack_bits;
-  logic [5:0] pack_len;
-
-  kul_nal_hold #(
-    .Depth(256),
-    .Width(HoldWidth)
-  ) u_hold (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (item_valid_q && to_hold && (!to_size || size_ready)),
-    .in_ready_o (hold_ready),
-    .in_data_i  ({item_q.ctl, item_q.bits, item_q.len}),
-    .in_keep_i  (item_q.keep),
-    .accept_i   (accept),
-    .rollback_i (rollback),
-    .out_valid_o(held_valid),
-    .out_ready_i(held_ready),
-    .out_data_o (held_data),
-    .empty_o    (hold_empty)
-  );
-
-  assign {pack_ctl, pack_bits, pack_len} = held_data;
-
-  // Bytes
-  logic bytes_valid;
-  logic bytes_ready;
-  logic [3:0] bytes_count;
-  logic [7:0][7:0] bytes;
-  logic [2:0] bytes_ctl;
-
-  kul_nal_pack u_pack (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (held_valid),
-    .in_ready_o (held_ready),
-    .in_ctl_i   (pack_ctl),
-    .in_bits_i  (pack_bits),
-    .in_len_i   (pack_len),
-    .out_valid_o(bytes_valid),
-    .out_ready_i(bytes_ready),
-    .out_count_o(bytes_count),
-    .out_bytes_o(bytes),
-    .out_ctl_o  (bytes_ctl),
-    .idle_o     (pack_idle)
-  );
 
   if (Cfg.intra_only != 0) begin : g_stream
     kul_nal_stream #(
