@@ -667,7 +667,23 @@ package kul_cavlc_pkg;
   localparam logic [2:0] CtlSliceEnd = 3'd4;
   localparam logic [2:0] CtlCheck = 3'd5;
 
-  // Header that kul_nal_header builds, one item a step
+  // Emulation prevention of 7.4.1. A byte of 0x00 to 0x03 after two zero bytes gets an
+  // 0x03 in front of it, and the inserted byte restarts the zero count.
+  typedef struct packed {
+    logic insert;
+    logic [1:0] zeros;
+  } ep_byte_t;
+
+  function automatic ep_byte_t ep_byte(input logic [1:0] zeros, input logic [7:0] value);
+    ep_byte_t result;
+    logic [1:0] count;
+    result.insert = (zeros == 2'd2) && (value <= 8'h03);
+    count = result.insert ? 2'd0 : zeros;
+    result.zeros = (value == 8'h00) ? ((count == 2'd2) ? 2'd2 : count + 2'd1) : 2'd0;
+    return result;
+  endfunction
+
+  // Header that kul_nal_items builds, one item a step
   typedef enum logic [2:0] {
     HeaderNone,
     HeaderSps,

@@ -2,6 +2,8 @@
 // cycle, and every NAL unit leaves with its start code and header byte in front.
 module kul_nal_pack
   import kul_pkg::*;
+  import kul_cavlc_pkg::ep_byte_t;
+  import kul_cavlc_pkg::ep_byte;
 (
   input  logic        clk_i,
   input  logic        rst_ni,
@@ -76,7 +78,9 @@ module kul_nal_pack
 
   always_comb begin
     logic [7:0] value;
+    ep_byte_t step;
     value = '0;
+    step = '0;
     bytes_d = '0;
     count_d = '0;
     zeros_d = zeros_q;
@@ -91,15 +95,15 @@ module kul_nal_pack
     end else if (emit_word || emit_tail) begin
       for (int i = 0; i < 4; i++) begin
         value = word[31-8*i-:8];
+        step = ep_byte(zeros_d, value);
         if (3'(i) < byte_count) begin
-          if (zeros_d == 2'd2 && value <= 8'h03) begin
+          if (step.insert) begin
             bytes_d[count_d[2:0]] = 8'h03;
             count_d = count_d + 4'd1;
-            zeros_d = '0;
           end
           bytes_d[count_d[2:0]] = value;
           count_d = count_d + 4'd1;
-          zeros_d = (value == 8'h00) ? ((zeros_d == 2'd2) ? 2'd2 : zeros_d + 2'd1) : 2'd0;
+          zeros_d = step.zeros;
         end
       end
     end

@@ -84,17 +84,14 @@ module kul_nal_size
   logic [1:0] zeros_next;
 
   always_comb begin
-    logic [7:0] value;
+    ep_byte_t step;
     inserted   = '0;
     zeros_next = zeros_q;
     for (int i = 0; i < 4; i++) begin
-      value = word[31-8*i-:8];
+      step = ep_byte(zeros_next, word[31-8*i-:8]);
       if (3'(i) < byte_count) begin
-        if (zeros_next == 2'd2 && value <= 8'h03) begin
-          inserted   = inserted + 3'd1;
-          zeros_next = '0;
-        end
-        zeros_next = (value == 8'h00) ? ((zeros_next == 2'd2) ? 2'd2 : zeros_next + 2'd1) : 2'd0;
+        inserted   = inserted + 3'(step.insert);
+        zeros_next = step.zeros;
       end
     end
   end
@@ -189,19 +186,16 @@ module kul_nal_size
     end else begin
       size_valid_o <= tail_valid_q;
       if (tail_valid_q) begin
-        logic [7:0] value;
+        ep_byte_t step;
         logic [1:0] zeros;
         logic [2:0] extra;
         zeros = tail_zeros_q;
         extra = '0;
         for (int i = 0; i < TailWidth / 8; i++) begin
-          value = tail_q[TailWidth-1-8*i-:8];
+          step = ep_byte(zeros, tail_q[TailWidth-1-8*i-:8]);
           if (3'(i) < tail_bytes_q) begin
-            if (zeros == 2'd2 && value <= 8'h03) begin
-              extra = extra + 3'd1;
-              zeros = '0;
-            end
-            zeros = (value == 8'h00) ? ((zeros == 2'd2) ? 2'd2 : zeros + 2'd1) : 2'd0;
+            extra = extra + 3'(step.insert);
+            zeros = step.zeros;
           end
         end
         size_o <= tail_base_q + 32'(tail_bytes_q) + 32'(extra);
