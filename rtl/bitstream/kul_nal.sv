@@ -135,6 +135,7 @@ module kul_nal
   logic [RunWidth-1:0] check_run;
   logic [15:0] slice_max;
   logic hold_skips;
+  logic release_all;
 
   always_comb begin
     case (state_q)
@@ -153,6 +154,11 @@ module kul_nal
   // Only a slice limit can move a skip run's last code into the commit before it
   assign hold_skips = (slice_max != '0);
 
+  // The stream writer drops everything after a stop and has no slice limit, so the
+  // intra-only build releases every item at once instead of holding a macroblock's
+  // items until its check, which would leave a slow output port idle meanwhile.
+  assign release_all = (Cfg.intra_only != 0);
+
   kul_nal_items u_items (
     .header_i        (header),
     .step_i          (step_q),
@@ -163,6 +169,7 @@ module kul_nal
     .bit_pos_i       (bit_pos_q),
     .field_i         (in_i),
     .check_run_i     (check_run),
+    .keep_i          (release_all),
     .item_o          (item),
     .last_o          (last_step),
     .field_item_o    (field_item),
@@ -287,7 +294,7 @@ module kul_nal
               item_valid_q <= item.used;
               item_q <= item;
               // A slice header waits for the first macroblock, so a stop can take it back
-              if (state_q == NalSlice) item_q.keep <= 1'b0;
+              if (state_q == NalSlice && !release_all) item_q.keep <= 1'b0;
               if (item.used) begin
                 bit_pos_q <= (item.ctl == CtlNalStart) ? 3'd0 : bit_pos_q + 3'(item.len);
               end

@@ -13,6 +13,7 @@ module kul_nal_items
   input  logic        [ 2:0] bit_pos_i,
   input  bit_field_t         field_i,
   input  logic        [16:0] check_run_i,
+  input  logic               keep_i,
   output nal_item_t          item_o,
   output logic               last_o,
   output nal_item_t          field_item_o,
@@ -35,7 +36,7 @@ module kul_nal_items
         if (field_i.len != '0) begin
           field_item_o = '{
               used: 1'b1,
-              keep: 1'b0,
+              keep: keep_i,
               ctl: CtlData,
               bits: field_i.bits,
               len: field_i.len
@@ -43,13 +44,13 @@ module kul_nal_items
         end else if (bit_pos_i != '0) begin
           // pcm_alignment_zero_bit up to the byte boundary
           field_item_o = fixed_item('0, 32'(align_len));
-          field_item_o.keep = 1'b0;
+          field_item_o.keep = keep_i;
         end
       end
       FieldMbEnd: begin
         field_item_o = '{
             used: 1'b1,
-            keep: 1'b0,
+            keep: keep_i,
             ctl: CtlCheck,
             bits: 32'(check_run_i),
             len: 6'd0
