@@ -391,7 +391,10 @@ module kul_nal
             if (!item_valid_q) begin
               restart_q <= 1'b0;
               close_step_q <= 1'b0;
-              if (slice_used_q) begin
+              if (release_all) begin
+                // Nothing was held back, so the packer is padded from where it stands
+                state_q <= (bit_pos_q != '0) ? NalClose : NalFlush;
+              end else if (slice_used_q) begin
                 bit_pos_q <= saved_bit_pos;
                 state_q <= NalClose;
               end else begin
