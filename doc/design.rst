@@ -71,6 +71,8 @@ emulation-prevention count on the items as they arrive, four bytes a cycle. The 
 hands the packer only items that a check has accepted, so the packer and the ring writer
 never see a byte that may still be taken back, and the ring position needs no
 checkpoint of its own.
+``kul_nal_items`` builds the header and field items, and ``kul_nal_check`` holds the
+tracker, the queue and the packer.
 
 At ``FieldMbEnd`` the tracker packs out the whole bytes and builds the closing bits of
 the slice: the partial byte, the pending ``mb_skip_run`` when the macroblock is skipped,
@@ -266,11 +268,15 @@ Intra-only build
 
 ``kul_enc_intra_top`` reuses ``kul_regs``, ``kul_mb_ctrl``, ``kul_rc``, ``kul_ipe``,
 ``kul_rec``, ``kul_ec`` and ``kul_nal`` with ``IntraCfg``, whose ``intra_only`` field
-changes three things. ``kul_mb_ctrl`` starts a slice at every row and never waits on the
+changes four things. ``kul_mb_ctrl`` starts a slice at every row and never waits on the
 interlock, because upper neighbours always lie in an earlier slice. ``kul_ec`` closes a
 row's slice as soon as its last macroblock is coded, and the slice-end item of ``kul_nal``
 closes the slice's packet at once, so a slice never waits for the next row to arrive. ``kul_nal``
-instantiates ``kul_nal_stream`` in place of the ring writer.
+instantiates ``kul_nal_stream`` in place of the ring writer. It also accepts every item
+as it is written. The intra build has no slice limit, and the stream writer drops all
+bytes after a stop, so nothing has to be taken back. A macroblock's bytes then leave
+while the macroblock is still being coded, instead of waiting in the item queue for its
+check while a slow sink stands idle.
 
 ``kul_stream_in`` writes the pixel lines into two macroblock rows of one
 ``kul_ram_1r1w`` (192 KB at 4096 wide), so row ``r`` is coded while row ``r + 1``

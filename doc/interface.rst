@@ -252,7 +252,8 @@ at RING_BASE (both multiples of 16). RING_WR_PTR is the offset after the last by
 write has its response, and software advances RING_RD_PTR as it consumes bytes. The
 encoder never writes a byte unless it is free, and ``(RING_RD_PTR - RING_WR_PTR - 1) mod
 RING_SIZE`` bytes are free, so a full ring holds RING_SIZE - 1 bytes. When the ring is
-full the encoder stalls and resumes as soon as a RING_RD_PTR write frees space. It moves
+full the encoder stalls and resumes within three cycles after a RING_RD_PTR write frees
+space. It moves
 the stream in 16-byte beats, so it stalls with fewer than 16 bytes free, and by then every
 byte before the stalled beat has been written and counts in RING_WR_PTR. A
 picture that ends inside a 16-byte beat is written with byte strobes, and the next
@@ -381,6 +382,15 @@ The bitstream leaves on ``bs_req_o`` four bytes a beat with ``tkeep`` for a shor
 beat, ``tlast`` on the last beat of each NAL unit and ``tuser`` on the first beat of each
 access unit. The intra build ignores the source, reconstruction, reference and ring
 registers, and every command must be IDR.
+
+The last byte of each row's slice is taken on ``bs_req_o`` at most two row times after
+the row's last input beat, the last beat of its last chroma line, is taken on
+``pix_req_i``. A row time is 395 cycles per macroblock of picture width, so the limit is
+1,580 cycles at 32 pixels wide and 8,690 cycles at 176x144. The limit is given for a
+stream whose rate control is set to at most the build's top rate and for a sink that
+holds ``tready`` high in at least 2% of cycles. The top rate is 240 Mbit/s at 3840x2160,
+which is 247 bits a macroblock (733,312 bit/s at 176x144, 30 pictures a second). Such a
+sink takes 0.08 bytes a cycle, against the 0.078 bytes a cycle of 240 Mbit/s at 384 MHz.
 
 On an abort the intra build ends an open output packet at once with a beat that has
 ``tlast`` set and ``tkeep`` all zero, so the receiver sees a cut NAL unit end before the

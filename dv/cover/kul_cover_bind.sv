@@ -45,7 +45,7 @@ bind kul_nal kul_cover_nal u_cover_nal (
     .pic_start_i(pic_start_i),
     .width_i(pic_i.cmd.seq.width),
     .height_i(pic_i.cmd.seq.height),
-    .crop_bottom_i(crop_bottom)
+    .crop_bottom_i(u_items.crop_bottom)
 );
 
 bind kul_nal_ring kul_cover_ring u_cover_ring (
