@@ -75,7 +75,7 @@ stopped after 15 minutes and any other case after 40.
 
 | Run | Top-level cases with a stated target |
 | --- | --- |
-| `make ci` | `p720_fixed_qp` (cycles per macroblock at 1280x720), `rc_1mbps` (rate window), `intra_rc_low` and `intra_rc_high` (intra-only latency), and every other case not marked `regress` |
+| `make ci` | `p720_fixed_qp` (cycles per macroblock at 1280x720), `rc_1mbps` (rate window), `intra_rc_low`, `intra_rc_high` and the `intra_latency_*` cases (intra-only latency), and every other case not marked `regress` |
 | `make regress` | All of the above, and `p720_perf`, `p720_pan_limits`, `p720_1mbps`, `hd_1080`, `slice_720p_1500`, `static_1mbps`, `rc_20mbps`, `rc_100mbps`, `rc_61440_pan`, `rc_61440_cut`, `rc_306048_pan`, `intra_rc_733k`, `intra_rc_122k`, the known cases `rc_306048_cut`, `rc_3072_pan` and `rc_3072_cut`, and the 60-picture 1920x1080 model run (`model hd`) |
 
 ## Features
@@ -140,6 +140,8 @@ Targets are those of the requirements.
 | The same, further rates | within 3% | 1 Mbit/s: 0.00% and 0.00% (`static_1mbps`); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`); 100 Mbit/s: 0.00% and 0.00% (`rc_100mbps`); the 4Kp30 bits a macroblock of 20 Mbit/s (61,440 bit/s): 0.00% and 0.00% (`rc_61440_pan`, `rc_61440_cut`); of 100 Mbit/s (306,048 bit/s): +1.89% and +1.20% (`rc_306048_pan`), +4.55% and -2.75% (`rc_306048_cut`, missed); of 1 Mbit/s (3,072 bit/s): +133.85% and +95.31% (`rc_3072_pan` and `rc_3072_cut`, missed) | `make regress` |
 | Intra-only build, CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 733,312 bit/s (240 Mbit/s at 3840x2160): +1.95% and +0.69% (`intra_rc_733k`); 122,880 bit/s: +0.63% and -0.44% (`intra_rc_122k`) | `make regress` |
 | Intra-only build, worst cycles from a row's last input beat to its slice's last byte, 176x144 | at most two row times (8,690) | 5,541 (`intra_rc_low`), 5,287 (`intra_rc_high`) | `make test` |
+| The same, strong noise under rate control at the top rate, sink ready in 30% and 50% of cycles | at most two row times (1,580, 2,370 and 8,690) | 32x48: 755 and 735; 48x48: 1,038 and 1,008; 176x144: 3,901 and 3,898 (`intra_latency_*_sink30`, `intra_latency_*_sink50`) | `make test` |
+| The same, sink at the stated bound (ready in 2% of cycles) | at most two row times | 32x48: 7,126; 48x48: 10,138; 176x144: 119,849 (`intra_latency_*_sink2`, missed) | `make test` |
 | Intra-only build, the same over 60 pictures | at most 8,690 | 5,689 (`intra_rc_733k`), 4,540 (`intra_rc_122k`) | `make regress` |
 | Slice restart cost, 176x144, SLICE_MAX 640 and 700 | | about 2,500 to 3,200 cycles, from the difference between P pictures with and without a restart | `make test` (`slice_640`, `slice_700`) |
 | Slice restart cost, 1280x720, SLICE_MAX 1500, against the same pictures without a limit (`p720_fixed_qp`) | | P picture: 11 restarts and 36,860 more cycles (341.4 against 331.2 a macroblock), so at most 3,350 a restart; I picture: 15 restarts and 25,208 more cycles, at most 1,680 a restart. The difference also holds the wait of issue for the commit of m - D that a slice limit brings. | `make regress` (`slice_720p_1500`) |
@@ -188,7 +190,7 @@ given; `syn/README.rst` has the memories one by one.
 | `kul_refwin` | 54,807 | 34,768 | 80 fakeram7_128x64 | +508 | +369 | `pic_i[65]` to `strip_q[254]` | 02b5d86 |
 | `kul_ipe` | 105,577 | 13,591 | none | +217 | +189 | `in_token_i[11]` to `mb_up_left_q` | 2b28102 |
 | `kul_ec` | 24,840 | 3,713 | 2 fakeregfile_128x64 | +859 | +863 | `blk_i[210]` to `luma_tc_q[28]` | 2b28102 |
-| `kul_nal` | 31,609 | 3,970 | none | -492 | -608 | `ring_i[35]` to `in_ready_o` | 2b28102 |
+| `kul_nal` | 42,440 | 5,935 | none | -686 | -828 | `ring_i[32]` to `u_ring.pic_bytes_q` | 5204af7 |
 | `kul_dbf` | 64,704 | 17,481 | 30 fakeregfile_128x64, 2 fakeregfile_64x64 | +230 | +203 | `in_rec_i[512]` to `in_ready_o` | 2b28102 |
 | `kul_nal_stream` | 8,462 | 951 | none | +592 | +457 | `fill_valid_i` to `fill_ready_o` | 2b28102 |
 | `kul_stream_in` | 33,431 | 57,236 | 192 fakeregfile_128x64 | -6132 | +1014 | one column bit to the read address of all 192 line-buffer macros | 02b5d86 |
@@ -235,14 +237,16 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
 - With a CPB of one second or less at 61,440 bit/s the underflow guard forces about 95%
   of the macroblocks, because eight macroblocks in flight at 3,300 bits each exceed two
   thirds of the fullness. The rate then holds through filler.
-- `kul_nal` misses timing after synthesis by 492 ps on the path from the ring fields
-  (`ring_i`) through the free-space compare to `in_ready_o`, with 30% of the period as
-  input and output delay. Registering the free space was not attempted.
+- `kul_nal` misses timing after synthesis by 686 ps (828 ps after the resizer's
+  buffering) on the path from the ring fields (`ring_i`) through the free-space compare
+  and the stop's drop into the ring writer's picture byte count, with 30% of the period
+  as input delay. The worst internal path, from the item queue's pointers through the
+  filler start to the ring writer's `push_ptr_q`, misses by 43 ps. Registering the ring
+  fields and the free space has not landed.
 - `kul_ime`, `kul_fme`, `kul_rec` and both whole tops have not been synthesized and timed
   (out of memory on the shared machine), so their timing at 384 MHz is a design intent,
-  not a measurement. `kul_rc_mb`'s new stages and `kul_nal` after the slice work were not
-  synthesized again. No layout (`make pnr`) has completed, and the gate-level reset check
-  has not run.
+  not a measurement. `kul_rc_mb`'s new stages were not synthesized again. No layout
+  (`make pnr`) has completed, and the gate-level reset check has not run.
 - The line and branch coverage target is not built.
 - `kul_nal_stream` loses the four bytes of a data beat that loads in the same cycle as a
   pending cut beat, after an abort whose cut beat still waits at the port when the next
@@ -276,11 +280,19 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   that goes back.
 - The restart cost at 176x144 was estimated with SLICE_MAX 640 and 700, not 1500.
 - Parameter sets and SEI are written four bytes a cycle.
-- `intra_width2_slow` (32x48, the bitstream sink ready in 30% of cycles) misses the
-  intra-only latency target: rows take up to 1,733 cycles from their last pixel against
-  1,580. The same case took 1,590 before the slice size check was built. The cause is
-  not confirmed; the item queue of `kul_nal` may hold a slice header until the slice's
-  first macroblock is accepted while the slow port stands idle.
+- `intra_width2_slow` (32x48 at fixed QP 22, the bitstream sink ready in 30% of cycles)
+  misses the intra-only latency target by 24 cycles: row 0 of picture 2 takes 1,604
+  cycles from its last pixel against 1,580. The item queue of `kul_nal` used to hold
+  each macroblock's bytes until its size check while the slow port stood idle (1,733
+  cycles). The intra build now releases them at once. The cause of the remaining miss,
+  in the first row of a picture, has not been analysed.
+- At the stated sink bound (`tready` in 2% of cycles) no case meets the latency target:
+  `intra_latency_w2_sink2` takes up to 7,126 cycles against 1,580,
+  `intra_latency_w3_sink2` 10,138 against 2,370 and `intra_latency_qcif_sink2` 119,849
+  against 8,690. Rate control lets the first pictures through at several times the
+  average (13,881 bytes against 3,055 a picture at 176x144 with the half-second CPB),
+  and a sink at the stream rate drains such a picture only within the CPB delay. The same
+  streams meet the target with the sink ready in 30% and 50% of cycles.
 - `make ci` takes 20 minutes on an 8-core machine restricted to six cores (92 CPU-minutes,
   commit 9792329), within the half-hour aim, but 57 minutes restricted to two cores with
   other work on the remaining cores (96 CPU-minutes, commit 8fb9ba3). Its largest entries
