@@ -97,7 +97,7 @@ module kul_nal_ring
   logic is_flush;
   logic need_push;
   logic [4:0] push_bytes;
-  logic [31:0] free_bytes;
+  logic room;
   logic can_push;
   logic take;
   logic push;
@@ -112,6 +112,10 @@ module kul_nal_ring
   slice_end_t slice_head;
   logic [31:0] written_q;
   logic slice_written;
+  ring_t ring_q;
+  logic [1:0] ring_wait_q;
+  logic [31:0] free_q;
+  logic [4:0] pushed_q;
 
   function automatic logic [31:0] ring_add(input logic [31:0] offset, input logic [31:0] count,
                                            input logic [31:0] size);
@@ -119,6 +123,24 @@ module kul_nal_ring
     sum = {1'b0, offset} + {1'b0, count};
     return (sum >= {1'b0, size}) ? 32'(sum - {1'b0, size}) : sum[31:0];
   endfunction
+
+  // Ring fields and free space are registered to keep ring_i off the ready paths. The free
+  // space lags by the bytes of the last push, which pushed_q holds, and the two cycles after
+  // a reset or a ring reset take nothing, because free_q does not hold the new ring yet.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_q <= '0;
+      ring_wait_q <= 2'd2;
+      free_q <= '0;
+      pushed_q <= '0;
+    end else begin
+      ring_q <= ring_i;
+      free_q <= ring_add(ring_q.rd_ptr, ring_q.size - push_ptr_q - 32'd1, ring_q.size);
+      pushed_q <= push ? push_bytes : '0;
+      if (ring_reset_i) ring_wait_q <= 2'd2;
+      else if (ring_wait_q != '0) ring_wait_q <= ring_wait_q - 2'd1;
+    end
+  end
 
   // Filler and packed bytes never arrive together
   always_comb begin
@@ -138,22 +160,22 @@ module kul_nal_ring
   assign push_bytes = 5'($countones(beat_in.strb));
 
   // Free bytes counted from the last byte handed to the DMA
-  assign free_bytes = ring_add(ring_i.rd_ptr, ring_i.size - push_ptr_q - 32'd1, ring_i.size);
-  assign can_push = beat_in_ready && cmd_in_ready && (free_bytes >= 32'(push_bytes));
-  assign stall_o = need_push && (free_bytes < 32'(push_bytes));
+  assign room = (free_q[31:6] != '0) || (free_q[5:0] >= 6'(pushed_q) + 6'(push_bytes));
+  assign can_push = beat_in_ready && cmd_in_ready && room;
+  assign stall_o = need_push && !room && (ring_wait_q == '0);
 
   // A stopped picture gives up at the first beat without ring space
   assign drop = stop_i && !drop_q && stall_o && beat_in_ready && cmd_in_ready;
 
   // A flush that finds the last beat already pushed still has to close the open command
   assign flush_close = is_flush && !need_push && open_q;
-  assign take = cur_valid && !drop && (!need_push || can_push) &&
+  assign take = cur_valid && !drop && (ring_wait_q == '0) && (!need_push || can_push) &&
       !(is_flush && flush_pending_q) && !(flush_close && !cmd_in_ready) &&
       !(slice_mark && !slice_in_ready);
   assign push = take && need_push;
   assign in_ready_o = take && !fill_valid_i;
   assign fill_ready_o = take && fill_valid_i;
-  assign next_beat_offset = ring_add(beat_offset_q, 32'd16, ring_i.size);
+  assign next_beat_offset = ring_add(beat_offset_q, 32'd16, ring_q.size);
 
   // A command closes at eight beats, at the ring end and at a flush
   assign close = push && (is_flush || open_beats_q == 8'(MaxBurst - 1) || next_beat_offset == '0);
@@ -176,7 +198,7 @@ module kul_nal_ring
     end
     beat_in.data = merged[15:0];
     beat_in.strb = merged_strobe[15:0];
-    cmd_in.addr = ring_i.base + (open_q ? addr_t'(open_offset_q) : addr_t'(beat_offset_q));
+    cmd_in.addr = ring_q.base + (open_q ? addr_t'(open_offset_q) : addr_t'(beat_offset_q));
     cmd_in.len = (flush_close || stall_close) ? open_beats_q - 8'd1 : open_q ? open_beats_q : 8'd0;
     if (stall_close) begin
       cmd_in.track.end_ptr = beat_offset_q;
@@ -210,8 +232,8 @@ module kul_nal_ring
       // Bytes taken but not handed to the DMA leave the picture
       drop_q <= 1'b1;
       pos_q <= push_ptr_q;
-      stream_q <= stream_q - ring_add(pos_q, ring_i.size - push_ptr_q, ring_i.size);
-      pic_bytes_q <= pic_bytes_q - ring_add(pos_q, ring_i.size - push_ptr_q, ring_i.size);
+      stream_q <= stream_q - ring_add(pos_q, ring_q.size - push_ptr_q, ring_q.size);
+      pic_bytes_q <= pic_bytes_q - ring_add(pos_q, ring_q.size - push_ptr_q, ring_q.size);
       strobe_q <= '0;
     end else begin
       if (pic_start_i) begin
@@ -225,12 +247,12 @@ module kul_nal_ring
             strobe_q[lane+5'(i)] <= 1'b1;
           end
         end
-        pos_q <= ring_add(pos_q, 32'(cur_count), ring_i.size);
+        pos_q <= ring_add(pos_q, 32'(cur_count), ring_q.size);
         stream_q <= stream_q + 32'(cur_count);
         if (!pic_start_i) pic_bytes_q <= pic_bytes_q + 32'(cur_count);
       end
       if (push) begin
-        push_ptr_q <= ring_add(push_ptr_q, 32'(push_bytes), ring_i.size);
+        push_ptr_q <= ring_add(push_ptr_q, 32'(push_bytes), ring_q.size);
         if (is_flush) begin
           strobe_q[15:0] <= '0;
         end else begin
@@ -436,6 +458,9 @@ module kul_nal_ring
   fill_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_valid_i |-> fill_count_i != '0 && fill_count_i <= 5'd16)
     else $error("kul_nal_ring: filler count out of range");
+  free_after_push : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_wait_q == '0 |-> free_q >= 32'(pushed_q))
+    else $error("kul_nal_ring: free space below the last push");
   ring_aligned : assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_i.size[3:0] == '0 && ring_i.base[3:0] == '0)
     else $error("kul_nal_ring: ring base and size must be multiples of 16");
