@@ -252,8 +252,8 @@ at RING_BASE (both multiples of 16). RING_WR_PTR is the offset after the last by
 write has its response, and software advances RING_RD_PTR as it consumes bytes. The
 encoder never writes a byte unless it is free, and ``(RING_RD_PTR - RING_WR_PTR - 1) mod
 RING_SIZE`` bytes are free, so a full ring holds RING_SIZE - 1 bytes. When the ring is
-full the encoder stalls and resumes as soon as a RING_RD_PTR write frees space. It moves
-the stream in 16-byte beats, so it stalls with fewer than 16 bytes free, and by then every
+full the encoder stalls and resumes within three cycles after a RING_RD_PTR write frees
+space. It moves the stream in 16-byte beats, so it stalls with fewer than 16 bytes free, and by then every
 byte before the stalled beat has been written and counts in RING_WR_PTR. A
 picture that ends inside a 16-byte beat is written with byte strobes, and the next
 picture continues in the same beat.

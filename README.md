@@ -190,7 +190,7 @@ given; `syn/README.rst` has the memories one by one.
 | `kul_refwin` | 54,807 | 34,768 | 80 fakeram7_128x64 | +508 | +369 | `pic_i[65]` to `strip_q[254]` | 02b5d86 |
 | `kul_ipe` | 105,577 | 13,591 | none | +217 | +189 | `in_token_i[11]` to `mb_up_left_q` | 2b28102 |
 | `kul_ec` | 24,840 | 3,713 | 2 fakeregfile_128x64 | +859 | +863 | `blk_i[210]` to `luma_tc_q[28]` | 2b28102 |
-| `kul_nal` | 42,440 | 5,935 | none | -686 | -828 | `ring_i[32]` to `u_ring.pic_bytes_q` | 5204af7 |
+| `kul_nal` | 41,126 | 5,854 | none | -89 | -332 | `u_check.u_hold.read_q` to `u_ring.push_ptr_q`, through the filler start | 6f13cba |
 | `kul_dbf` | 64,704 | 17,481 | 30 fakeregfile_128x64, 2 fakeregfile_64x64 | +230 | +203 | `in_rec_i[512]` to `in_ready_o` | 2b28102 |
 | `kul_nal_stream` | 8,462 | 951 | none | +592 | +457 | `fill_valid_i` to `fill_ready_o` | 2b28102 |
 | `kul_stream_in` | 33,431 | 57,236 | 192 fakeregfile_128x64 | -6132 | +1014 | one column bit to the read address of all 192 line-buffer macros | 02b5d86 |
@@ -237,12 +237,13 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
 - With a CPB of one second or less at 61,440 bit/s the underflow guard forces about 95%
   of the macroblocks, because eight macroblocks in flight at 3,300 bits each exceed two
   thirds of the fullness. The rate then holds through filler.
-- `kul_nal` misses timing after synthesis by 686 ps (828 ps after the resizer's
-  buffering) on the path from the ring fields (`ring_i`) through the free-space compare
-  and the stop's drop into the ring writer's picture byte count, with 30% of the period
-  as input delay. The worst internal path, from the item queue's pointers through the
-  filler start to the ring writer's `push_ptr_q`, misses by 43 ps. Registering the ring
-  fields and the free space has not landed.
+- `kul_nal` misses timing after synthesis by 89 ps (332 ps after the resizer's
+  buffering) on an internal path from the item queue's pointers through its empty flag,
+  the filler start and the ring writer's push into `push_ptr_q`. The ring fields and the
+  free space are registered, so no path from `ring_i` reaches a ready or another port.
+  Before that change the worst path ran from `ring_i` through the free-space compare and
+  the stop's drop into the ring writer's picture byte count, at -686 ps (-828 ps after
+  buffering, 42,440 cells, commit 5204af7).
 - `kul_ime`, `kul_fme`, `kul_rec` and both whole tops have not been synthesized and timed
   (out of memory on the shared machine), so their timing at 384 MHz is a design intent,
   not a measurement. `kul_rc_mb`'s new stages were not synthesized again. No layout
