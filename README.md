@@ -190,7 +190,7 @@ given; `syn/README.rst` has the memories one by one.
 | `kul_refwin` | 54,807 | 34,768 | 80 fakeram7_128x64 | +508 | +369 | `pic_i[65]` to `strip_q[254]` | 02b5d86 |
 | `kul_ipe` | 105,577 | 13,591 | none | +217 | +189 | `in_token_i[11]` to `mb_up_left_q` | 2b28102 |
 | `kul_ec` | 24,840 | 3,713 | 2 fakeregfile_128x64 | +859 | +863 | `blk_i[210]` to `luma_tc_q[28]` | 2b28102 |
-| `kul_nal` | 41,126 | 5,854 | none | -89 | -332 | `u_check.u_hold.read_q` to `u_ring.push_ptr_q`, through the filler start | 6f13cba |
+| `kul_nal` | 41,126 | 5,854 | none | -89 | -332 | `u_check.u_hold.read_q` to `u_ring.push_ptr_q`, through the filler start | d7d035c |
 | `kul_dbf` | 64,704 | 17,481 | 30 fakeregfile_128x64, 2 fakeregfile_64x64 | +230 | +203 | `in_rec_i[512]` to `in_ready_o` | 2b28102 |
 | `kul_nal_stream` | 8,462 | 951 | none | +592 | +457 | `fill_valid_i` to `fill_ready_o` | 2b28102 |
 | `kul_stream_in` | 33,431 | 57,236 | 192 fakeregfile_128x64 | -6132 | +1014 | one column bit to the read address of all 192 line-buffer macros | 02b5d86 |
