@@ -203,6 +203,9 @@ def main():
     print(f"TEST coverage_branches {'PASS' if all_arms >= LIMIT else 'FAIL'} "
           f"({all_arms:.1f}% of {tally['all'][3]} RTL branches, limit {LIMIT:.0f}%)")
     failed |= all_lines < LIMIT or all_arms < LIMIT
+    if not tally["all"][1] or not tally["all"][3]:
+        print("TEST coverage_rtl FAIL (the data holds no RTL line or branch)")
+        failed = True
     if stale:
         print(f"TEST coverage_exclusions FAIL (text not found at {', '.join(stale)})")
         failed = True

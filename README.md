@@ -219,8 +219,10 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   whole test list has been measured. With Verilator's coverage counters (`COVERAGE=1`)
   the `kul_ec` testbench fails `random_pictures` and takes 231 cycles for its densest
   macroblock instead of 229, so the instrumented build does not simulate the same design
-  and the test builds stay uninstrumented by default. Turning the counters off for
-  `kul_ec_pack.sv` alone or for `kul_ec_block.sv` alone does not remove the difference.
+  and the test builds stay uninstrumented by default. The line counters in the RTL cause
+  it: with them off for every RTL file, the bound cover points alone leave all 13 tests
+  passing, while turning them off for `kul_ec.sv`, `kul_ec_pack.sv` or `kul_ec_block.sv`
+  alone does not remove the difference.
   The `in_p_picture` cover points of the intra modes wait for intra macroblocks in P
   pictures.
 - Coverage has been measured on four unit testbenches only (see "Coverage" under
