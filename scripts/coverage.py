@@ -196,16 +196,14 @@ def main():
     absent = [module for module in modules if not any(key[0] == module for key in covers)]
 
     failed = False
-    all_lines = percent(tally["all"][0], tally["all"][1])
-    all_arms = percent(tally["all"][2], tally["all"][3])
+    # No RTL in the data is a failure, never 100%
+    all_lines = percent(tally["all"][0], tally["all"][1]) if tally["all"][1] else 0.0
+    all_arms = percent(tally["all"][2], tally["all"][3]) if tally["all"][3] else 0.0
     print(f"TEST coverage_lines {'PASS' if all_lines >= LIMIT else 'FAIL'} "
           f"({all_lines:.1f}% of {tally['all'][1]} RTL lines, limit {LIMIT:.0f}%)")
     print(f"TEST coverage_branches {'PASS' if all_arms >= LIMIT else 'FAIL'} "
           f"({all_arms:.1f}% of {tally['all'][3]} RTL branches, limit {LIMIT:.0f}%)")
     failed |= all_lines < LIMIT or all_arms < LIMIT
-    if not tally["all"][1] or not tally["all"][3]:
-        print("TEST coverage_rtl FAIL (the data holds no RTL line or branch)")
-        failed = True
     if stale:
         print(f"TEST coverage_exclusions FAIL (text not found at {', '.join(stale)})")
         failed = True
