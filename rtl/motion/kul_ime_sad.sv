@@ -1,7 +1,7 @@
 // Search datapath of kul_ime. A 16 by 47 register array shifts in one window row a
-// cycle and presents 32 horizontally adjacent candidates to the absolute difference
-// array. The 4x4 sums are added up into the nine partition SADs, the vector cost is
-// added, and a two-stage minimum per partition feeds the running best of the macroblock.
+// cycle and presents 32 horizontally adjacent candidates to 32 kul_ime_lane instances,
+// each of which sums its nine partition SADs. The vector cost is added, and a two-stage
+// minimum per partition feeds the running best of the macroblock.
 module kul_ime_sad
   import kul_pkg::*;
   import kul_motion_pkg::*;
@@ -24,9 +24,6 @@ module kul_ime_sad
   localparam int unsigned Groups = 8;
   localparam int unsigned GroupLanes = Lanes / Groups;
 
-  typedef logic [9:0] row_sum_t;
-  typedef logic [11:0] sad4_t;
-  typedef logic [13:0] sad8_t;
   typedef logic [15:0] sad_t;
   typedef logic [12:0] mv_cost_t;
 
@@ -55,39 +52,34 @@ module kul_ime_sad
     end
   end
 
-  // Absolute differences, summed per 4-pixel row of each 4x4 block
-  row_sum_t [Lanes-1:0][15:0][3:0] row_sum_d;
-  row_sum_t [Lanes-1:0][15:0][3:0] row_sum_q;
+  // Partition SADs, one lane a candidate, ready with tag4_q
+  sad_t [Lanes-1:0][ImeParts-1:0] part_q;
+
+  for (genvar k = 0; k < Lanes; k++) begin : g_lane
+    logic [15:0][15:0][7:0] lane_ref;
+
+    always_comb begin
+      /* verilator unroll_full */
+      for (int unsigned r = 0; r < 16; r++) begin
+        lane_ref[r] = array_q[r][k+:16];
+      end
+    end
+
+    kul_ime_lane u_lane (
+        .clk_i (clk_i),
+        .src_i (src_i),
+        .ref_i (lane_ref),
+        .part_o(part_q[k])
+    );
+  end
+
+  // Vector cost lengths against the macroblock's predictor
   logic [Lanes-1:0][3:0] len_x_d;
   logic [3:0] len_y_d;
   ime_tag_t tag1_q;
   logic [Lanes-1:0][3:0] len_x_q;
   logic [3:0] len_y_q;
 
-  always_comb begin
-    /* verilator unroll_full */
-    for (int unsigned k = 0; k < Lanes; k++) begin
-      /* verilator unroll_full */
-      for (int unsigned b = 0; b < 16; b++) begin
-        /* verilator unroll_full */
-        for (int unsigned i = 0; i < 4; i++) begin
-          row_sum_d[k][b][i] = '0;
-          /* verilator unroll_full */
-          for (int unsigned j = 0; j < 4; j++) begin
-            logic [7:0] s;
-            logic [7:0] r;
-            logic [7:0] ad;
-            s  = src_i[4*(b>>2)+i][8*(4*(b&3)+j)+:8];
-            r  = array_q[4*(b>>2)+i][k+4*(b&3)+j];
-            ad = (s > r) ? s - r : r - s;
-            row_sum_d[k][b][i] += row_sum_t'(ad);
-          end
-        end
-      end
-    end
-  end
-
-  // Vector cost lengths against the macroblock's predictor
   always_comb begin
     mv_t pest;
     logic signed [13:0] dy4;
@@ -105,83 +97,25 @@ module kul_ime_sad
   end
 
   always_ff @(posedge clk_i) begin
-    row_sum_q <= row_sum_d;
-    len_x_q   <= len_x_d;
-    len_y_q   <= len_y_d;
+    len_x_q <= len_x_d;
+    len_y_q <= len_y_d;
   end
 
-  // 4x4 sums
-  sad4_t [Lanes-1:0][15:0] sad4_d;
-  sad4_t [Lanes-1:0][15:0] sad4_q;
+  // Vector bits and the lambda product
   logic [Lanes-1:0][5:0] bits_q;
   ime_tag_t tag2_q;
-
-  always_comb begin
-    /* verilator unroll_full */
-    for (int unsigned k = 0; k < Lanes; k++) begin
-      /* verilator unroll_full */
-      for (int unsigned b = 0; b < 16; b++) begin
-        sad4_d[k][b] = sad4_t'(row_sum_q[k][b][0]) + sad4_t'(row_sum_q[k][b][1]) +
-            sad4_t'(row_sum_q[k][b][2]) + sad4_t'(row_sum_q[k][b][3]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    sad4_q <= sad4_d;
-    /* verilator unroll_full */
-    for (int unsigned k = 0; k < Lanes; k++) begin
-      bits_q[k] <= ((6'(len_x_q[k]) + 6'(len_y_q)) << 1) + 6'd2;
-    end
-  end
-
-  // 8x8 sums and the lambda product
-  sad8_t [Lanes-1:0][3:0] sad8_d;
-  sad8_t [Lanes-1:0][3:0] sad8_q;
   mv_cost_t [Lanes-1:0] mv_cost3_q;
   ime_tag_t tag3_q;
-
-  always_comb begin
-    /* verilator unroll_full */
-    for (int unsigned k = 0; k < Lanes; k++) begin
-      /* verilator unroll_full */
-      for (int unsigned q = 0; q < 4; q++) begin
-        int unsigned b0;
-        b0 = 8 * (q >> 1) + 2 * (q & 1);
-        sad8_d[k][q] = sad8_t'(sad4_q[k][b0]) + sad8_t'(sad4_q[k][b0+1]) +
-            sad8_t'(sad4_q[k][b0+4]) + sad8_t'(sad4_q[k][b0+5]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    sad8_q <= sad8_d;
-    /* verilator unroll_full */
-    for (int unsigned k = 0; k < Lanes; k++) begin
-      mv_cost3_q[k] <= mv_cost_t'(lambda_i[tag2_q.slot]) * mv_cost_t'(bits_q[k]);
-    end
-  end
-
-  // Partition sums: 16x16, 16x8 top and bottom, 8x16 left and right, four 8x8
-  sad_t [Lanes-1:0][ImeParts-1:0] part_q;
   mv_cost_t [Lanes-1:0] mv_cost4_q;
   ime_tag_t tag4_q;
 
   always_ff @(posedge clk_i) begin
-    mv_cost4_q <= mv_cost3_q;
     /* verilator unroll_full */
     for (int unsigned k = 0; k < Lanes; k++) begin
-      part_q[k][0] <= sad_t'(sad8_q[k][0]) + sad_t'(sad8_q[k][1]) + sad_t'(sad8_q[k][2]) +
-          sad_t'(sad8_q[k][3]);
-      part_q[k][1] <= sad_t'(sad8_q[k][0]) + sad_t'(sad8_q[k][1]);
-      part_q[k][2] <= sad_t'(sad8_q[k][2]) + sad_t'(sad8_q[k][3]);
-      part_q[k][3] <= sad_t'(sad8_q[k][0]) + sad_t'(sad8_q[k][2]);
-      part_q[k][4] <= sad_t'(sad8_q[k][1]) + sad_t'(sad8_q[k][3]);
-      /* verilator unroll_full */
-      for (int unsigned q = 0; q < 4; q++) begin
-        part_q[k][5+q] <= sad_t'(sad8_q[k][q]);
-      end
+      bits_q[k] <= ((6'(len_x_q[k]) + 6'(len_y_q)) << 1) + 6'd2;
+      mv_cost3_q[k] <= mv_cost_t'(lambda_i[tag2_q.slot]) * mv_cost_t'(bits_q[k]);
     end
+    mv_cost4_q <= mv_cost3_q;
   end
 
   // Costs and compare keys
