@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesis and slow-corner timing on ASAP7: synth.sh OUTDIR [UNIT [pnr|sta]], or U=UNIT
+# Synthesis and slow-corner timing on ASAP7: synth.sh OUTDIR [UNIT [pnr|sta|netlist]], or U=UNIT
 set -u -o pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -55,28 +55,104 @@ for f in $files; do
   [ -f "$f" ] || fail "missing source $f"
 done
 
+# Parts are synthesized on their own and linked into the unit's netlist, so that a
+# module instantiated many times is mapped once and no single Yosys run holds a whole
+# large unit. A part must be instantiated with its default parameters. The two tops
+# take different configurations, so the intra-only build keeps only submodules without
+# parameters as parts.
+default_parts() {
+  local rec_parts="kul_rec_in kul_rec_mvp kul_rec_xform kul_rec_dc kul_rec_tsize kul_rec_issue
+    kul_rec_nbr kul_rec_pix kul_rec_result"
+  local ipe_parts="kul_ipe_pred kul_ipe_satd kul_ipe_decide"
+  case "$1" in
+    kul_ime) echo kul_ime_lane ;;
+    kul_fme) echo kul_fme_search kul_fme_out kul_fme_address ;;
+    kul_rec) echo $rec_parts ;;
+    kul_ipe) echo $ipe_parts ;;
+    kul_enc_top) echo kul_ime kul_fme kul_rec kul_ipe kul_ec kul_rc kul_mb_ctrl ;;
+    kul_enc_intra_top) echo $rec_parts $ipe_parts kul_stream_pass ;;
+  esac
+}
+parts=${KUL_PARTS-$(default_parts "$unit")}
+parts=$(echo $parts)
+results=$work/results/asap7/$unit/base
+stamp=$( (cat $files "$repo/syn/config.mk" "$repo/syn/link_parts.py"; echo "$parts") | sha1sum | cut -c1-40)
+
 flow() {
+  local home=$1
+  shift
   make -C "$FLOW_HOME" --no-print-directory \
-    DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$work" NUM_CORES="$cores" \
+    DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$home" NUM_CORES="$cores" \
     KUL_TOP="$unit" KUL_FILES="$(echo $files)" KUL_SYN_DIR="$repo/syn" "$@"
 }
 
-# Synthesis, kept from the last run with "sta"
+run_synth() {
+  local home=$1
+  shift
+  flow "$home" clean_synth > "$home/flow.log" 2>&1
+  if ! flow "$home" "$@" >> "$home/flow.log" 2>&1; then
+    grep -E -i 'error|refus|exceed' "$home/flow.log" | head -20
+    fail "synthesis failed, see $home/flow.log"
+  fi
+}
+
+# Synthesis, kept from the last run with "sta", or from a run with the same sources
 mkdir -p "$work"
 if [ "$layout" = sta ]; then
-  [ -f "$work/results/asap7/$unit/base/1_synth.odb" ] || fail "no earlier synthesis to time"
+  [ -f "$results/1_synth.odb" ] || fail "no earlier synthesis to time"
+elif [ "$layout" = netlist ] && [ -f "$work/netlist.v" ] && [ "$(cat "$work/netlist.stamp" 2>/dev/null)" = "$stamp" ]; then
+  echo "part $unit: netlist of the same sources kept"
+  exit 0
+elif [ -z "$parts" ]; then
+  rm -f "$work/netlist.stamp"
+  run_synth "$work" synth
+  cp "$results/1_2_yosys.v" "$work/netlist.v"
 else
-  flow clean_synth > "$work/flow.log" 2>&1
-  if ! flow synth >> "$work/flow.log" 2>&1; then
-    grep -E -i 'error|refus|exceed' "$work/flow.log" | head -20
-    fail "synthesis failed, see $work/flow.log"
-  fi
+  rm -f "$work/netlist.stamp"
+  part_netlists=""
+  for part in $parts; do
+    echo "part $part of $unit"
+    env -u KUL_PARTS NUM_CORES="$cores" "$0" "$out" "$part" netlist || fail "part $part failed"
+    part_netlists="$part_netlists $out/$part/netlist.v"
+  done
+
+  # The unit with its parts as black boxes, then the linked netlist
+  mkdir -p "$work/shell"
+  run_synth "$work/shell" SYNTH_BLACKBOXES="$parts" \
+    "$work/shell/results/asap7/$unit/base/1_2_yosys.v"
+  python3 "$repo/syn/link_parts.py" link "$work/netlist.v" "$parts" \
+    "$work/shell/results/asap7/$unit/base/1_2_yosys.v" $part_netlists \
+    || fail "could not link the parts"
+  run_synth "$work" SYNTH_NETLIST_FILES="$work/netlist.v" synth
+fi
+
+# What the front end and the checks said, summed over the unit and its parts
+if [ "$layout" != sta ]; then
+  home=$work
+  [ -z "$parts" ] || home=$work/shell
+  logs=$home/logs/asap7/$unit/base
+  reports=$home/reports/asap7/$unit/base
+  warnings=$(cat "$logs"/1_1_yosys_canonicalize.log "$logs"/1_2_yosys.log | grep -c -i 'warning')
+  problems=$(sed -n 's/^Found and reported \([0-9]*\) problems.*/\1/p' "$reports/synth_check.txt" | tail -1)
+  [ -n "$problems" ] || fail "could not parse $reports/synth_check.txt"
+  latches=$(awk '/(DHL|DLL)x/ { n += $1 } END { print n + 0 }' "$reports/synth_stat.txt")
+  for part in $parts; do
+    read -r count found held < "$out/$part/checks" || fail "no check counts for part $part"
+    warnings=$((warnings + count))
+    problems=$((problems + found))
+    latches=$((latches + held))
+  done
+  echo "$warnings $problems $latches" > "$work/checks"
+fi
+if [ "$layout" = netlist ]; then
+  echo "$stamp" > "$work/netlist.stamp"
+  exit 0
 fi
 
 # Post-synthesis timing
 summary=$work/summary.txt
 rm -f "$summary"
-if ! KUL_SUMMARY="$summary" flow run RUN_SCRIPT="$repo/syn/sta_synth.tcl" \
+if ! KUL_SUMMARY="$summary" flow "$work" run RUN_SCRIPT="$repo/syn/sta_synth.tcl" \
     RUN_LOG_NAME_STEM=1_3_sta > "$work/sta.log" 2>&1; then
   tail -20 "$work/sta.log"
   fail "timing run failed, see $work/sta.log"
@@ -103,23 +179,24 @@ echo "logic levels $(field internal_logic_levels): $(field internal_logic)"
 echo "worst setup slack after fanout buffering (WC) $(field buffered_slack) ps"
 echo "buffered path $(field buffered_startpoint) -> $(field buffered_endpoint)"
 
-# What the front end and the checks said
-logs=$work/logs/asap7/$unit/base
-reports=$work/reports/asap7/$unit/base
-warnings=$(cat "$logs"/1_1_yosys_canonicalize.log "$logs"/1_2_yosys.log | grep -c -i 'warning')
-problems=$(sed -n 's/^Found and reported \([0-9]*\) problems.*/\1/p' "$reports/synth_check.txt" | tail -1)
-latches=$(awk '/(DHL|DLL)x/ { n += $1 } END { print n + 0 }' "$reports/synth_stat.txt")
-echo "yosys warnings $warnings, check problems ${problems:-unparsed}, latches $latches"
-echo "reports in $reports"
+# Cells by submodule kept in the netlist
+if [ -n "$parts" ]; then
+  python3 "$repo/syn/link_parts.py" cells "$results/1_2_yosys.v" "$unit" \
+    || fail "could not count the cells by submodule"
+fi
+
+read -r warnings problems latches < "$work/checks"
+echo "yosys warnings $warnings, check problems $problems, latches $latches"
+echo "reports in $work/reports/asap7/$unit/base"
 
 [ "$layout" = pnr ] || exit 0
 
 # Floorplan to detailed route, then timing on the extracted parasitics
-if ! flow finish > "$work/pnr.log" 2>&1; then
+if ! flow "$work" finish > "$work/pnr.log" 2>&1; then
   grep -E '\[ERROR' "$work/pnr.log" | head -20
   fail "place and route failed, see $work/pnr.log"
 fi
-if ! KUL_SUMMARY="$summary" flow run RUN_SCRIPT="$repo/syn/sta_route.tcl" \
+if ! KUL_SUMMARY="$summary" flow "$work" run RUN_SCRIPT="$repo/syn/sta_route.tcl" \
     RUN_LOG_NAME_STEM=6_3_sta > "$work/sta_route.log" 2>&1; then
   tail -20 "$work/sta_route.log"
   fail "routed timing run failed, see $work/sta_route.log"
