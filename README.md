@@ -178,7 +178,9 @@ wrappers map every array of more than 4096 bits to the platform's macros. Yosys 
 some nets with a few hundred loads unbuffered, which placement buffers, so the timing run
 also reports the worst slack after the resizer's pre-placement buffering, the better
 guide to the layout. Every row was measured by `make synth U=<block>` at the commit
-given; `syn/README.rst` has the memories one by one.
+given; `syn/README.rst` has the memories one by one. The large units and the tops keep
+the hierarchy at a few submodules (parts), which are synthesized on their own and linked
+into one netlist before timing, so the paths between the parts are timed as well.
 
 | Block | Cells | Area (um^2) | RAM macros | Worst slack (ps) | After buffering (ps) | Worst path, start to end | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -197,14 +199,27 @@ given; `syn/README.rst` has the memories one by one.
 | `kul_stream_pass` | 2,729 | 1,059 | 3 fakeregfile_64x64 | +1395 | +1349 | `out_ready_i` to its beat buffer | 02b5d86 |
 
 The register block was measured again after its last change at +380.8 ps (c4f6054), and
-`kul_fetch` at +363.8 ps. `kul_ime`, `kul_fme` and `kul_rec` have no figures, because
-their synthesis needed more memory than the machine had free (the best runs reached
-technology mapping after 14 to 24 minutes at up to 9.7 GB). The whole frame encoder did
-not finish synthesis either, and the intra-only build finished synthesis (619,547 cells,
-135,702 um^2, 206 fakeregfile_128x64 and 7 fakeregfile_64x64) but not its timing run. The
-frame encoder is therefore given unit by unit. Counted from the elaborated design, it
+`kul_fetch` at +363.8 ps.
+
+The search array of `kul_ime` is 32 instances of `kul_ime_lane`, one a candidate, and
+the lane alone (its inputs with the 30% port delay) times at +828.9 ps, +788.8 ps after
+buffering, from the source pixels through the absolute differences to the row sums
+(`src_i[496]` to `row_sum_q[158]`, 01fea52). The linked `kul_ime` netlist has 1,171,794
+cells and 144,379 um^2, with 2 fakeregfile_128x64 and 6 fakeregfile_32x46 macros. Its
+timing run was killed for lack of memory at 3.6 GB, beside other work on the machine,
+so `kul_ime` has no slack figure yet. `kul_fme`, `kul_rec`, `kul_ipe` in parts and both
+tops were not measured (see the known issues). The cells by submodule, from the linked
+netlist:
+
+| Unit | Submodule | Instances | Cells each | Cells |
+| --- | --- | --- | --- | --- |
+| `kul_ime` | `kul_ime_lane` (differences to partition SADs) | 32 | 33,230 | 1,063,360 |
+| `kul_ime` | own logic (reference array, vector costs, minimum) | 1 | 108,434 | 108,434 |
+
+The frame encoder is therefore given unit by unit. Counted from the elaborated design, it
 holds 152 macros (80 fakeram7_128x64, 52 fakeregfile_128x64, 12 fakeregfile_32x46 and 8
-fakeregfile_64x64).
+fakeregfile_64x64). The intra-only build finished a flat synthesis once (619,547 cells,
+135,702 um^2, 206 fakeregfile_128x64 and 7 fakeregfile_64x64) but not its timing run.
 
 The reference window and the line buffers are the large memories. The window has
 `win_slots` slots in each of its two ports and does not depend on the picture width:
@@ -246,10 +261,12 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   Before that change the worst path ran from `ring_i` through the free-space compare and
   the stop's drop into the ring writer's picture byte count, at -686 ps (-828 ps after
   buffering, 42,440 cells, commit 5204af7).
-- `kul_ime`, `kul_fme`, `kul_rec` and both whole tops have not been synthesized and timed
-  (out of memory on the shared machine), so their timing at 384 MHz is a design intent,
-  not a measurement. `kul_rc_mb`'s new stages were not synthesized again. No layout
-  (`make pnr`) has completed, and the gate-level reset check has not run.
+- `kul_ime` is synthesized in parts (1,171,794 cells), but its timing run was killed for
+  lack of memory, so only its search lane is timed. `kul_fme`, `kul_rec`, `kul_ipe` in
+  parts and both whole tops have not been synthesized and timed, so their timing at
+  384 MHz is a design intent, not a measurement. Sub-unit arithmetic has not been checked
+  against its schedule for folding. `kul_rc_mb`'s new stages were not synthesized again.
+  No layout (`make pnr`) has completed, and the gate-level reset check has not run.
 - The line and branch coverage target is not built.
 - `kul_nal_stream` loses the four bytes of a data beat that loads in the same cycle as a
   pending cut beat, after an abort whose cut beat still waits at the port when the next
