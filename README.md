@@ -165,6 +165,17 @@ whole-RTL figure yet. The target is 90% of lines and of branches.
 | `kul_dma` | 106 of 106 (100%) | 55 of 55 (100%) | `dma.read_decerr`, `dma.write_decerr` |
 | `kul_fifo` and the RAM wrapper | 74 of 74 (100%) | 37 of 37 (100%) | |
 
+The cover points of `kul_ec` were counted in one run of its testbench built with the cover
+points but without the RTL line counters (the failure described under "Known issues").
+That run hits all eleven CAVLC points (sixteen coefficients, level_prefix 14 and 15 at
+suffixLength 0, the first level after 0, 1 and 2 trailing ones, and the five coeff_token
+tables), every neighbour point of the frame encoder, every partition, P_Skip, I_PCM in I
+and P pictures, QP 0 and 51, both skip-run ends of `kul_ec`, and every Intra16x16 and
+chroma mode in I pictures. It leaves Intra4x4 and Intra8x8 modes 1 to 8 unhit, as no record
+of that testbench carries them, and all `in_p_picture` points, which are known. The
+row-slice points of the intra-only build were not counted, because no run of that build
+was instrumented.
+
 The counters cost 38% more CPU time in the `kul_ec` testbench (7.8 against 5.6 seconds,
 one run each on a loaded machine). No top-level case has been run instrumented.
 
