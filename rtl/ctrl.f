@@ -1,4 +1,6 @@
+rtl/ctrl/kul_regs_pkg.sv
 rtl/ctrl/kul_regs_check.sv
+rtl/ctrl/kul_regs_params.sv
 rtl/ctrl/kul_regs_monitor.sv
 rtl/ctrl/kul_regs.sv
 rtl/ctrl/kul_mb_slice.sv

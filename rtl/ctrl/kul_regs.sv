@@ -5,6 +5,7 @@
 // read returns is the one it pops.
 module kul_regs
   import kul_pkg::*;
+  import kul_regs_pkg::*;
 #(
   parameter cfg_t Cfg = EncCfg,
   parameter type apb_req_t = kul_pkg::apb_req_t,
@@ -38,50 +39,6 @@ module kul_regs
   output logic ring_reset_o,
   output logic irq_o
 );
-
-  typedef logic [ApbAddrWidth-1:0] reg_addr_t;
-  typedef logic [ApbDataWidth-1:0] reg_data_t;
-
-  // Register map
-  localparam reg_addr_t AddrId = 12'h000;
-  localparam reg_addr_t AddrCtrl = 12'h004;
-  localparam reg_addr_t AddrStatus = 12'h008;
-  localparam reg_addr_t AddrIrqStatus = 12'h00C;
-  localparam reg_addr_t AddrIrqEnable = 12'h010;
-  localparam reg_addr_t AddrError = 12'h014;
-  localparam reg_addr_t AddrPicSize = 12'h020;
-  localparam reg_addr_t AddrSrcPitch = 12'h024;
-  localparam reg_addr_t AddrRcCtrl = 12'h028;
-  localparam reg_addr_t AddrBitrate = 12'h02C;
-  localparam reg_addr_t AddrCpbSize = 12'h030;
-  localparam reg_addr_t AddrFrameRate = 12'h034;
-  localparam reg_addr_t AddrSliceMax = 12'h038;
-  localparam reg_addr_t AddrDeblock = 12'h03C;
-  localparam reg_addr_t AddrSrcLumaLo = 12'h040;
-  localparam reg_addr_t AddrSrcLumaHi = 12'h044;
-  localparam reg_addr_t AddrSrcChromaLo = 12'h048;
-  localparam reg_addr_t AddrSrcChromaHi = 12'h04C;
-  localparam reg_addr_t AddrReconLo = 12'h050;
-  localparam reg_addr_t AddrReconHi = 12'h054;
-  localparam reg_addr_t AddrRefLo = 12'h058;
-  localparam reg_addr_t AddrRefHi = 12'h05C;
-  localparam reg_addr_t AddrFrameCtrl = 12'h060;
-  localparam reg_addr_t AddrRingBaseLo = 12'h070;
-  localparam reg_addr_t AddrRingBaseHi = 12'h074;
-  localparam reg_addr_t AddrRingSize = 12'h078;
-  localparam reg_addr_t AddrRingWrPtr = 12'h07C;
-  localparam reg_addr_t AddrRingRdPtr = 12'h080;
-  localparam reg_addr_t AddrDoneBytes = 12'h090;
-  localparam reg_addr_t AddrDoneOffset = 12'h094;
-  localparam reg_addr_t AddrDoneInfo = 12'h098;
-  localparam reg_addr_t AddrPerfCycles = 12'h0A0;
-  localparam reg_addr_t AddrPerfMbs = 12'h0A4;
-  localparam reg_addr_t AddrPerfSrcStall = 12'h0AC;
-  localparam reg_addr_t AddrPerfRingStall = 12'h0B0;
-  localparam reg_addr_t AddrPerfWinStall = 12'h0B4;
-  localparam reg_addr_t AddrRingThreshold = 12'h0C0;
-  localparam reg_addr_t AddrSliceEndPtr = 12'h0C4;
-  localparam reg_addr_t AddrSliceCount = 12'h0C8;
 
   // CTRL bits
   localparam int unsigned CtrlPush = 0;
@@ -117,18 +74,6 @@ module kul_regs
   localparam int unsigned CmdCountWidth = unsigned'($clog2(Cfg.cmd_depth + 1));
   localparam int unsigned DoneCountWidth = unsigned'($clog2(Cfg.done_depth + 1));
 
-  localparam seq_params_t SeqReset = '{
-      rc_enable: 1'b0,
-      qp_min: 6'd0,
-      qp_max: 6'd51,
-      qp_step: 4'd4,
-      fps_num: 16'd30,
-      fps_den: 16'd1,
-      default: '0
-  };
-
-  localparam frame_params_t FrameReset = '{qp: 6'd26, default: '0};
-
   // APB phases
   logic setup;
   logic access;
@@ -146,9 +91,6 @@ module kul_regs
   reg_data_t rdata_q;
   logic pop_ok_q;
   logic rd_ptr_beyond_q;
-  seq_params_t seq_q;
-  frame_params_t frame_q;
-  seq_params_t last_seq_q;
   addr_t ring_base_q;
   logic [31:0] ring_size_q;
   logic [31:0] ring_rd_q;
@@ -156,8 +98,6 @@ module kul_regs
   logic [IrqCount-1:0] irq_enable_q;
   logic [ErrCount-1:0] error_q;
   logic idr_required_q;
-  logic cmd_invalid_q;
-  logic seq_differs_q;
   logic irq_q;
 
   // Monitor outputs
@@ -172,6 +112,13 @@ module kul_regs
   logic stopping_q;
   logic stop_by_error_q;
   logic abort_seen_q;
+
+  // Sequence and picture registers of the next command
+  seq_params_t seq;
+  frame_params_t frame;
+  logic cmd_invalid;
+  logic seq_differs;
+  reg_data_t param_rdata;
 
   assign access = apb_req_i.psel && apb_req_i.penable && ready_q;
   assign wr_access = access && apb_req_i.pwrite;
@@ -195,8 +142,8 @@ module kul_regs
   frame_params_t push_frame;
 
   always_comb begin
-    push_frame = frame_q;
-    push_frame.seq_start = idr_required_q || seq_differs_q;
+    push_frame = frame;
+    push_frame.seq_start = idr_required_q || seq_differs;
   end
 
   kul_fifo #(
@@ -208,7 +155,7 @@ module kul_regs
     .clear_i    (1'b0),
     .in_valid_i (cmd_push),
     .in_ready_o (cmd_room),
-    .in_data_i  ({seq_q, push_frame}),
+    .in_data_i  ({seq, push_frame}),
     .out_valid_o(cmd_valid_o),
     .out_ready_i(cmd_ready_i),
     .out_data_o (cmd_o),
@@ -245,28 +192,6 @@ module kul_regs
     end
   end
 
-  // Command checks, registered because a push never follows a register write in
-  // fewer than two cycles
-  logic cmd_invalid;
-
-  kul_regs_check #(
-    .Cfg(Cfg)
-  ) u_check (
-    .seq_i    (seq_q),
-    .frame_i  (frame_q),
-    .invalid_o(cmd_invalid)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_invalid_q <= 1'b1;
-      seq_differs_q <= 1'b1;
-    end else begin
-      cmd_invalid_q <= cmd_invalid;
-      seq_differs_q <= (seq_q != last_seq_q);
-    end
-  end
-
   // Write decode and refusals
   logic [ErrCount-1:0] refuse;
   logic read_error;
@@ -281,11 +206,11 @@ module kul_regs
         if (wdata[CtrlPush]) begin
           if (cmd_full) begin
             refuse[ErrQueueFull] = 1'b1;
-          end else if (cmd_invalid_q) begin
+          end else if (cmd_invalid) begin
             refuse[ErrInvalidCmd] = 1'b1;
-          end else if (!frame_q.idr && (idr_required_q || IntraBuild)) begin
+          end else if (!frame.idr && (idr_required_q || IntraBuild)) begin
             refuse[ErrNotIdr] = 1'b1;
-          end else if (!frame_q.idr && seq_differs_q) begin
+          end else if (!frame.idr && seq_differs) begin
             refuse[ErrSeqChange] = 1'b1;
           end
         end
@@ -348,6 +273,23 @@ module kul_regs
   assign abort_o = abort_req || error_stop;
   assign done_pop = rd_access && (addr == AddrDoneInfo) && pop_ok_q;
 
+  // Parameter registers
+  kul_regs_params #(
+    .Cfg(Cfg)
+  ) u_params (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .write_i      (wr_ok),
+    .addr_i       (addr),
+    .wdata_i      (wdata),
+    .push_i       (cmd_push),
+    .seq_o        (seq),
+    .frame_o      (frame),
+    .invalid_o    (cmd_invalid),
+    .seq_changed_o(seq_differs),
+    .rdata_o      (param_rdata)
+  );
+
   // Read mux, sampled in the setup phase
   reg_data_t rdata;
 
@@ -365,40 +307,6 @@ module kul_regs
       AddrIrqStatus: rdata[IrqCount-1:0] = irq_status_q;
       AddrIrqEnable: rdata[IrqCount-1:0] = irq_enable_q;
       AddrError: rdata[ErrCount-1:0] = error_q;
-      AddrPicSize: begin
-        rdata[12:0]  = seq_q.width;
-        rdata[27:16] = seq_q.height;
-      end
-      AddrSrcPitch: rdata = {seq_q.src_pitch_chroma, seq_q.src_pitch_luma};
-      AddrRcCtrl: begin
-        rdata[0] = seq_q.rc_enable;
-        rdata[13:8] = seq_q.qp_min;
-        rdata[21:16] = seq_q.qp_max;
-        rdata[27:24] = seq_q.qp_step;
-      end
-      AddrBitrate: rdata = seq_q.bitrate;
-      AddrCpbSize: rdata = seq_q.cpb_size;
-      AddrFrameRate: rdata = {seq_q.fps_den, seq_q.fps_num};
-      AddrSliceMax: rdata[15:0] = seq_q.slice_max_bytes;
-      AddrDeblock: begin
-        rdata[0] = seq_q.deblock_disable;
-        rdata[7:4] = unsigned'(seq_q.alpha_offset_div2);
-        rdata[11:8] = unsigned'(seq_q.beta_offset_div2);
-        rdata[20:16] = unsigned'(seq_q.chroma_qp_offset);
-      end
-      AddrSrcLumaLo: rdata = frame_q.src_luma_base[31:0];
-      AddrSrcLumaHi: rdata[7:0] = frame_q.src_luma_base[39:32];
-      AddrSrcChromaLo: rdata = frame_q.src_chroma_base[31:0];
-      AddrSrcChromaHi: rdata[7:0] = frame_q.src_chroma_base[39:32];
-      AddrReconLo: rdata = frame_q.recon_base[31:0];
-      AddrReconHi: rdata[7:0] = frame_q.recon_base[39:32];
-      AddrRefLo: rdata = frame_q.ref_base[31:0];
-      AddrRefHi: rdata[7:0] = frame_q.ref_base[39:32];
-      AddrFrameCtrl: begin
-        rdata[0] = frame_q.idr;
-        rdata[13:8] = frame_q.qp;
-        rdata[19:16] = frame_q.src_tag;
-      end
       AddrRingBaseLo: rdata = ring_base_q[31:0];
       AddrRingBaseHi: rdata[7:0] = ring_base_q[39:32];
       AddrRingSize: rdata = ring_size_q;
@@ -422,7 +330,7 @@ module kul_regs
       AddrRingThreshold: rdata = ring_threshold;
       AddrSliceEndPtr: rdata = slice_end_ptr;
       AddrSliceCount: rdata[15:0] = slice_count;
-      default: rdata = '0;
+      default: rdata = param_rdata;
     endcase
   end
 
@@ -451,65 +359,12 @@ module kul_regs
     apb_rsp_o.pslverr = slverr;
   end
 
-  // Parameter registers
+  // Interrupt enables
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_q <= SeqReset;
-      frame_q <= FrameReset;
       irq_enable_q <= '0;
-    end else if (wr_ok) begin
-      case (addr)
-        AddrIrqEnable: irq_enable_q <= wdata[IrqCount-1:0];
-        AddrPicSize: begin
-          seq_q.width  <= wdata[12:0];
-          seq_q.height <= wdata[27:16];
-        end
-        AddrSrcPitch: begin
-          seq_q.src_pitch_luma   <= wdata[15:0];
-          seq_q.src_pitch_chroma <= wdata[31:16];
-        end
-        AddrRcCtrl: begin
-          seq_q.rc_enable <= wdata[0];
-          seq_q.qp_min <= wdata[13:8];
-          seq_q.qp_max <= wdata[21:16];
-          seq_q.qp_step <= wdata[27:24];
-        end
-        AddrBitrate: seq_q.bitrate <= wdata;
-        AddrCpbSize: seq_q.cpb_size <= wdata;
-        AddrFrameRate: begin
-          seq_q.fps_num <= wdata[15:0];
-          seq_q.fps_den <= wdata[31:16];
-        end
-        AddrSliceMax: seq_q.slice_max_bytes <= wdata[15:0];
-        AddrDeblock: begin
-          seq_q.deblock_disable   <= wdata[0];
-          seq_q.alpha_offset_div2 <= $signed(wdata[7:4]);
-          seq_q.beta_offset_div2  <= $signed(wdata[11:8]);
-          seq_q.chroma_qp_offset  <= $signed(wdata[20:16]);
-        end
-        AddrSrcLumaLo: frame_q.src_luma_base[31:0] <= wdata;
-        AddrSrcLumaHi: frame_q.src_luma_base[39:32] <= wdata[7:0];
-        AddrSrcChromaLo: frame_q.src_chroma_base[31:0] <= wdata;
-        AddrSrcChromaHi: frame_q.src_chroma_base[39:32] <= wdata[7:0];
-        AddrReconLo: frame_q.recon_base[31:0] <= wdata;
-        AddrReconHi: frame_q.recon_base[39:32] <= wdata[7:0];
-        AddrRefLo: frame_q.ref_base[31:0] <= wdata;
-        AddrRefHi: frame_q.ref_base[39:32] <= wdata[7:0];
-        AddrFrameCtrl: begin
-          frame_q.idr <= wdata[0];
-          frame_q.qp <= wdata[13:8];
-          frame_q.src_tag <= wdata[19:16];
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_seq_q <= SeqReset;
-    end else if (cmd_push) begin
-      last_seq_q <= seq_q;
+    end else if (wr_ok && (addr == AddrIrqEnable)) begin
+      irq_enable_q <= wdata[IrqCount-1:0];
     end
   end
 
@@ -582,7 +437,7 @@ module kul_regs
     end else if (((abort_req || dma_error_i) && !busy_i) ||
                  (done_push && ((done_i.status != DoneOk) || stopping_q))) begin
       idr_required_q <= 1'b1;
-    end else if (cmd_push && frame_q.idr) begin
+    end else if (cmd_push && frame.idr) begin
       idr_required_q <= 1'b0;
     end
   end

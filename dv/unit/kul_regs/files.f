@@ -1,5 +1,7 @@
 -f rtl/common.f
+rtl/ctrl/kul_regs_pkg.sv
 rtl/ctrl/kul_regs_check.sv
+rtl/ctrl/kul_regs_params.sv
 rtl/ctrl/kul_regs_monitor.sv
 rtl/ctrl/kul_regs.sv
 dv/tb/kul_apb_master.sv

@@ -291,7 +291,7 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   sequencer state, and that the registers fed from it are read only in later states was
   checked by reading the RTL. No mutant rows have been drawn from the files added
   since the draw (`kul_nal_size`, `kul_nal_hold`, `kul_regs_monitor`, `kul_regs_check`,
-  `kul_fme_neighbours`, `kul_fme_address`, `kul_dbf_chain`).
+  `kul_regs_params`, `kul_fme_neighbours`, `kul_fme_address`, `kul_dbf_chain`).
 - The unit testbenches were written by the units' designers with expected values from
   the reference model over DPI-C or from the standard, except those of `kul_fifo` and the
   older tests of `kul_regs`. The top-level cases and the model were written without the
