@@ -1033,6 +1033,30 @@ module tb_enc_top;
     end
   end
 
+  // Window lock waits of both clients, read from the top's lock channels, against which
+  // PERF_WIN_STALL must match exactly. A clear counts from its access phase on, and a read
+  // returns the waits up to two cycles before its setup phase.
+  longint unsigned lock_waits = 0;
+  longint unsigned lock_waits_two_back = 0;
+  longint unsigned lock_waits_cleared = 0;
+  longint unsigned window_expected = 0;
+
+  always @(posedge clk) begin
+    bit waiting;
+    waiting = (u_dut.search_win_req.lock_valid && !u_dut.search_win_rsp.lock_ready) ||
+        (u_dut.refine_win_req.lock_valid && !u_dut.refine_win_rsp.lock_ready);
+    if (!rst_n) begin
+      lock_waits_cleared = lock_waits;
+    end else if (apb_req.psel && apb_req.paddr == RegPerfWinStall) begin
+      if (apb_req.pwrite && apb_req.penable && apb_rsp.pready) lock_waits_cleared = lock_waits;
+      if (!apb_req.pwrite && !apb_req.penable) begin
+        window_expected = lock_waits_two_back - lock_waits_cleared;
+      end
+    end
+    lock_waits_two_back = lock_waits;
+    if (rst_n && waiting) lock_waits++;
+  end
+
   task automatic clear_stall_counters();
     write_reg(RegPerfSrcStall, 32'h0);
     write_reg(RegPerfRingStall, 32'h0);
@@ -1075,6 +1099,11 @@ module tb_enc_top;
     read_reg(RegPerfWinStall, window);
     window_stalls[pic] = window;
     $fdisplay(log_fd, "STALL picture %0d source %0d ring %0d window %0d", pic, src, ring, window);
+    $fdisplay(log_fd, "window lock waits counted by the testbench %0d", window_expected);
+    if (longint'(window) != window_expected) begin
+      fail($sformatf("PERF_WIN_STALL %0d, the lock channels waited %0d cycles", window,
+                     window_expected));
+    end
     case (pic)
       StallRowsPicture: begin
         if (src > cfg.stall_rows || src + cfg.stall_rows / 50 + 100 < cfg.stall_rows) begin
