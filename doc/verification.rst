@@ -48,6 +48,18 @@ restart strobe by hierarchical reference only for this timing. A first run with 
 seed finds the cycle of the restart, and a second run completes the CTRL write in that
 cycle and fails if the strobe is not high there.
 
+The case ``stall_counters`` checks the stall counters one picture at a time. In picture
+1 the testbench withholds the source rows for 20,000 cycles, and PERF_SRC_STALL must be
+at most that and short of it by no more than 2% and 100 cycles. In picture 2 it leaves
+the ring full, and PERF_RING_STALL must be within 2% and 100 cycles of the time the ring
+writes stood still. Pictures 3 and 4 run at the lowest read latency and at 200 cycles.
+The window counter of every picture must equal the testbench's own count of cycles in
+which a lock request of either window client waited, taken from the two lock channels
+with the counter's clear and read timing, and picture 4 must count more than picture 3,
+because the window waits for its strips from memory. In every picture with all its rows
+in memory PERF_SRC_STALL stays at 16 or less at both latencies, because a wait for the
+memory is not a source stall.
+
 With ``KUL_STAGES=1`` the stage monitor (``kul_stage_monitor``) compares every channel
 between the units with the model's stage traces and names the first unit that
 diverges, with the picture, the macroblock and the field.
