@@ -302,8 +302,6 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
 - "Many slices at the CPB limit" has no case: at the smallest CPB the underflow guard
   forces from the first macroblocks, so a picture has few slices. `slice_rc_cpb_limit`
   covers the limit itself, and unit `kul_rc` the slice-header allowance.
-- The memory stall counter has not been compared between the lowest read latency and 200
-  cycles at the top level.
 - `kul_fetch`'s unit testbench checks its stall output only in the cycles that its ports
   decide (12,818 high and 81,772 low on seed 1). It leaves 784 cycles open, in which the
   oldest waiting macroblock has its rows and a later one does not, and it cannot reach a
