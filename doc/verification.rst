@@ -62,7 +62,11 @@ memory is not a source stall.
 
 With ``KUL_STAGES=1`` the stage monitor (``kul_stage_monitor``) compares every channel
 between the units with the model's stage traces and names the first unit that
-diverges, with the picture, the macroblock and the field.
+diverges, with the picture, the macroblock and the field. The model codes a stopped
+picture twice but traces only the recovery IDR picture, under the stopped picture's
+number, and its ``stops.txt`` names that picture. The monitor therefore leaves the first
+start of that picture uncompared and gives its number to the next start. A stop that
+does not come in that start, or one in any other picture, fails ``stage_pic``.
 
 The intra-only build has its own testbench, ``tb_enc_intra_top`` in ``dv/tb_intra``, with
 the same APB master, an AXI4-Stream pixel source that sends the NV12 lines in stream

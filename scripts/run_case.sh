@@ -247,6 +247,15 @@ if [ $status -ne 0 ] || ! grep -q '^TB PASS' "$dir/rtl/tb.log" 2>/dev/null; then
   grep -h -m 5 'ERROR' "$dir/rtl/tb.log" "$dir/rtl/sim.log" 2>/dev/null | sed "s/^/  $name: /"
 fi
 
+# With the stage scoreboard every channel that carried traffic must pass
+if [ -n "${KUL_STAGES:-}" ]; then
+  if ! grep -q '^TEST stage_' "$dir/rtl/sim.log"; then
+    problem "no stage scoreboard results"
+  elif grep -q '^TEST stage_.* FAIL' "$dir/rtl/sim.log"; then
+    problem "stage scoreboard: $(grep '^TEST stage_.* FAIL' "$dir/rtl/sim.log" | awk '{print $2}' | tr '\n' ' ')"
+  fi
+fi
+
 if [ ! -x "$model" ]; then
   problem "reference model not built"
 elif ! wait "$model_pid"; then

@@ -179,6 +179,16 @@ module kul_stage_monitor;
   write_cmd_t write_cmds[$];
   int write_beat;
 
+  // The model codes a stopped picture twice, first as the attempt that the stop cuts and
+  // then as the recovery IDR picture, and traces only the second. The monitor therefore
+  // skips the first start of that picture and gives the recovery its number.
+  int stop_pic;
+  bit attempt;
+  bit attempt_done;
+  bit attempt_stopped;
+  longint unsigned attempt_cycle;
+  bit stray_stop;
+
   initial begin
     enabled = 1'b0;
     diverged = 1'b0;
@@ -189,6 +199,12 @@ module kul_stage_monitor;
     write_beat = 0;
     align_at = -1;
     next_hold = 0;
+    stop_pic = -1;
+    attempt = 1'b0;
+    attempt_done = 1'b0;
+    attempt_stopped = 1'b0;
+    attempt_cycle = 0;
+    stray_stop = 1'b0;
     group_count = 0;
     slice_pending = 1'b0;
     slice_pending_addr = 0;
@@ -216,7 +232,8 @@ module kul_stage_monitor;
     end
     if ($value$plusargs("trace=%s", trace_dir)) begin
       if (kul_trace_load(trace_dir) == 10) begin
-        enabled = 1'b1;
+        enabled  = 1'b1;
+        stop_pic = stopped_picture(trace_dir);
         $display("kul_stage_monitor: stage traces from %s", trace_dir);
       end else begin
         $display("kul_stage_monitor: ERROR cannot read the stage traces in %s", trace_dir);
@@ -224,6 +241,17 @@ module kul_stage_monitor;
       end
     end
   end
+
+  // The model's cut points of the stopped picture, one line each, start with its number
+  function automatic int stopped_picture(string dir);
+    int fd;
+    int pic;
+    fd = $fopen({dir, "/stops.txt"}, "r");
+    if (fd == 0) return -1;
+    if ($fscanf(fd, "%d", pic) != 1) pic = -1;
+    $fclose(fd);
+    return pic;
+  endfunction
 
   // Mismatch bookkeeping
 
@@ -727,6 +755,15 @@ module kul_stage_monitor;
 
   function automatic void on_pic_start(pic_t pic);
     clear_macroblocks();
+    if (attempt) end_attempt();
+    if (!attempt_done && pic_index + 1 == stop_pic) begin
+      attempt = 1'b1;
+      attempt_done = 1'b1;
+      attempt_stopped = 1'b0;
+      attempt_cycle = cycle;
+      return;
+    end
+    stray_stop = 1'b0;
     pic_index++;
     unit_start();
     if (line_present(ChPic, "pic", 0)) begin
@@ -746,10 +783,36 @@ module kul_stage_monitor;
     units_expected[ChPic]++;
   endfunction
 
+  function automatic void end_attempt();
+    attempt = 1'b0;
+    if (attempt_stopped) begin
+      $display(
+          "kul_stage_monitor: picture %0d stopped as the model's attempt, %0d cycles not compared",
+          stop_pic, cycle - attempt_cycle);
+    end else begin
+      report(
+          ChPic, 0, $sformatf(
+          "pic (kul_mb_ctrl): picture %0d, expected a stop in its first start, seen none", stop_pic
+          ), cycle);
+    end
+  endfunction
+
+  // A stop anywhere else leaves the model's numbering, so it counts as a mismatch
+  function automatic void on_stop();
+    if (attempt) begin
+      attempt_stopped = 1'b1;
+    end else if (!stray_stop) begin
+      stray_stop = 1'b1;
+      report(ChPic, 0, $sformatf(
+             "pic (kul_mb_ctrl): picture %0d, stop expected none, seen one", pic_index), cycle);
+    end
+  endfunction
+
   // A reset starts the sequence again and drops partial macroblocks
   function automatic void on_reset();
     clear_macroblocks();
     pic_index = -1;
+    attempt   = 1'b0;
     write_cmds.delete();
     write_beat = 0;
     for (int ch = 0; ch < int'(NumChannels); ch++) begin
@@ -769,7 +832,8 @@ module kul_stage_monitor;
       end else if (enabled) begin
         cycle++;
         if (`KUL_STAGE_DUT.pic_start) on_pic_start(`KUL_STAGE_DUT.pic);
-        if (pic_index >= 0) begin
+        if (`KUL_STAGE_DUT.stopped && (attempt || pic_index >= 0)) on_stop();
+        if (pic_index >= 0 && !attempt) begin
           if (`KUL_STAGE_DUT.src_valid && `KUL_STAGE_DUT.src_ready) begin
             on_src(`KUL_STAGE_DUT.src_token, `KUL_STAGE_DUT.src_beat.data,
                    `KUL_STAGE_DUT.src_beat.last);
@@ -818,6 +882,7 @@ module kul_stage_monitor;
     int first;
     first = -1;
     if (enabled) begin
+      if (attempt) end_attempt();
       for (int ch = 0; ch < int'(NumChannels); ch++) begin
         int missing;
         if (traffic[ch] == 0) continue;
