@@ -297,8 +297,12 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   older tests of `kul_regs`. The top-level cases and the model were written without the
   RTL.
 - `kul_rec.sv` (714 lines) is past the 600-line split guide.
-- With `KUL_STAGES=1` the stage monitor's picture numbers run one ahead of the model's
-  traces after an error or an abort, so it cannot be used on `axi_error` or `abort_mid`.
+- With `KUL_STAGES=1` the stage monitor follows the model's picture numbers after a stop,
+  and `abort_mid` passes on every channel, but `axi_error` fails `stage_ec_blk` (85 of 261
+  block groups from picture 2 on). `kul_ec` drains the blocks of a dropped macroblock of
+  the stopped attempt after the recovery picture has started, and the monitor counts them
+  to the recovery's first macroblock. The test list has no entry that runs a case with
+  the monitor.
 - "Many slices at the CPB limit" has no case: at the smallest CPB the underflow guard
   forces from the first macroblocks, so a picture has few slices. `slice_rc_cpb_limit`
   covers the limit itself, and unit `kul_rc` the slice-header allowance.
