@@ -247,8 +247,10 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   macroblock instead of 229, so the instrumented build does not simulate the same design
   and the test builds stay uninstrumented by default. The line counters in the RTL cause
   it: with them off for every RTL file, the bound cover points alone leave all 13 tests
-  passing, while turning them off for `kul_ec.sv`, `kul_ec_pack.sv` or `kul_ec_block.sv`
-  alone does not remove the difference.
+  passing, and with them off for the three `kul_cavlc_*` files alone the tests pass too. Turning
+  them off for `kul_ec.sv`, `kul_ec_pack.sv`, `kul_ec_block.sv` or `rtl/common` alone
+  does not remove the difference, so the counters inside the CAVLC functions, scan or
+  length stage change the simulation.
   The `in_p_picture` cover points of the intra modes wait for intra macroblocks in P
   pictures.
 - Coverage has been measured on four unit testbenches only (see "Coverage" under
