@@ -104,7 +104,9 @@ module kul_nal_stream
   assign stop_edge = stop_i && !stop_seen_q;
   assign out_free = !out_valid_q || bs_rsp_i.tready;
   assign load_cut = out_free && cut_pending_q;
-  assign load_beat = out_free && beat_ready && !discard_q && !stop_edge;
+  // A pending cut beat goes first, because the buffer must not shift out bytes that the
+  // output register has no room for in that cycle
+  assign load_beat = out_free && beat_ready && !discard_q && !stop_edge && !cut_pending_q;
   assign rest = load_beat ? fill_q - fill_t'(beat_bytes) : fill_q;
 
   // Filler and packed bytes never arrive together
@@ -227,7 +229,8 @@ module kul_nal_stream
       // An open packet is one whose last loaded beat had no tlast
       if (stop_edge) begin
         discard_q <= 1'b1;
-        cut_pending_q <= open_q;
+        // A cut loading in this cycle has already ended the packet
+        cut_pending_q <= open_q && !load_cut;
       end else begin
         if (pic_start_i) discard_q <= 1'b0;
         if (load_cut) cut_pending_q <= 1'b0;
