@@ -281,9 +281,12 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   against its schedule for folding. `kul_rc_mb`'s new stages were not synthesized again.
   No layout (`make pnr`) has completed, and the gate-level reset check has not run.
 - The line and branch coverage target is not built.
-- `kul_nal_stream` loses the four bytes of a data beat that loads in the same cycle as a
-  pending cut beat, after an abort whose cut beat still waits at the port when the next
-  picture starts. `formal_nal_stream_prove` fails with this counterexample (known).
+- `kul_nal_stream` lost the four bytes of a data beat that loaded in the same cycle as a
+  pending cut beat, after an abort whose cut beat still waited at the port when the next
+  picture started. A pending cut now goes first, and a stop in the cut's own cycle adds
+  no second cut. `formal_nal_stream_prove` stays in the known list, because the proof of
+  the fixed writer has not yet finished (it ran for at least 8 minutes without a
+  counterexample). Its cover entry, the unit test and the intra cases pass.
 - `kul_refwin` has no proof. Its slot ownership (a strip never replaced or written while a
   reader holds it) is checked only by assertions in its unit testbench, and no bound on
   the release of a fetched strip is checked. The DMA read path is proved for routing and
