@@ -208,19 +208,22 @@ into one netlist before timing, so the paths between the parts are timed as well
 | `kul_nal_stream` | 8,462 | 951 | none | +592 | +457 | `fill_valid_i` to `fill_ready_o` | 2b28102 |
 | `kul_stream_in` | 33,431 | 57,236 | 192 fakeregfile_128x64 | -6132 | +1014 | one column bit to the read address of all 192 line-buffer macros | 02b5d86 |
 | `kul_stream_pass` | 2,729 | 1,059 | 3 fakeregfile_64x64 | +1395 | +1349 | `out_ready_i` to its beat buffer | 02b5d86 |
+| `kul_ime` | 1,171,794 | 144,379 | 2 fakeregfile_128x64, 6 fakeregfile_32x46 | +493 | not finished | `pic_i[62]` to `pest_q[15]` | 01fea52 |
 
 The register block was measured again after its last change at +380.8 ps (c4f6054), and
 `kul_fetch` at +363.8 ps.
 
-The search array of `kul_ime` is 32 instances of `kul_ime_lane`, one a candidate, and
-the lane alone (its inputs with the 30% port delay) times at +828.9 ps, +788.8 ps after
-buffering, from the source pixels through the absolute differences to the row sums
-(`src_i[496]` to `row_sum_q[158]`, 01fea52). The linked `kul_ime` netlist has 1,171,794
-cells and 144,379 um^2, with 2 fakeregfile_128x64 and 6 fakeregfile_32x46 macros. Its
-timing run was killed for lack of memory at 3.6 GB, beside other work on the machine,
-so `kul_ime` has no slack figure yet. `kul_fme`, `kul_rec`, `kul_ipe` in parts and both
-tops were not measured (see the known issues). The cells by submodule, from the linked
-netlist:
+The search array of `kul_ime` is 32 instances of `kul_ime_lane`, one a candidate. The
+linked `kul_ime` netlist has 1,171,794 cells and 144,379 um^2, with 2 fakeregfile_128x64
+and 6 fakeregfile_32x46 macros, and its worst setup slack is +492.7 ps, from the picture
+parameters to the vector predictor (`pic_i[62]` to `pest_q[15]`, 01fea52). The worst
+internal path is +1078.4 ps, from `slot_q` to the same register. The resizer's
+buffering of this netlist had not finished when these figures were taken, so `kul_ime`
+has no figure after buffering. The lane alone (its inputs with the 30% port delay)
+times at +828.9 ps, +788.8 ps after buffering, from the source pixels through the
+absolute differences to the row sums (`src_i[496]` to `row_sum_q[158]`). `kul_fme`,
+`kul_rec`, `kul_ipe` in parts and both tops were not measured (see the known issues).
+The cells by submodule, from the linked netlist:
 
 | Unit | Submodule | Instances | Cells each | Cells |
 | --- | --- | --- | --- | --- |
@@ -274,10 +277,10 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   Before that change the worst path ran from `ring_i` through the free-space compare and
   the stop's drop into the ring writer's picture byte count, at -686 ps (-828 ps after
   buffering, 42,440 cells, commit 5204af7).
-- `kul_ime` is synthesized in parts (1,171,794 cells), but its timing run was killed for
-  lack of memory, so only its search lane is timed. `kul_fme`, `kul_rec`, `kul_ipe` in
-  parts and both whole tops have not been synthesized and timed, so their timing at
-  384 MHz is a design intent, not a measurement. Sub-unit arithmetic has not been checked
+- `kul_ime` is timed before buffering only (+492.7 ps), because the resizer had not
+  finished on its 1,171,794 cells. `kul_fme`, `kul_rec`, `kul_ipe` in parts and both
+  whole tops have not been synthesized and timed, so their timing at 384 MHz is a design
+  intent, not a measurement. Sub-unit arithmetic has not been checked
   against its schedule for folding. `kul_rc_mb`'s new stages were not synthesized again.
   No layout (`make pnr`) has completed, and the gate-level reset check has not run.
 - The line and branch coverage target is not built.
