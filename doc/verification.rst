@@ -48,9 +48,25 @@ restart strobe by hierarchical reference only for this timing. A first run with 
 seed finds the cycle of the restart, and a second run completes the CTRL write in that
 cycle and fails if the strobe is not high there.
 
+The case ``stall_counters`` checks the stall counters one picture at a time. In picture
+1 the testbench withholds the source rows for 20,000 cycles, and PERF_SRC_STALL must be
+at most that and short of it by no more than 2% and 100 cycles. In picture 2 it leaves
+the ring full, and PERF_RING_STALL must be within 2% and 100 cycles of the time the ring
+writes stood still. Pictures 3 and 4 run at the lowest read latency and at 200 cycles.
+The window counter of every picture must equal the testbench's own count of cycles in
+which a lock request of either window client waited, taken from the two lock channels
+with the counter's clear and read timing, and picture 4 must count more than picture 3,
+because the window waits for its strips from memory. In every picture with all its rows
+in memory PERF_SRC_STALL stays at 16 or less at both latencies, because a wait for the
+memory is not a source stall.
+
 With ``KUL_STAGES=1`` the stage monitor (``kul_stage_monitor``) compares every channel
 between the units with the model's stage traces and names the first unit that
-diverges, with the picture, the macroblock and the field.
+diverges, with the picture, the macroblock and the field. The model codes a stopped
+picture twice but traces only the recovery IDR picture, under the stopped picture's
+number, and its ``stops.txt`` names that picture. The monitor therefore leaves the first
+start of that picture uncompared and gives its number to the next start. A stop that
+does not come in that start, or one in any other picture, fails ``stage_pic``.
 
 The intra-only build has its own testbench, ``tb_enc_intra_top`` in ``dv/tb_intra``, with
 the same APB master, an AXI4-Stream pixel source that sends the NV12 lines in stream
@@ -217,9 +233,9 @@ proof covers every item. An undecided proof fails.
      - the full unit, 1 data bit
      - abc pdr
      - fails
-   * - ``mutant_m16_prove``, ``mutant_m29_prove``
+   * - ``mutant_m16_prove``, ``mutant_m17_prove``, ``mutant_m29_prove``
      - mutant equivalence (see Mutants)
-     - the full unit
+     - the unit, with free submodule outputs for M17 and M29
      - abc pdr
      - unbounded
 
@@ -237,7 +253,10 @@ queues of ``kul_regs`` between CTRL.PUSH, that source and DONE_INFO are ``kul_fi
 instances, which the FIFO proofs cover. The command-level checks of the ``kul_dma_rd``
 checker (bursts asked for, beats owed, ``data_last`` on the last beat of each command)
 run in the ``kul_dma`` testbench and are covered formally only by the bounded
-``dma_read_bmc12``. The reference window (``kul_refwin``) has no proof.
+``dma_read_bmc12``. The reference window (``kul_refwin``) has no proof. Its checker
+(``formal/kul_refwin_checker.sv``, a completed strip is never replaced or written while a
+held lock or a granted request covers it) runs only in the ``kul_refwin`` testbench, and
+no bound on the release of a fetched strip is checked.
 
 Mutants
 -------
@@ -248,11 +267,13 @@ repository, never to the product, and runs the unit test named in its row. A mut
 killed when that test fails or its watchdog fires. A mutant that does not build counts
 as no kill. The rows were drawn once with ``shuf`` over the RTL lines of all units that
 contain an operator of the fixed list in the script, half on control lines and half on
-data lines, and later draws only add rows.
+data lines, and later draws only add rows. A later draw can be limited to a list of files
+(``scripts/mutants.sh draw SEED COUNT LIST``). It then takes one line from each listed
+file, still half control and half data where the files allow it.
 
 Of the mutants that survived their unit test, M21 and M22 are now killed by the
 ``kul_fme`` lane-count and reset-timing tests, M23 by the ``kul_rec`` macroblock runs and
-M09 by the fetch bound of the ``kul_refwin`` testbench. Three are proved equivalent, as
+M09 by the fetch bound of the ``kul_refwin`` testbench. Four are proved equivalent, as
 ``dv/mutants/equivalent.tsv`` records. M29 (``mutant_m29_prove``, unbounded) is
 overwritten before every read. M16 (``mutant_m16_prove``, unbounded) is the reset value
 of ``pair_y_q`` in ``kul_fme_search``, and the miter shows that the step sequencers of the
@@ -260,12 +281,110 @@ original and the mutant agree from reset, with ``pair_y_q`` equal whenever a ste
 The lane registers that it feeds are loaded every cycle and read only with their valid
 bit, so they are not part of the miter. M03 (``mutant_m03_same_netlist``) writes past the
 end of an array in its extra loop step, which the language ignores, and Yosys elaborates
-it to the original's netlist. A survivor with a proof or a waiver is reported as a note,
-neither passed nor failed. One is waived (``dv/mutants/waivers.tsv``). M17 (the reset
-value of ``up_q`` in ``kul_rec``) is loaded in the state that precedes every read, and
-no proof was run.
+it to the original's netlist. M17 (``mutant_m17_prove``, unbounded) is the reset value of
+``up_q`` in ``kul_rec``. The proof runs ``kul_rec`` with its submodules and RAMs as black
+boxes and a copy of ``up_q`` that resets as in the mutant. It shows that the sequencer
+passes no state after ``StRowUpRight`` before ``up_q`` is first loaded there, and that
+the copy equals ``up_q`` from then on. That the readers of ``up_q`` use it only in those
+later states was checked by reading the RTL. No mutant is waived
+(``dv/mutants/waivers.tsv`` is empty). A survivor with a proof or a waiver is reported as
+a note, neither passed nor failed.
+
+Coverage
+--------
+
+Coverage comes from the test builds themselves. With ``COVERAGE=1`` the testbenches are
+built with Verilator's line and user coverage (``--coverage-line --coverage-user
+--coverage-per-instance``), every unit run and case writes its own data file
+(``coverage.dat`` in its unit build folder or in the case's ``rtl`` folder), and
+``scripts/run_tests.sh`` copies them to ``tests/coverage`` of the build. ``make coverage``
+merges them with ``verilator_coverage``, writes the lcov file and annotated sources to
+``coverage/`` of the build, and prints line and branch figures for the whole RTL and per
+unit and the count of every cover point. The testbench and model files are not
+instrumented (``dv/cover/coverage.vlt``).
+
+Verilator 5.052 has no separate branch coverage. It counts each arm of an ``if``, a
+``case`` and a ``?:`` as its own point, and we take these arms as the branches. A line
+counts as hit when any point on it is hit. The target is 90% of lines and 90% of branches
+of the whole RTL. An exclusion is allowed only for code that cannot be reached, and each
+one is a row of ``dv/cover/exclusions.tsv`` with the file, the line, the text that must
+still stand on that line, and the reason. A row whose text has moved fails the report.
+Code that ends in ``$error`` or ``$fatal`` and the concurrent assertions carry no points.
+
+The cover points are ``cover property`` statements in modules bound into the RTL
+(``dv/cover/kul_cover_bind.sv``), which read internal signals through the bind
+connections, so the RTL itself is unchanged. A cover point that no test hits fails the
+report, except the points of ``dv/cover/known.tsv``, which are reported as known failures
+with their reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Hit when
+   * - ``cavlc.sixteen_coefficients``
+     - A block with TotalCoeff 16 reaches coeff_token, so total_zeros is absent
+   * - ``cavlc.level_prefix_14_suffix_0``
+     - A level with levelCode 14 to 29 at suffixLength 0
+   * - ``cavlc.level_prefix_15_suffix_0``
+     - A level with levelCode 30 to 4125 at suffixLength 0 (the escape with level_prefix 15)
+   * - ``cavlc.first_level_ones_N``
+     - The first level of a block with N trailing ones, N = 0, 1, 2
+   * - ``cavlc.nc_0_to_1``
+     - coeff_token from the table of nC 0 to 1, and likewise ``nc_2_to_3``, ``nc_4_to_7``, ``nc_8_up``
+   * - ``cavlc.nc_chroma_dc``
+     - coeff_token of a chroma DC block (nC = -1)
+   * - ``mb.nbr_X_picture_edge``
+     - Neighbour X (A, B, C or D) of a macroblock is outside the picture
+   * - ``mb.g_slice.nbr_X_slice_edge``
+     - Neighbour X is inside the picture but in an earlier slice (frame encoder)
+   * - ``mb.g_row_slice.nbr_X_row_slice``
+     - The same at the row slices of the intra-only build
+   * - ``mb.g_intra4x4[M].in_i_picture``
+     - An Intra4x4 macroblock uses mode M (0 to 8) in an I picture, and ``in_p_picture`` in a P picture
+   * - ``mb.g_intra8x8[M]``
+     - The same for Intra8x8
+   * - ``mb.g_intra16x16[M]``
+     - Intra16x16 with mode M (0 to 3), in I and in P pictures
+   * - ``mb.g_chroma[M]``
+     - An intra macroblock with chroma mode M (0 to 3), in I and in P pictures
+   * - ``mb.p_16x16``, ``p_16x8``, ``p_8x16``, ``p_8x8``, ``p_skip``
+     - The partition or P_Skip is coded
+   * - ``mb.i_pcm_in_i_picture``
+     - I_PCM in an I picture, and ``i_pcm_in_p_picture`` in a P picture
+   * - ``mb.qp_0``, ``mb.qp_51``
+     - A coded macroblock at QP 0 or 51
+   * - ``mb.skip_run_picture_end``
+     - A skip run is written because the picture ends in P_Skip
+   * - ``mb.skip_run_slice_end``
+     - A skip run is written because a new slice starts after it
+   * - ``nal.skip_run_restart``
+     - A skip run closes a slice that ends at a restart
+   * - ``nal.hd_1080_cropped``
+     - A 1920x1080 picture starts, coded as 1088 rows with a crop of 8 rows
+   * - ``ring.ring_full``
+     - The ring writer stalls on a full ring
+   * - ``ring.ring_full_after_stop``
+     - A stopped picture drops its bytes at a full ring
+   * - ``regs.abort_while_busy``
+     - CTRL.ABORT while a picture is encoded, and ``abort_while_idle``, ``abort_while_stopping``
+   * - ``regs.error_stop``
+     - An AXI error response stops the encoder
+   * - ``regs.irq_NAME``
+     - The event of each IRQ_STATUS bit (PIC_DONE, CPB_UNDERFLOW, DMA_ERROR, CMD_ERROR, ABORTED, SLICE_DONE, RING_LEVEL)
+   * - ``dma.read_slverr``
+     - A read response with SLVERR, and ``read_decerr``, ``write_slverr``, ``write_decerr``
+
+The ``in_p_picture`` points of the intra modes wait for intra macroblocks in P pictures
+and stand in ``dv/cover/known.tsv`` until then.
 
 Not yet run
 -----------
 
-Line and branch coverage and the layout target are not part of the per-landing run.
+Coverage is not part of ``make ci``. The instrumented ``kul_ec`` testbench fails
+``random_pictures`` and takes 231 cycles for the densest macroblock, where the plain build
+passes with 229, so the counters change what Verilator simulates there. Until that is
+resolved the test builds stay uninstrumented by default, and line, branch and cover-point
+figures of the whole test list have not been measured. The layout target is not part of
+the per-landing run either.

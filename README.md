@@ -64,6 +64,7 @@ jobs, prints each entry's wall and CPU seconds, and ends with a line
 | `make model` | The reference model's command-line encoder |
 | `make formal` | The SymbiYosys proofs |
 | `make mutants` | The planted-fault table on copies of the RTL |
+| `make coverage` | Line, branch and cover-point report of the last `make test` or `make ci` run built with `COVERAGE=1` |
 | `make synth` | Synthesis and timing on ASAP7 (`make synth U=<unit>` for one unit) |
 
 `make ci` is the run of every landing, and it covers every target of the requirements with
@@ -74,7 +75,7 @@ stopped after 15 minutes and any other case after 40.
 
 | Run | Top-level cases with a stated target |
 | --- | --- |
-| `make ci` | `p720_fixed_qp` (cycles per macroblock at 1280x720), `rc_1mbps` (rate window), `intra_rc_low` and `intra_rc_high` (intra-only latency), and every other case not marked `regress` |
+| `make ci` | `p720_fixed_qp` (cycles per macroblock at 1280x720), `rc_1mbps` (rate window), `intra_rc_low`, `intra_rc_high` and the `intra_latency_*` cases (intra-only latency), and every other case not marked `regress` |
 | `make regress` | All of the above, and `p720_perf`, `p720_pan_limits`, `p720_1mbps`, `hd_1080`, `slice_720p_1500`, `static_1mbps`, `rc_20mbps`, `rc_100mbps`, `rc_61440_pan`, `rc_61440_cut`, `rc_306048_pan`, `intra_rc_733k`, `intra_rc_122k`, the known cases `rc_306048_cut`, `rc_3072_pan` and `rc_3072_cut`, and the 60-picture 1920x1080 model run (`model hd`) |
 
 ## Features
@@ -134,11 +135,13 @@ Targets are those of the requirements.
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` |
-| Proofs | all pass | `nal_hold_prove`, `mb_ctrl_done_prove`, `dma_rd_route4_prove`, `mutant_m16_prove` and their cover entries pass, each run alone; `nal_stream_prove` fails (known). The whole `make formal` was not run after these were added. Unbounded: `kul_fifo`, `kul_dma_split`, `kul_dma_rd` routing at 4 bursts in flight, `kul_nal_hold`, `kul_mb_ctrl` done records, mutants M16 and M29; bounded at 12 cycles: `kul_dma` per command | `make formal` |
+| Proofs | all pass | `nal_hold_prove`, `mb_ctrl_done_prove`, `dma_rd_route4_prove`, `mutant_m16_prove`, `mutant_m17_prove` and their cover entries pass, each run alone; `nal_stream_prove` fails (known). The whole `make formal` was not run after these were added. Unbounded: `kul_fifo`, `kul_dma_split`, `kul_dma_rd` routing at 4 bursts in flight, `kul_nal_hold`, `kul_mb_ctrl` done records, mutants M16, M17 and M29; bounded at 12 cycles: `kul_dma` per command | `make formal` |
 | CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.54% and +0.10% (`rc_1mbps`) | `make test` |
 | The same, further rates | within 3% | 1 Mbit/s: 0.00% and 0.00% (`static_1mbps`); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`); 100 Mbit/s: 0.00% and 0.00% (`rc_100mbps`); the 4Kp30 bits a macroblock of 20 Mbit/s (61,440 bit/s): 0.00% and 0.00% (`rc_61440_pan`, `rc_61440_cut`); of 100 Mbit/s (306,048 bit/s): +1.89% and +1.20% (`rc_306048_pan`), +4.55% and -2.75% (`rc_306048_cut`, missed); of 1 Mbit/s (3,072 bit/s): +133.85% and +95.31% (`rc_3072_pan` and `rc_3072_cut`, missed) | `make regress` |
 | Intra-only build, CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 733,312 bit/s (240 Mbit/s at 3840x2160): +1.95% and +0.69% (`intra_rc_733k`); 122,880 bit/s: +0.63% and -0.44% (`intra_rc_122k`) | `make regress` |
 | Intra-only build, worst cycles from a row's last input beat to its slice's last byte, 176x144 | at most two row times (8,690) | 5,541 (`intra_rc_low`), 5,287 (`intra_rc_high`) | `make test` |
+| The same, strong noise under rate control at the top rate, sink ready in 30% and 50% of cycles | at most two row times (1,580, 2,370 and 8,690) | 32x48: 755 and 735; 48x48: 1,038 and 1,008; 176x144: 3,901 and 3,898 (`intra_latency_*_sink30`, `intra_latency_*_sink50`) | `make test` |
+| The same, sink at the stated bound (ready in 2% of cycles) | at most two row times | 32x48: 7,126; 48x48: 10,138; 176x144: 119,849 (`intra_latency_*_sink2`, missed) | `make test` |
 | Intra-only build, the same over 60 pictures | at most 8,690 | 5,689 (`intra_rc_733k`), 4,540 (`intra_rc_122k`) | `make regress` |
 | Slice restart cost, 176x144, SLICE_MAX 640 and 700 | | about 2,500 to 3,200 cycles, from the difference between P pictures with and without a restart | `make test` (`slice_640`, `slice_700`) |
 | Slice restart cost, 1280x720, SLICE_MAX 1500, against the same pictures without a limit (`p720_fixed_qp`) | | P picture: 11 restarts and 36,860 more cycles (341.4 against 331.2 a macroblock), so at most 3,350 a restart; I picture: 15 restarts and 25,208 more cycles, at most 1,680 a restart. The difference also holds the wait of issue for the commit of m - D that a slice limit brings. | `make regress` (`slice_720p_1500`) |
@@ -147,6 +150,34 @@ The figures of `make regress` are from single runs of those cases with
 `scripts/run_case.sh` on commit d98b007, not from one whole `make regress` run. Later
 commits changed the ring writer's behaviour at a full ring and the intra-only build's
 slice end, which those cases do not reach (their rings are never full) or do not use.
+
+### Coverage
+
+The figures below come from four unit testbenches alone, each run with
+`make unit U=<unit> COVERAGE=1` and merged by `scripts/coverage.py`, the report behind
+`make coverage`. The whole test list has not been run instrumented, so there is no
+whole-RTL figure yet. The target is 90% of lines and of branches.
+
+| Unit | Lines | Branches | Cover points these runs reach but do not hit |
+| --- | --- | --- | --- |
+| `kul_nal` (with its ring writer, packer, size tracker and item queue) | 606 of 616 (98.4%) | 327 of 353 (92.6%) | `nal.hd_1080_cropped` |
+| `kul_regs` | 317 of 317 (100%) | 157 of 157 (100%) | `regs.abort_while_stopping` |
+| `kul_dma` | 106 of 106 (100%) | 55 of 55 (100%) | `dma.read_decerr`, `dma.write_decerr` |
+| `kul_fifo` and the RAM wrapper | 74 of 74 (100%) | 37 of 37 (100%) | |
+
+The cover points of `kul_ec` were counted in one run of its testbench built with the cover
+points but without the RTL line counters (the failure described under "Known issues").
+That run hits all eleven CAVLC points (sixteen coefficients, level_prefix 14 and 15 at
+suffixLength 0, the first level after 0, 1 and 2 trailing ones, and the five coeff_token
+tables), every neighbour point of the frame encoder, every partition, P_Skip, I_PCM in I
+and P pictures, QP 0 and 51, both skip-run ends of `kul_ec`, and every Intra16x16 and
+chroma mode in I pictures. It leaves Intra4x4 and Intra8x8 modes 1 to 8 unhit, as no record
+of that testbench carries them, and all `in_p_picture` points, which are known. The
+row-slice points of the intra-only build were not counted, because no run of that build
+was instrumented.
+
+The counters cost 38% more CPU time in the `kul_ec` testbench (7.8 against 5.6 seconds,
+one run each on a loaded machine). No top-level case has been run instrumented.
 
 ### Synthesis
 
@@ -158,7 +189,9 @@ wrappers map every array of more than 4096 bits to the platform's macros. Yosys 
 some nets with a few hundred loads unbuffered, which placement buffers, so the timing run
 also reports the worst slack after the resizer's pre-placement buffering, the better
 guide to the layout. Every row was measured by `make synth U=<block>` at the commit
-given; `syn/README.rst` has the memories one by one.
+given; `syn/README.rst` has the memories one by one. The large units and the tops keep
+the hierarchy at a few submodules (parts), which are synthesized on their own and linked
+into one netlist before timing, so the paths between the parts are timed as well.
 
 | Block | Cells | Area (um^2) | RAM macros | Worst slack (ps) | After buffering (ps) | Worst path, start to end | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -170,21 +203,37 @@ given; `syn/README.rst` has the memories one by one.
 | `kul_refwin` | 54,807 | 34,768 | 80 fakeram7_128x64 | +508 | +369 | `pic_i[65]` to `strip_q[254]` | 02b5d86 |
 | `kul_ipe` | 105,577 | 13,591 | none | +217 | +189 | `in_token_i[11]` to `mb_up_left_q` | 2b28102 |
 | `kul_ec` | 24,840 | 3,713 | 2 fakeregfile_128x64 | +859 | +863 | `blk_i[210]` to `luma_tc_q[28]` | 2b28102 |
-| `kul_nal` | 31,609 | 3,970 | none | -492 | -608 | `ring_i[35]` to `in_ready_o` | 2b28102 |
+| `kul_nal` | 41,126 | 5,854 | none | -89 | -332 | `u_check.u_hold.read_q` to `u_ring.push_ptr_q`, through the filler start | d7d035c |
 | `kul_dbf` | 64,704 | 17,481 | 30 fakeregfile_128x64, 2 fakeregfile_64x64 | +230 | +203 | `in_rec_i[512]` to `in_ready_o` | 2b28102 |
 | `kul_nal_stream` | 8,462 | 951 | none | +592 | +457 | `fill_valid_i` to `fill_ready_o` | 2b28102 |
 | `kul_stream_in` | 33,431 | 57,236 | 192 fakeregfile_128x64 | -6132 | +1014 | one column bit to the read address of all 192 line-buffer macros | 02b5d86 |
 | `kul_stream_pass` | 2,729 | 1,059 | 3 fakeregfile_64x64 | +1395 | +1349 | `out_ready_i` to its beat buffer | 02b5d86 |
+| `kul_ime` | 1,171,794 | 144,379 | 2 fakeregfile_128x64, 6 fakeregfile_32x46 | +493 | not finished | `pic_i[62]` to `pest_q[15]` | 01fea52 |
 
 The register block was measured again after its last change at +380.8 ps (c4f6054), and
-`kul_fetch` at +363.8 ps. `kul_ime`, `kul_fme` and `kul_rec` have no figures, because
-their synthesis needed more memory than the machine had free (the best runs reached
-technology mapping after 14 to 24 minutes at up to 9.7 GB). The whole frame encoder did
-not finish synthesis either, and the intra-only build finished synthesis (619,547 cells,
-135,702 um^2, 206 fakeregfile_128x64 and 7 fakeregfile_64x64) but not its timing run. The
-frame encoder is therefore given unit by unit. Counted from the elaborated design, it
+`kul_fetch` at +363.8 ps.
+
+The search array of `kul_ime` is 32 instances of `kul_ime_lane`, one a candidate. The
+linked `kul_ime` netlist has 1,171,794 cells and 144,379 um^2, with 2 fakeregfile_128x64
+and 6 fakeregfile_32x46 macros, and its worst setup slack is +492.7 ps, from the picture
+parameters to the vector predictor (`pic_i[62]` to `pest_q[15]`, 01fea52). The worst
+internal path is +1078.4 ps, from `slot_q` to the same register. The resizer's
+buffering of this netlist had not finished when these figures were taken, so `kul_ime`
+has no figure after buffering. The lane alone (its inputs with the 30% port delay)
+times at +828.9 ps, +788.8 ps after buffering, from the source pixels through the
+absolute differences to the row sums (`src_i[496]` to `row_sum_q[158]`). `kul_fme`,
+`kul_rec`, `kul_ipe` in parts and both tops were not measured (see the known issues).
+The cells by submodule, from the linked netlist:
+
+| Unit | Submodule | Instances | Cells each | Cells |
+| --- | --- | --- | --- | --- |
+| `kul_ime` | `kul_ime_lane` (differences to partition SADs) | 32 | 33,230 | 1,063,360 |
+| `kul_ime` | own logic (reference array, vector costs, minimum) | 1 | 108,434 | 108,434 |
+
+The frame encoder is therefore given unit by unit. Counted from the elaborated design, it
 holds 152 macros (80 fakeram7_128x64, 52 fakeregfile_128x64, 12 fakeregfile_32x46 and 8
-fakeregfile_64x64).
+fakeregfile_64x64). The intra-only build finished a flat synthesis once (619,547 cells,
+135,702 um^2, 206 fakeregfile_128x64 and 7 fakeregfile_64x64) but not its timing run.
 
 The reference window and the line buffers are the large memories. The window has
 `win_slots` slots in each of its two ports and does not depend on the picture width:
@@ -195,6 +244,20 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
 
 ## Known issues
 
+- Coverage is not yet part of `make ci`, and no line, branch or cover-point figure of the
+  whole test list has been measured. With Verilator's coverage counters (`COVERAGE=1`)
+  the `kul_ec` testbench fails `random_pictures` and takes 231 cycles for its densest
+  macroblock instead of 229, so the instrumented build does not simulate the same design
+  and the test builds stay uninstrumented by default. The line counters in the RTL cause
+  it: with them off for every RTL file, the bound cover points alone leave all 13 tests
+  passing, and with them off for the three `kul_cavlc_*` files alone the tests pass too. Turning
+  them off for `kul_ec.sv`, `kul_ec_pack.sv`, `kul_ec_block.sv` or `rtl/common` alone
+  does not remove the difference, so the counters inside the CAVLC functions, scan or
+  length stage change the simulation.
+  The `in_p_picture` cover points of the intra modes wait for intra macroblocks in P
+  pictures.
+- Coverage has been measured on four unit testbenches only (see "Coverage" under
+  "Measured results").
 - `rc_306048_cut` misses the 3% window target in its first window (+4.55%, then -2.75%):
   the scene cut at picture 20 drains the CPB, and the picture QP moves too slowly to
   spend it back within the window. The model's stream misses the same window, so the
@@ -207,39 +270,50 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
 - With a CPB of one second or less at 61,440 bit/s the underflow guard forces about 95%
   of the macroblocks, because eight macroblocks in flight at 3,300 bits each exceed two
   thirds of the fullness. The rate then holds through filler.
-- `kul_nal` misses timing after synthesis by 492 ps on the path from the ring fields
-  (`ring_i`) through the free-space compare to `in_ready_o`, with 30% of the period as
-  input and output delay. Registering the free space was not attempted.
-- `kul_ime`, `kul_fme`, `kul_rec` and both whole tops have not been synthesized and timed
-  (out of memory on the shared machine), so their timing at 384 MHz is a design intent,
-  not a measurement. `kul_rc_mb`'s new stages and `kul_nal` after the slice work were not
-  synthesized again. No layout (`make pnr`) has completed, and the gate-level reset check
-  has not run.
+- `kul_nal` misses timing after synthesis by 89 ps (332 ps after the resizer's
+  buffering) on an internal path from the item queue's pointers through its empty flag,
+  the filler start and the ring writer's push into `push_ptr_q`. The ring fields and the
+  free space are registered, so no path from `ring_i` reaches a ready or another port.
+  Before that change the worst path ran from `ring_i` through the free-space compare and
+  the stop's drop into the ring writer's picture byte count, at -686 ps (-828 ps after
+  buffering, 42,440 cells, commit 5204af7).
+- `kul_ime` is timed before buffering only (+492.7 ps), because the resizer had not
+  finished on its 1,171,794 cells. `kul_fme`, `kul_rec`, `kul_ipe` in parts and both
+  whole tops have not been synthesized and timed, so their timing at 384 MHz is a design
+  intent, not a measurement. Sub-unit arithmetic has not been checked
+  against its schedule for folding. `kul_rc_mb`'s new stages were not synthesized again.
+  No layout (`make pnr`) has completed, and the gate-level reset check has not run.
 - The line and branch coverage target is not built.
-- `kul_nal_stream` loses the four bytes of a data beat that loads in the same cycle as a
-  pending cut beat, after an abort whose cut beat still waits at the port when the next
-  picture starts. `formal_nal_stream_prove` fails with this counterexample (known).
-- `kul_refwin` (a slot never overwritten while a reader holds it, every fetched strip
-  released within a bound) has no proof. The DMA read path is proved for routing and order
-  only. Its command-level checks are bounded at 12 cycles.
-- One mutant is waived, with the reason in `dv/mutants/waivers.tsv`: M17 is a reset value
-  that is overwritten before it is read, and its proof has not been run. M03, M16 and M29
-  survive their tests and are proved equivalent (`dv/mutants/equivalent.tsv`). No mutant
-  rows have been drawn from the files added
+- `kul_nal_stream` lost the four bytes of a data beat that loaded in the same cycle as a
+  pending cut beat, after an abort whose cut beat still waited at the port when the next
+  picture started. A pending cut now goes first, and a stop in the cut's own cycle adds
+  no second cut. `formal_nal_stream_prove` stays in the known list, because the proof of
+  the fixed writer has not yet finished (it ran for at least 8 minutes without a
+  counterexample). Its cover entry, the unit test and the intra cases pass.
+- `kul_refwin` has no proof. Its slot ownership (a strip never replaced or written while a
+  reader holds it) is checked only by assertions in its unit testbench, and no bound on
+  the release of a fetched strip is checked. The DMA read path is proved for routing and
+  order only. Its command-level checks are bounded at 12 cycles.
+- No mutant is waived. M03, M16, M17 and M29 survive their tests and are proved
+  equivalent (`dv/mutants/equivalent.tsv`). For M16 and M17 the proofs cover the
+  sequencer state, and that the registers fed from it are read only in later states was
+  checked by reading the RTL. No mutant rows have been drawn from the files added
   since the draw (`kul_nal_size`, `kul_nal_hold`, `kul_regs_monitor`, `kul_regs_check`,
-  `kul_fme_neighbours`, `kul_fme_address`, `kul_dbf_chain`).
+  `kul_regs_params`, `kul_fme_neighbours`, `kul_fme_address`, `kul_dbf_chain`).
 - The unit testbenches were written by the units' designers with expected values from
   the reference model over DPI-C or from the standard, except those of `kul_fifo` and the
   older tests of `kul_regs`. The top-level cases and the model were written without the
   RTL.
 - `kul_rec.sv` (714 lines) is past the 600-line split guide.
-- With `KUL_STAGES=1` the stage monitor's picture numbers run one ahead of the model's
-  traces after an error or an abort, so it cannot be used on `axi_error` or `abort_mid`.
+- With `KUL_STAGES=1` the stage monitor follows the model's picture numbers after a stop,
+  and `abort_mid` passes on every channel, but `axi_error` fails `stage_ec_blk` (85 of 261
+  block groups from picture 2 on). `kul_ec` drains the blocks of a dropped macroblock of
+  the stopped attempt after the recovery picture has started, and the monitor counts them
+  to the recovery's first macroblock. The test list has no entry that runs a case with
+  the monitor.
 - "Many slices at the CPB limit" has no case: at the smallest CPB the underflow guard
   forces from the first macroblocks, so a picture has few slices. `slice_rc_cpb_limit`
   covers the limit itself, and unit `kul_rc` the slice-header allowance.
-- The memory stall counter has not been compared between the lowest read latency and 200
-  cycles at the top level.
 - `kul_fetch`'s unit testbench checks its stall output only in the cycles that its ports
   decide (12,818 high and 81,772 low on seed 1). It leaves 784 cycles open, in which the
   oldest waiting macroblock has its rows and a later one does not, and it cannot reach a
@@ -247,11 +321,19 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   that goes back.
 - The restart cost at 176x144 was estimated with SLICE_MAX 640 and 700, not 1500.
 - Parameter sets and SEI are written four bytes a cycle.
-- `intra_width2_slow` (32x48, the bitstream sink ready in 30% of cycles) misses the
-  intra-only latency target: rows take up to 1,733 cycles from their last pixel against
-  1,580. The same case took 1,590 before the slice size check was built. The cause is
-  not confirmed; the item queue of `kul_nal` may hold a slice header until the slice's
-  first macroblock is accepted while the slow port stands idle.
+- `intra_width2_slow` (32x48 at fixed QP 22, the bitstream sink ready in 30% of cycles)
+  misses the intra-only latency target by 24 cycles: row 0 of picture 2 takes 1,604
+  cycles from its last pixel against 1,580. The item queue of `kul_nal` used to hold
+  each macroblock's bytes until its size check while the slow port stood idle (1,733
+  cycles). The intra build now releases them at once. The cause of the remaining miss,
+  in the first row of a picture, has not been analysed.
+- At the stated sink bound (`tready` in 2% of cycles) no case meets the latency target:
+  `intra_latency_w2_sink2` takes up to 7,126 cycles against 1,580,
+  `intra_latency_w3_sink2` 10,138 against 2,370 and `intra_latency_qcif_sink2` 119,849
+  against 8,690. Rate control lets the first pictures through at several times the
+  average (13,881 bytes against 3,055 a picture at 176x144 with the half-second CPB),
+  and a sink at the stream rate drains such a picture only within the CPB delay. The same
+  streams meet the target with the sink ready in 30% and 50% of cycles.
 - `make ci` takes 20 minutes on an 8-core machine restricted to six cores (92 CPU-minutes,
   commit 9792329), within the half-hour aim, but 57 minutes restricted to two cores with
   other work on the remaining cores (96 CPU-minutes, commit 8fb9ba3). Its largest entries
