@@ -465,10 +465,10 @@ The picture target and QP are::
          otherwise T0
    t_mb = (T * recip) >> 24
    QPpic = the command QP for the first picture of the sequence, otherwise
-           clip3(QP_MIN, QP_MAX, avgQP_prev + clip3(-2, 4, (b_prev - T_prev) >>> s_prev))
+           clip3(QP_MIN, QP_MAX, QPpic_prev + clip3(-2, 4, (b_prev - T_prev) >>> s_prev))
            with s_prev = max(0, bitlen(T_prev) - 4)
 
-where ``b_prev``, ``T_prev`` and ``avgQP_prev`` belong to the previous picture for a P
+where ``b_prev``, ``T_prev`` and ``QPpic_prev`` belong to the previous picture for a P
 picture, and to the previous IDR picture of the sequence for an IDR picture. An IDR picture
 costs several P pictures at the same QP, so we start it from how the last IDR picture
 went rather than from the P picture just before it. In the intra-only build the two are
@@ -479,6 +479,14 @@ sixteenth and an eighth of the target, which is fine enough that the fullness se
 close to half the CPB. QP may rise by 4 but fall only by 2 from picture to picture,
 because an overspend drains the CPB and must be repaid by later pictures, while an
 underspend is only topped up with filler.
+
+The picture QP is carried, not the average of the macroblock QPs. The macroblock loop
+below lowers QP over the cheap part of a picture and raises it over the expensive part,
+and when the detail sits low in the picture the average ends well below ``QPpic``. Carried
+on, that offset adds to the picture step every time. For example, after a cut to a
+zooming fractal at 306,048 bit/s (176x144), an average-based controller went from QP 25
+to QP 8 in six pictures while filler held the CPB at half, and then drained 14,000 bits
+in the rest of the 30-picture window, 4.7% over the rate.
 
 The QP of macroblock ``n`` is ``QPpic`` for ``n < D``. For ``n >= D`` it waits for the
 commit of macroblock ``n - D`` and is::
@@ -508,7 +516,7 @@ their start codes, without filler. Then::
 Filler holds the fullness at the level it starts from, half the CPB, rather than at the
 top. Content that needs fewer bits than the rate then still spends the rate in every
 window of pictures, and the CPB can never overflow. The done record reports ``avgQP``
-with rate control on or off.
+with rate control on or off, and nothing else uses it.
 
 Budget forcing
 ~~~~~~~~~~~~~~

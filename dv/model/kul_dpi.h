@@ -59,7 +59,7 @@ void kul_deblock_mb(const int area_in[600], const int rec_cur[12], const int rec
                     const int rec_up[12], const int params[6], int area_out[600]);
 
 // Rate control equations
-int kul_rc_pic_qp(int avg_qp_prev, int bits_prev, int target_prev, int qp_min, int qp_max);
+int kul_rc_pic_qp(int qp_pic_prev, int bits_prev, int target_prev, int qp_min, int qp_max);
 int kul_rc_mb_qp(int qp_pic, int committed_bits, int mb, int t_mb, int target, int qp_min,
                  int qp_max, int qp_step);
 int kul_rc_filler_bytes(int fullness, int rise, int cpb_size);

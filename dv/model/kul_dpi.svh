@@ -86,7 +86,7 @@ import "DPI-C" function void kul_deblock_mb(input int area_in[600], input int re
                                             input int params[6], output int area_out[600]);
 
 // Rate control equations
-import "DPI-C" function int kul_rc_pic_qp(input int avg_qp_prev, input int bits_prev,
+import "DPI-C" function int kul_rc_pic_qp(input int qp_pic_prev, input int bits_prev,
                                           input int target_prev, input int qp_min,
                                           input int qp_max);
 import "DPI-C" function int kul_rc_mb_qp(input int qp_pic, input int committed_bits,

@@ -193,10 +193,10 @@ typedef struct {
   long long initial_delay;
   long long prev_bits;
   long long prev_target;
-  int prev_avg_qp;
+  int prev_qp_pic;
   long long idr_bits;
   long long idr_target;
-  int idr_avg_qp;
+  int idr_qp_pic;
   int seq_start;
   int prev_was_idr;
   // Current slice
@@ -446,10 +446,10 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
 
     // An IDR picture inside the sequence starts from the last IDR picture's outcome
     if (!run->seq_start && idr)
-      qp_pic = kul_rc_pic_qp(run->idr_avg_qp, (int)run->idr_bits, (int)run->idr_target,
+      qp_pic = kul_rc_pic_qp(run->idr_qp_pic, (int)run->idr_bits, (int)run->idr_target,
                              cfg->qp_min, cfg->qp_max);
     else if (!run->seq_start)
-      qp_pic = kul_rc_pic_qp(run->prev_avg_qp, (int)run->prev_bits, (int)run->prev_target,
+      qp_pic = kul_rc_pic_qp(run->prev_qp_pic, (int)run->prev_bits, (int)run->prev_target,
                              cfg->qp_min, cfg->qp_max);
   } else {
     run->recip = ((1LL << 24) + n_mbs - 1) / n_mbs;
@@ -613,11 +613,11 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     }
     run->prev_bits = bits;
     run->prev_target = target;
-    run->prev_avg_qp = avg_qp;
+    run->prev_qp_pic = qp_pic;
     if (idr) {
       run->idr_bits = bits;
       run->idr_target = target;
-      run->idr_avg_qp = avg_qp;
+      run->idr_qp_pic = qp_pic;
     }
   }
   fprintf(stderr,

@@ -2,10 +2,10 @@
 #include "kul_dpi.h"
 #include "kul_model.h"
 
-int kul_rc_pic_qp(int avg_qp_prev, int bits_prev, int target_prev, int qp_min, int qp_max) {
+int kul_rc_pic_qp(int qp_pic_prev, int bits_prev, int target_prev, int qp_min, int qp_max) {
   int shift = kul_max(0, kul_bitlen(target_prev) - 4);
   long long gap = ((long long)bits_prev - target_prev) >> shift;
-  return kul_clip3(qp_min, qp_max, avg_qp_prev + (int)(gap < -2 ? -2 : gap > 4 ? 4 : gap));
+  return kul_clip3(qp_min, qp_max, qp_pic_prev + (int)(gap < -2 ? -2 : gap > 4 ? 4 : gap));
 }
 
 int kul_rc_mb_qp(int qp_pic, int committed_bits, int mb, int t_mb, int target, int qp_min,

@@ -124,9 +124,9 @@ module kul_rc
   target_t mb_target_q;
   bitlen_t target_len_q;
   qp_t qp_pic_q;
-  qp_t avg_prev_q;
+  qp_t qp_prev_q;
   logic signed [3:0] adjust_prev_q;
-  qp_t avg_idr_q;
+  qp_t qp_idr_q;
   logic signed [3:0] adjust_idr_q;
   full_t bits_over_q;
   full_t excess_q;
@@ -280,9 +280,9 @@ module kul_rc
       mb_target_q <= '0;
       target_len_q <= '0;
       qp_pic_q <= '0;
-      avg_prev_q <= '0;
+      qp_prev_q <= '0;
       adjust_prev_q <= '0;
-      avg_idr_q <= '0;
+      qp_idr_q <= '0;
       adjust_idr_q <= '0;
       bits_over_q <= '0;
       excess_q <= '0;
@@ -409,7 +409,7 @@ module kul_rc
             end else if (pic_i.p_pic) begin
               qp_pic_q <= clip_qp(
                 $signed(
-                  {2'b00, avg_prev_q}
+                  {2'b00, qp_prev_q}
                 ) + 8'(adjust_prev_q),
                 pic_i.cmd.seq.qp_min,
                 pic_i.cmd.seq.qp_max
@@ -417,7 +417,7 @@ module kul_rc
             end else begin
               qp_pic_q <= clip_qp(
                 $signed(
-                  {2'b00, avg_idr_q}
+                  {2'b00, qp_idr_q}
                 ) + 8'(adjust_idr_q),
                 pic_i.cmd.seq.qp_min,
                 pic_i.cmd.seq.qp_max
@@ -478,9 +478,11 @@ module kul_rc
             end
           end
           RcReport: begin
-            avg_prev_q <= avg_qp_q;
+            // The next picture QP follows this picture QP rather than the average, so the
+            // macroblock loop's moves are not carried from picture to picture
+            qp_prev_q <= qp_pic_q;
             if (!pic_i.p_pic) begin
-              avg_idr_q <= avg_qp_q;
+              qp_idr_q <= qp_pic_q;
               adjust_idr_q <= adjust_prev_q;
             end
             first_pic_q <= 1'b0;

@@ -101,6 +101,7 @@ module tb_kul_rc;
   int unsigned cycle;
   int unsigned errors;
   int unsigned c_model_checks;
+  int unsigned qp_apart_checks;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -128,10 +129,10 @@ module tb_kul_rc;
   longint m_mb_target;
   longint m_target_prev;
   longint m_bits_prev;
-  int m_avg_prev;
+  int m_qp_prev;
   longint m_target_idr;
   longint m_bits_idr;
-  int m_avg_idr;
+  int m_qp_idr;
   int m_qp_pic;
   bit m_first;
   bit m_prev_idr;
@@ -213,23 +214,23 @@ module tb_kul_rc;
       longint s_prev;
       longint bits_before;
       longint target_before;
-      int avg_before;
+      int qp_before;
 
       // An IDR picture inside the sequence follows the previous IDR picture
       bits_before = p.p_pic ? m_bits_prev : m_bits_idr;
       target_before = p.p_pic ? m_target_prev : m_target_idr;
-      avg_before = p.p_pic ? m_avg_prev : m_avg_idr;
+      qp_before = p.p_pic ? m_qp_prev : m_qp_idr;
       s_prev = max2(0, bitlen(target_before) - 4);
       m_qp_pic = int'(clip3(
         longint'(p.cmd.seq.qp_min),
         longint'(p.cmd.seq.qp_max),
-        avg_before + clip3(
+        qp_before + clip3(
           -2, 4, (bits_before - target_before) >>> s_prev)
       ));
       if (fits_int(bits_before) && fits_int(target_before)) begin
         c_model_checks++;
         if (kul_rc_pic_qp(
-            avg_before,
+            qp_before,
             int'(bits_before),
             int'(target_before),
             int'(p.cmd.seq.qp_min),
@@ -334,11 +335,13 @@ module tb_kul_rc;
     m_full = m_full - 8 * filler;
     m_bits_prev = bits;
     m_target_prev = m_target;
-    m_avg_prev = average;
+    // The average QP is reported only. The next picture starts from this picture QP.
+    if (average != m_qp_pic) qp_apart_checks++;
+    m_qp_prev = m_qp_pic;
     if (!p.p_pic) begin
       m_bits_idr = bits;
       m_target_idr = m_target;
-      m_avg_idr = average;
+      m_qp_idr = m_qp_pic;
     end
     return filler;
   endfunction
@@ -1030,13 +1033,13 @@ module tb_kul_rc;
       qp_from_p = int'(clip3(
         10,
         45,
-        m_avg_prev + clip3(
+        m_qp_prev + clip3(
           -2, 4, (m_bits_prev - m_target_prev) >>> max2(0, bitlen(m_target_prev) - 4))
       ));
       if (round > 0 && qp_from_p == int'(clip3(
           10,
           45,
-          m_avg_idr + clip3(
+          m_qp_idr + clip3(
             -2, 4, (m_bits_idr - m_target_idr) >>> max2(0, bitlen(m_target_idr) - 4))
         )))
         fail("IDR and P histories give the same QP, the case cannot tell them apart");
@@ -1121,6 +1124,7 @@ module tb_kul_rc;
     m_budget_starts = 0;
     intra_forced_seen = 0;
     c_model_checks = 0;
+    qp_apart_checks = 0;
     cycle = 0;
     pic = '0;
     pic_start = 1'b0;
@@ -1161,6 +1165,8 @@ module tb_kul_rc;
 
     $display("%0d values cross-checked against the C model", c_model_checks);
     if (c_model_checks == 0) fail("no cross-check against the C model ran");
+    $display("%0d pictures with an average QP apart from the picture QP", qp_apart_checks);
+    if (qp_apart_checks == 0) fail("no picture had an average QP apart from its picture QP");
     if (errors != 0) begin
       $fatal(1, "tb_kul_rc: %0d errors", errors);
     end
