@@ -138,7 +138,7 @@ Case                       Content and counts
 ``p_intra_qp51``           QP 51: 143 of 198 intra
 ``p_intra_slice_640``      QP 16, SLICE_MAX 640: 3 restarts and 4 slice starts next to an intra
                            macroblock
-``p_intra_cut_1mbps``      1 Mbit/s, CPB 200,000 bits, cut after picture 1. Picture 2: 91 intra,
+``p_intra_cut_1mbps``      1 Mbit/s, CPB 176,000 bits, cut after picture 1. Picture 2: 91 intra,
                            then the underflow guard forces the last 7
 ``p_intra_abort``          Abort of picture 1, the cut picture (all 99 macroblocks intra in the
                            attempt), while it waits on its source rows. ``run_case.sh`` prints the
