@@ -80,7 +80,11 @@ the decoder's output with the model's reconstruction.
 
 ``dv/model/selfcheck.sh BUILD`` runs ffmpeg's decoder on every stream of a set of model
 runs and the stream checker on the rate-controlled ones. ``selfcheck.sh BUILD hd`` runs
-60 pictures of 1920x1080 at 20 Mbit/s.
+60 pictures of 1920x1080 at 20 Mbit/s. ``selfcheck.sh BUILD uhd`` runs 60 pictures of
+3840x2160, a pan with a cut at picture 20 to a zooming fractal, at 1, 20 and 100 Mbit/s,
+and fails a rate window off by more than 3%. The CPB is half a second, except at 1 Mbit/s,
+where the IDR command needs at least 1,558,272 bits at this size and the run uses
+1,600,000.
 
 Intra macroblocks in P pictures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

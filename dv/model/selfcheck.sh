@@ -1,7 +1,7 @@
 #!/bin/sh
 # Reference model against ffmpeg's decoder: decoded output must equal the model's
 # reconstruction, cropped to the picture size, byte for byte.
-# Usage: dv/model/selfcheck.sh [BUILD] [selfcheck | hd] (run from the repository root)
+# Usage: dv/model/selfcheck.sh [BUILD] [selfcheck | hd | uhd [RATE...]] (run from the repository root)
 set -u
 
 build=${1:-build/model}
@@ -47,7 +47,9 @@ check() {
     for line in "$@"; do echo "$line"; done
   } > "$dir/case.txt"
 
-  if ! ffmpeg -nostdin -v error -y -f lavfi -i "$source" -frames:v "$frames" \
+  if [ -n "${input:-}" ]; then
+    ln -s "$input" "$dir/input.nv12"
+  elif ! ffmpeg -nostdin -v error -y -f lavfi -i "$source" -frames:v "$frames" \
       -s "${width}x${height}" -pix_fmt nv12 -f rawvideo "$dir/input.nv12"; then
     echo "TEST $name FAIL (source)"
     status=1
@@ -103,6 +105,33 @@ if [ "$group" = hd ]; then
   hd_pan="testsrc2=size=2400x1300:rate=30,crop=1920:1080:'n*7':'n*3'"
   check hd_20m "$hd_pan" 1920 1080 60 "rc 1" "bitrate 20000000" "cpb_size 10000000" "qp 26" \
     "rate_target 3"
+  exit $status
+fi
+
+# 3840x2160 over 60 pictures: a pan, then a cut at picture 20 to a zooming fractal, at 1, 20
+# and 100 Mbit/s. The 1 Mbit/s CPB is the smallest round size above the IDR command limit
+# at this picture size (3 * (16 * 32400 + 1024) bits). One content file serves every rate,
+# and each rate takes tens of minutes, so the group runs alone.
+if [ "$group" = uhd ]; then
+  shift 2
+  rates=${*:-"1000000 20000000 100000000"}
+  uhd_cut="testsrc2=size=4800x2600:rate=30,crop=3840:2160:'n*7':'n*3',trim=end_frame=20[a];mandelbrot=size=3840x2160:rate=30[b];[a][b]concat=n=2"
+  input=$(cd "$work" && pwd)/uhd_cut.nv12
+  if ! ffmpeg -nostdin -v error -y -f lavfi -i "$uhd_cut" -frames:v 60 -pix_fmt nv12 \
+      -f rawvideo "$input"; then
+    echo "TEST uhd_cut FAIL (source)"
+    exit 1
+  fi
+  for rate in $rates; do
+    cpb=$((rate / 2))
+    [ "$rate" -le 2000000 ] && cpb=1600000
+    check "uhd_cut_$rate" "$uhd_cut" 3840 2160 60 "rc 1" "bitrate $rate" "cpb_size $cpb" \
+      "qp 26" "rate_target 3"
+    grep -h '^rate:' "$work/uhd_cut_$rate/check.log" 2>/dev/null | sed "s/^/  uhd_cut_$rate: /"
+    rm -f "$work/uhd_cut_$rate/decoded.yuv" "$work/uhd_cut_$rate/recon_crop.yuv" \
+      "$work/uhd_cut_$rate/out/recon.yuv"
+  done
+  rm -f "$input"
   exit $status
 fi
 
