@@ -76,7 +76,7 @@ stopped after 15 minutes and any other case after 40.
 | Run | Top-level cases with a stated target |
 | --- | --- |
 | `make ci` | `p720_fixed_qp` (cycles per macroblock at 1280x720), `rc_1mbps` (rate window), `intra_rc_low`, `intra_rc_high` and the `intra_latency_*` cases (intra-only latency), and every other case not marked `regress` |
-| `make regress` | All of the above, and `p720_perf`, `p720_pan_limits`, `p720_1mbps`, `hd_1080`, `slice_720p_1500`, `static_1mbps`, `rc_20mbps`, `rc_100mbps`, `rc_61440_pan`, `rc_61440_cut`, `rc_306048_pan`, `intra_rc_733k`, `intra_rc_122k`, the known cases `rc_306048_cut`, `rc_3072_pan` and `rc_3072_cut`, and the 60-picture 1920x1080 model run (`model hd`) |
+| `make regress` | All of the above, and `p720_perf`, `p720_pan_limits`, `p720_1mbps`, `hd_1080`, `slice_720p_1500`, `static_1mbps`, `rc_20mbps`, `rc_100mbps`, `rc_61440_pan`, `rc_61440_cut`, `rc_306048_pan`, `rc_306048_cut`, `intra_rc_733k`, `intra_rc_122k`, the known cases `rc_3072_pan` and `rc_3072_cut`, and the 60-picture model runs at 1920x1080 (`model hd`) and 3840x2160 (`model uhd`) |
 
 ## Features
 
@@ -136,9 +136,9 @@ Targets are those of the requirements.
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` |
 | Proofs | all pass | `nal_hold_prove`, `mb_ctrl_done_prove`, `dma_rd_route4_prove`, `mutant_m16_prove`, `mutant_m17_prove` and their cover entries pass, each run alone; `nal_stream_prove` fails (known). The whole `make formal` was not run after these were added. Unbounded: `kul_fifo`, `kul_dma_split`, `kul_dma_rd` routing at 4 bursts in flight, `kul_nal_hold`, `kul_mb_ctrl` done records, mutants M16, M17 and M29; bounded at 12 cycles: `kul_dma` per command | `make formal` |
-| CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.54% and +0.10% (`rc_1mbps`) | `make test` |
-| The same, further rates | within 3% | 1 Mbit/s: 0.00% and 0.00% (`static_1mbps`); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`); 100 Mbit/s: 0.00% and 0.00% (`rc_100mbps`); the 4Kp30 bits a macroblock of 20 Mbit/s (61,440 bit/s): 0.00% and 0.00% (`rc_61440_pan`, `rc_61440_cut`); of 100 Mbit/s (306,048 bit/s): +1.89% and +1.20% (`rc_306048_pan`), +4.55% and -2.75% (`rc_306048_cut`, missed); of 1 Mbit/s (3,072 bit/s): +133.85% and +95.31% (`rc_3072_pan` and `rc_3072_cut`, missed) | `make regress` |
-| Intra-only build, CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 733,312 bit/s (240 Mbit/s at 3840x2160): +1.95% and +0.69% (`intra_rc_733k`); 122,880 bit/s: +0.63% and -0.44% (`intra_rc_122k`) | `make regress` |
+| CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.35% and +0.11% (`rc_1mbps`, model) | `make test` |
+| The same, further rates | within 3% | 1 Mbit/s: 0.00% and 0.00% (`static_1mbps`, model); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`, model); 100 Mbit/s: 0.00% and 0.00% (`rc_100mbps`, model); the 4Kp30 bits a macroblock of 20 Mbit/s (61,440 bit/s): 0.00% and 0.00% (`rc_61440_pan`, model), 0.00% and +0.09% (`rc_61440_cut`, model); of 100 Mbit/s (306,048 bit/s): +0.71% and +0.27% (`rc_306048_pan`, model), +1.36% and -0.48% (`rc_306048_cut`); of 1 Mbit/s (3,072 bit/s): +133.85% and +95.31% (`rc_3072_pan` and `rc_3072_cut`, model, missed) | `make regress` |
+| Intra-only build, CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 733,312 bit/s (240 Mbit/s at 3840x2160): +0.71% and +0.31% (`intra_rc_733k`, model); 122,880 bit/s: 0.00% and +0.55% (`intra_rc_122k`, model) | `make regress` |
 | Intra-only build, worst cycles from a row's last input beat to its slice's last byte, 176x144 | at most two row times (8,690) | 5,541 (`intra_rc_low`), 5,287 (`intra_rc_high`) | `make test` |
 | The same, strong noise under rate control at the top rate, sink ready in 30% and 50% of cycles | at most two row times (1,580, 2,370 and 8,690) | 32x48: 755 and 735; 48x48: 1,038 and 1,008; 176x144: 3,901 and 3,898 (`intra_latency_*_sink30`, `intra_latency_*_sink50`) | `make test` |
 | The same, sink at the stated bound (ready in 2% of cycles) | at most two row times | 32x48: 7,126; 48x48: 10,138; 176x144: 119,849 (`intra_latency_*_sink2`, missed) | `make test` |
@@ -150,6 +150,12 @@ The figures of `make regress` are from single runs of those cases with
 `scripts/run_case.sh` on commit d98b007, not from one whole `make regress` run. Later
 commits changed the ring writer's behaviour at a full ring and the intra-only build's
 slice end, which those cases do not reach (their rings are never full) or do not use.
+
+The rate controller changed after that: the next picture QP now follows the picture QP
+rather than the average QP. Of the rate cases, only `rc_306048_cut` was rerun at the top
+level since then. The rate windows marked "model" come from the reference model's stream
+of the same case, which the top-level case must match byte for byte, checked by the same
+stream checker. The cycle figures of the rate cases are from before the change.
 
 ### Coverage
 
@@ -258,10 +264,6 @@ stream input's two-row line buffer alone is 1,572,864 bits in 192 macros.
   pictures.
 - Coverage has been measured on four unit testbenches only (see "Coverage" under
   "Measured results").
-- `rc_306048_cut` misses the 3% window target in its first window (+4.55%, then -2.75%):
-  the scene cut at picture 20 drains the CPB, and the picture QP moves too slowly to
-  spend it back within the window. The model's stream misses the same window, so the
-  miss is the specified controller's.
 - At 3,072 bit/s, the 4Kp30 bits a macroblock of 1 Mbit/s, no controller meets the 3%
   window at 176x144 (`rc_3072_pan`, `rc_3072_cut`: +133.85% and +95.31%). The smallest P
   access unit, a picture-timing SEI and one slice of skipped macroblocks, is 200 bits
