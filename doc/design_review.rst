@@ -92,7 +92,7 @@ same way.
                and an upper neighbour in mode 0 was coded against predMode 2,  unavailable one forces DC, for the estimate's upper             ``p_intra_width2``, model
                so a chosen mode 0 was decoded as mode 1.                       neighbour in ``kul_ipe`` and for the final neighbours in        self-check ``p_intra_cells``
                                                                                ``kul_rec``.
-20   Medium    The cycle budget of ``kul_rec`` for an intra macroblock of a    The worst case is counted in the design from the Intra4x4       ``p_intra_cut_720p``,
+20   Low       The cycle budget of ``kul_rec`` for an intra macroblock of a    The worst case is counted in the design from the Intra4x4       ``p_intra_cut_720p``,
                P picture was quoted from one measurement, not derived as a     loop, chroma, decision, bit count and record, with the inter    ``p_intra_cut_720p_perf``,
                bound, and the inter beats that arrive beside it were left      beats arriving beside it, against the 330-cycle stage budget.   unit ``kul_rec``
                out.

@@ -1,4 +1,5 @@
 rtl/bitstream/kul_cavlc_pkg.sv
+rtl/bitstream/kul_cavlc_tables_pkg.sv
 rtl/bitstream/kul_cavlc_scan.sv
 rtl/bitstream/kul_cavlc_len.sv
 rtl/bitstream/kul_ec_block.sv

@@ -20,6 +20,7 @@ UNIT_OF = {
     "kul_mv_rowstore": "kul_ime",
     "kul_cavlc_len": "kul_ec",
     "kul_cavlc_pkg": "kul_ec",
+    "kul_cavlc_tables_pkg": "kul_ec",
     "kul_cavlc_scan": "kul_ec",
     "kul_mb_slice": "kul_mb_ctrl",
     "kul_stream_pass": "kul_stream_in",

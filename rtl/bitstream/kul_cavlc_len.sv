@@ -3,6 +3,7 @@
 module kul_cavlc_len
   import kul_pkg::*;
   import kul_cavlc_pkg::*;
+  import kul_cavlc_tables_pkg::*;
 (
   input  logic              clk_i,
   input  logic              rst_ni,

@@ -5,6 +5,7 @@
 module kul_ec
   import kul_pkg::*;
   import kul_cavlc_pkg::*;
+  import kul_cavlc_tables_pkg::*;
 #(
   parameter cfg_t Cfg = EncCfg
 ) (

@@ -5,6 +5,7 @@
 module kul_ec_block
   import kul_pkg::*;
   import kul_cavlc_pkg::*;
+  import kul_cavlc_tables_pkg::*;
 (
   input  logic      clk_i,
   input  logic      rst_ni,

@@ -4,7 +4,7 @@
 // that the syntax carries. The header fields are measured from the frozen record.
 module kul_rec_bits
   import kul_pkg::*;
-  import kul_cavlc_pkg::cbp_code_num;
+  import kul_cavlc_tables_pkg::cbp_code_num;
   import kul_cavlc_pkg::bit_length;
 (
     input  logic                     clk_i,

@@ -1,6 +1,7 @@
 -f rtl/common.f
 +incdir+dv/model
 rtl/bitstream/kul_cavlc_pkg.sv
+rtl/bitstream/kul_cavlc_tables_pkg.sv
 rtl/bitstream/kul_cavlc_scan.sv
 rtl/bitstream/kul_cavlc_len.sv
 rtl/bitstream/kul_ec_block.sv

@@ -1,6 +1,7 @@
 -f rtl/common.f
 +incdir+dv/model
 rtl/bitstream/kul_cavlc_pkg.sv
+rtl/bitstream/kul_cavlc_tables_pkg.sv
 rtl/bitstream/kul_nal_items.sv
 rtl/bitstream/kul_nal_size.sv
 rtl/bitstream/kul_nal_hold.sv

@@ -1,5 +1,6 @@
 -f rtl/common.f
 rtl/bitstream/kul_cavlc_pkg.sv
+rtl/bitstream/kul_cavlc_tables_pkg.sv
 rtl/bitstream/kul_cavlc_scan.sv
 rtl/bitstream/kul_cavlc_len.sv
 -f rtl/rec.f
