@@ -84,7 +84,7 @@ module kul_rec_up_props
     if (!rst_ni) begin
       loaded_q  <= 1'b0;
       up_copy_q <= '1;
-    end else if (u_rec.state_q == StRowUpRight) begin
+    end else if (u_rec.u_seq.state_q == StRowUpRight) begin
       loaded_q  <= 1'b1;
       up_copy_q <= u_rec.row_rdata;
     end
@@ -92,10 +92,10 @@ module kul_rec_up_props
 
   // verilog_format: off
   before_first_load : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (loaded_q || (u_rec.state_q == StIdle) || (u_rec.state_q == StRowUp) ||
-      (u_rec.state_q == StRowUpRight)));
+      (loaded_q || (u_rec.u_seq.state_q == StIdle) || (u_rec.u_seq.state_q == StRowUp) ||
+      (u_rec.u_seq.state_q == StRowUpRight)));
   copy_agrees : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!loaded_q || (up_copy_q == u_rec.up_q)));
+      (!loaded_q || (up_copy_q == u_rec.u_seq.up_q)));
   // verilog_format: on
 
 endmodule
