@@ -40,6 +40,12 @@ proofs=(
   "nal_stream_cover24 kul_nal_stream.sby cover"
 )
 
+# Mutants checked by an identical netlist: ID, top module, files it needs ahead of its own
+netlists=(
+  "M03 kul_rec_issue ../rtl/common/kul_pkg.sv ../rtl/rec/kul_rec_pkg.sv"
+  "M31 kul_regs_monitor ../rtl/common/kul_pkg.sv"
+)
+
 # Proofs that fail on the current design, each in the known-issues list of the README
 known=(
   "nal_stream_prove"
@@ -116,7 +122,10 @@ run_sim() {
 
 if [ "${1:-}" = --list ]; then
   echo sim_dma
-  echo mutant_m03_same_netlist
+  for entry in "${netlists[@]}"; do
+    id=${entry%% *}
+    echo "mutant_${id,,}_same_netlist"
+  done
   for proof in "${proofs[@]}"; do
     name=${proof%% *}
     if [[ " ${known[*]} " == *" $name "* ]]; then
@@ -134,10 +143,13 @@ if [ -n "$only" ]; then
     run_sim
     exit $?
   fi
-  if [ "$only" = mutant_m03_same_netlist ]; then
-    same_netlist M03 kul_rec_issue ../rtl/common/kul_pkg.sv ../rtl/rec/kul_rec_pkg.sv
-    exit $?
-  fi
+  for entry in "${netlists[@]}"; do
+    id=${entry%% *}
+    if [ "$only" = "mutant_${id,,}_same_netlist" ]; then
+      same_netlist $entry
+      exit $?
+    fi
+  done
   for proof in "${proofs[@]}"; do
     if [ "${proof%% *}" = "$only" ]; then
       run_proof $proof
@@ -150,9 +162,10 @@ fi
 
 run_sim > "$out/sim_dma.result" &
 pids=($!)
-same_netlist M03 kul_rec_issue ../rtl/common/kul_pkg.sv ../rtl/rec/kul_rec_pkg.sv \
-  > "$out/same_netlist_m03.result" &
-pids+=($!)
+for entry in "${netlists[@]}"; do
+  same_netlist $entry > "$out/same_netlist_${entry%% *}.result" &
+  pids+=($!)
+done
 for proof in "${proofs[@]}"; do
   run_proof $proof > "$out/$(echo $proof | cut -d' ' -f1).result" &
   pids+=($!)
@@ -160,7 +173,10 @@ done
 for pid in "${pids[@]}"; do
   wait "$pid" || status=1
 done
-cat "$out/sim_dma.result" "$out/same_netlist_m03.result"
+cat "$out/sim_dma.result"
+for entry in "${netlists[@]}"; do
+  cat "$out/same_netlist_${entry%% *}.result"
+done
 for proof in "${proofs[@]}"; do
   cat "$out/$(echo $proof | cut -d' ' -f1).result"
 done
