@@ -40,10 +40,14 @@ proofs=(
   "nal_stream_cover24 kul_nal_stream.sby cover"
 )
 
-# Mutants checked by an identical netlist: ID, top module, files it needs ahead of its own
+# Mutants checked on their netlists: kind, ID, top module, options and files ahead of its
+# own. The M34 mutant indexes past its arrays with constants, which slang refuses unless
+# told otherwise, and the original is read with the same option.
 netlists=(
-  "M03 kul_rec_issue ../rtl/common/kul_pkg.sv ../rtl/rec/kul_rec_pkg.sv"
-  "M31 kul_regs_monitor ../rtl/common/kul_pkg.sv"
+  "same_netlist M03 kul_rec_issue ../rtl/common/kul_pkg.sv ../rtl/rec/kul_rec_pkg.sv"
+  "same_netlist M31 kul_regs_monitor ../rtl/common/kul_pkg.sv"
+  "equiv_netlist M34 kul_dbf_chain -Wno-index-oob ../rtl/common/kul_pkg.sv ../rtl/dbf/kul_dbf_pkg.sv
+    ../rtl/dbf/kul_dbf_luma_filter.sv ../rtl/dbf/kul_dbf_chroma_filter.sv"
 )
 
 # Proofs that fail on the current design, each in the known-issues list of the README
@@ -65,11 +69,12 @@ run_proof() {
   fi
 }
 
-# A mutant whose netlist Yosys elaborates identical to the original's cannot change any
-# output: same_netlist ID TOP DEPENDENCIES...
-same_netlist() {
-  local id=$1 top=$2 dir=$out/same_netlist_$1 row file line old new
-  shift 2
+# A mutant whose netlist Yosys elaborates identical to the original's (same_netlist), or
+# equal to it by an induction proof over a miter of the two (equiv_netlist), cannot change
+# any output: netlist_check KIND ID TOP DEPENDENCIES...
+netlist_check() {
+  local kind=$1 id=$2 top=$3 dir=$out/${1}_$2 row file line old new
+  shift 3
   mkdir -p "$dir"
   row=$(awk -F'\t' -v id="$id" '$1 == id' ../dv/mutants/table.tsv)
   IFS=$'\t' read -r _ _ file line _ old new _ <<< "$row"
@@ -88,10 +93,23 @@ PY
     timeout 600 yosys -q -p "read_slang -D SYNTHESIS $* $source --top $top; prep -top $top;
       opt -full; opt_clean -purge; write_verilog -noattr $dir/$version.v" > "$dir/$version.log" 2>&1
   done
-  if [ -s "$dir/original.v" ] && cmp -s "$dir/original.v" "$dir/mutant.v"; then
-    echo "TEST formal_mutant_${id,,}_same_netlist PASS"
+  local same=0
+  if [ -s "$dir/original.v" ] && [ -s "$dir/mutant.v" ]; then
+    if [ "$kind" = same_netlist ]; then
+      cmp -s "$dir/original.v" "$dir/mutant.v" && same=1
+    else
+      # Registers start free in both, so the proof holds from any equal or unequal state
+      timeout 900 yosys -p "read_verilog $dir/original.v; rename $top gold;
+        read_verilog $dir/mutant.v; rename $top gate; proc; async2sync; opt_clean;
+        miter -equiv -flatten -make_assert gold gate miter; hierarchy -top miter; flatten; opt;
+        sat -verify -prove-asserts -seq 1 -tempinduct -maxsteps 8 miter" > "$dir/miter.log" 2>&1 \
+        && grep -q 'Induction step proven: SUCCESS' "$dir/miter.log" && same=1
+    fi
+  fi
+  if [ $same = 1 ]; then
+    echo "TEST formal_mutant_${id,,}_$kind PASS"
   else
-    echo "TEST formal_mutant_${id,,}_same_netlist FAIL"
+    echo "TEST formal_mutant_${id,,}_$kind FAIL"
     return 1
   fi
 }
@@ -123,8 +141,8 @@ run_sim() {
 if [ "${1:-}" = --list ]; then
   echo sim_dma
   for entry in "${netlists[@]}"; do
-    id=${entry%% *}
-    echo "mutant_${id,,}_same_netlist"
+    read -r kind id _ <<< "$entry"
+    echo "mutant_${id,,}_$kind"
   done
   for proof in "${proofs[@]}"; do
     name=${proof%% *}
@@ -144,9 +162,9 @@ if [ -n "$only" ]; then
     exit $?
   fi
   for entry in "${netlists[@]}"; do
-    id=${entry%% *}
-    if [ "$only" = "mutant_${id,,}_same_netlist" ]; then
-      same_netlist $entry
+    read -r kind id _ <<< "$entry"
+    if [ "$only" = "mutant_${id,,}_$kind" ]; then
+      netlist_check $entry
       exit $?
     fi
   done
@@ -163,7 +181,8 @@ fi
 run_sim > "$out/sim_dma.result" &
 pids=($!)
 for entry in "${netlists[@]}"; do
-  same_netlist $entry > "$out/same_netlist_${entry%% *}.result" &
+  read -r kind id _ <<< "$entry"
+  netlist_check $entry > "$out/${kind}_$id.result" &
   pids+=($!)
 done
 for proof in "${proofs[@]}"; do
@@ -175,7 +194,8 @@ for pid in "${pids[@]}"; do
 done
 cat "$out/sim_dma.result"
 for entry in "${netlists[@]}"; do
-  cat "$out/same_netlist_${entry%% *}.result"
+  read -r kind id _ <<< "$entry"
+  cat "$out/${kind}_$id.result"
 done
 for proof in "${proofs[@]}"; do
   cat "$out/$(echo $proof | cut -d' ' -f1).result"
