@@ -75,7 +75,7 @@ module kul_nal_size
       word = 32'(acc_q >> (count_q - 7'd32));
     end else begin
       byte_count = 3'(count_q >> 3);
-      word = 32'(acc_q << (7'd32 - {count_q[6:3], 3'd0}));
+      word = 32'(acc_q << (7'd32 - count_q));
     end
   end
 
