@@ -672,6 +672,21 @@ module tb_kul_nal;
     end
   endtask
 
+  // With tail_emulation set, every coded macroblock ends in a 1 and then zeros up to the
+  // seventh bit of a byte. The closed slice then has 00 00 01 in its last bytes, so the size
+  // check at that macroblock must count an emulation-prevention byte among the closing bits.
+  // A miscount only changes a decision near the limit, so the run must see at least one
+  // check that fits with fewer than 6 bytes to spare.
+  bit tail_emulation;
+  int near_limit;
+
+  function automatic string zero_tail(int length);
+    string text;
+    text = "1";
+    for (int i = 0; i < 23 || (length + 1 + i) % 8 != 7; i++) text = {text, "0"};
+    return text;
+  endfunction
+
   task automatic run_limited(int mbs, int limit, int skip_percent, output bit pass);
     string data[$];
     bit skip[$];
@@ -698,6 +713,7 @@ module tb_kul_nal;
     ring_ptr_behind = 0;
     done_seen = 1'b0;
     filler_request = 0;
+    near_limit = 0;
 
     // Macroblock bits, with runs of zero bytes now and then
     for (int i = 0; i < mbs; i++) begin
@@ -748,6 +764,9 @@ module tb_kul_nal;
       if (!skip[m]) mb_text = {ue_string(run), data[m]};
       else if (last) mb_text = ue_string(run + 1);
       else mb_text = "";
+      if (tail_emulation && !skip[m]) begin
+        mb_text = {mb_text, zero_tail(slice_text.len() + mb_text.len())};
+      end
       send_string(mb_text);
       send_field(FieldMbEnd, {13'd0, epoch, 16'(m)}, 0);
 
@@ -755,6 +774,7 @@ module tb_kul_nal;
       if (skip[m] && !last) trial = {trial, ue_string(run + 1)};
       size = closed_size(trial, rbsp);
       fits = (m == first) || (size <= limit);
+      if (m != first && size <= limit && size > limit - 6) near_limit++;
       repeat (30) @(negedge clk);
 
       if (!fits) begin
@@ -839,6 +859,10 @@ module tb_kul_nal;
     $display("tb_kul_nal: %0d macroblocks, limit %0d, %0d restarts, largest slice %0d bytes",
              mbs, limit, restarts_seen.size(), largest);
     pass = (errors == 0) && (restarts_seen.size() != 0);
+    if (tail_emulation) begin
+      $display("tb_kul_nal: %0d checks within 6 bytes under the limit", near_limit);
+      pass = pass && (near_limit != 0);
+    end
     pic.cmd.seq.slice_max_bytes = '0;
   endtask
 
@@ -972,6 +996,7 @@ module tb_kul_nal;
     epoch = '0;
     stop = 1'b0;
     ring_reset = 1'b0;
+    tail_emulation = 1'b0;
     current_left = 0;
     ready_gap = 10;
     read_lag = 0;
@@ -1032,6 +1057,11 @@ module tb_kul_nal;
 
     run_limited(40, 150, 30, pass);
     report("picture_after_stop", pass);
+
+    tail_emulation = 1'b1;
+    run_limited(60, 150, 0, pass);
+    report("slice_limit_tail_emulation", pass);
+    tail_emulation = 1'b0;
 
     if (failures != 0) $fatal(1, "tb_kul_nal: %0d tests failed", failures);
     $finish;
