@@ -290,9 +290,51 @@ it to the original's netlist. M17 (``mutant_m17_prove``, unbounded) is the reset
 boxes and a copy of ``up_q`` that resets as in the mutant. It shows that the sequencer
 passes no state after ``StRowUpRight`` before ``up_q`` is first loaded there, and that
 the copy equals ``up_q`` from then on. That the readers of ``up_q`` use it only in those
-later states was checked by reading the RTL. No mutant is waived
-(``dv/mutants/waivers.tsv`` is empty). A survivor with a proof or a waiver is reported as
-a note, neither passed nor failed.
+later states was checked by reading the RTL.
+
+Rows M31 to M43 come from a second draw, limited to the files added since the first one
+(``dv/mutants/draw_added.txt``, seed 20261221, one row a file, six on control lines).
+Nine are killed by their unit tests. Four survived:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Outcome
+   * - M31
+     - ``kul_regs_monitor`` reset loop runs one element past the stall counters
+     - proved equivalent, ``mutant_m31_same_netlist`` (the extra write is ignored and the
+       netlist is the original's)
+   * - M33
+     - ``kul_nal_size`` subtracts an emulation-prevention byte of the closing bits
+     - killed by ``slice_limit_tail_emulation`` in the ``kul_nal`` testbench
+   * - M34
+     - ``kul_dbf_chain`` builds a fifth luma stage
+     - proved equivalent, ``mutant_m34_equiv_netlist``
+   * - M38
+     - ``kul_fme_neighbours`` resets ``left_mv_q`` to ones
+     - waived
+
+``slice_limit_tail_emulation`` ends every macroblock in ``1`` and zeros up to the seventh
+bit of a byte, so the closed slice ends in ``00 00 01`` and the size check must count an
+emulation-prevention byte in the closing bits. It also found that ``kul_nal_size``
+counted those bytes on the wrong bytes of its accumulator when it flushed at a check,
+which made a slice restart one macroblock early. That is fixed.
+
+The M34 mutant indexes past the stage arrays with constants. Verilator only warns about
+this, while slang rejects it, so ``mutant_m34_equiv_netlist`` reads both versions with
+that error turned off. Their netlists differ in the numbering of internal nets, and
+a Yosys ``sat -tempinduct`` over a miter of the two proves the outputs equal from any
+register contents.
+
+M38 is waived because its reset value cannot be seen. ``left_mv_q`` reaches the motion
+vector predictor only through the left neighbour, which is used when it is available in
+the same slice. ``kul_fme`` writes ``left_mv_q`` at the end of every macroblock of a P
+picture, and every picture starts at macroblock 0, so the left neighbour has always
+written it first. A proof would need a model of the token order into ``kul_fme``, and
+none was written. The reasons of every waiver are in ``dv/mutants/waivers.tsv``. A
+survivor with a proof or a waiver is reported as a note, neither passed nor failed.
 
 Coverage
 --------

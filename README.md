@@ -142,7 +142,8 @@ Targets are those of the requirements.
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` |
-| Proofs | all pass | `nal_hold_prove`, `mb_ctrl_done_prove`, `dma_rd_route4_prove`, `mutant_m16_prove`, `mutant_m17_prove` and their cover entries pass, each run alone; `nal_stream_prove` fails (known). The whole `make formal` was not run after these were added. Unbounded: `kul_fifo`, `kul_dma_split`, `kul_dma_rd` routing at 4 bursts in flight, `kul_nal_hold`, `kul_mb_ctrl` done records, mutants M16, M17 and M29; bounded at 12 cycles: `kul_dma` per command | `make formal` |
+| Proofs | all pass | `nal_hold_prove`, `mb_ctrl_done_prove`, `dma_rd_route4_prove`, `mutant_m16_prove`, `mutant_m17_prove`, `mutant_m31_same_netlist`, `mutant_m34_equiv_netlist` and their cover entries pass, each run alone; `nal_stream_prove` fails (known). The whole `make formal` was not run after these were added. Unbounded: `kul_fifo`, `kul_dma_split`, `kul_dma_rd` routing at 4 bursts in flight, `kul_nal_hold`, `kul_mb_ctrl` done records, mutants M16, M17 and M29; bounded at 12 cycles: `kul_dma` per command | `make formal` |
+| Planted faults M31 to M43, drawn from the files added since the first draw | each killed or proved equivalent, at most two waived in the whole table | 10 killed (M33 by the new `slice_limit_tail_emulation`), M31 and M34 proved equivalent, M38 waived | `make mutants` (these rows run one at a time) |
 | CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.35% and +0.11% (`rc_1mbps`, model) | `make test` |
 | The same, further rates | within 3% | 1 Mbit/s: 0.00% and 0.00% (`static_1mbps`, model); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`, model); 100 Mbit/s: 0.00% and 0.00% (`rc_100mbps`, model); the 4Kp30 bits a macroblock of 20 Mbit/s (61,440 bit/s): 0.00% and 0.00% (`rc_61440_pan`, model), 0.00% and +0.09% (`rc_61440_cut`, model); of 100 Mbit/s (306,048 bit/s): +0.71% and +0.27% (`rc_306048_pan`, model), +1.36% and -0.48% (`rc_306048_cut`); of 1 Mbit/s (3,072 bit/s): +133.85% and +95.31% (`rc_3072_pan` and `rc_3072_cut`, model, missed) | `make regress` |
 | Intra-only build, CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 733,312 bit/s (240 Mbit/s at 3840x2160): +0.71% and +0.31% (`intra_rc_733k`, model); 122,880 bit/s: 0.00% and +0.55% (`intra_rc_122k`, model) | `make regress` |
@@ -324,12 +325,16 @@ unit and neither top has been laid out (see the known issues).
   reader holds it) is checked only by assertions in its unit testbench, and no bound on
   the release of a fetched strip is checked. The DMA read path is proved for routing and
   order only. Its command-level checks are bounded at 12 cycles.
-- No mutant is waived. M03, M16, M17 and M29 survive their tests and are proved
-  equivalent (`dv/mutants/equivalent.tsv`). For M16 and M17 the proofs cover the
-  sequencer state, and that the registers fed from it are read only in later states was
-  checked by reading the RTL. No mutant rows have been drawn from the files added
-  since the draw (`kul_nal_size`, `kul_nal_hold`, `kul_regs_monitor`, `kul_regs_check`,
-  `kul_regs_params`, `kul_fme_neighbours`, `kul_fme_address`, `kul_dbf_chain`).
+- Mutant M38 (the reset value of `left_mv_q` in `kul_fme_neighbours`) is waived, because
+  the value is overwritten before any read and no legal stimulus reaches it. It is not
+  proved. M03, M16, M17, M29, M31 and M34 survive their tests and are proved equivalent
+  (`dv/mutants/equivalent.tsv`). For M16 and M17 the proofs cover the sequencer state,
+  and that the registers fed from it are read only in later states was checked by
+  reading the RTL. The M34 check reads the mutant with slang's out-of-range index error
+  turned off. Files added with the splits and features before the limited draw
+  (`kul_rec_nbr`, `kul_rec_pix`, `kul_rec_result`, `kul_rec_bits`, `kul_rc_mb`,
+  `kul_mb_slice`, `kul_dma_bursts`, `kul_dma_rd_track`, `kul_nal_stream`,
+  `kul_stream_in`, `kul_stream_pass`) have no rows of their own.
 - The unit testbenches were written by the units' designers with expected values from
   the reference model over DPI-C or from the standard, except those of `kul_fifo` and the
   older tests of `kul_regs`. The top-level cases and the model were written without the
