@@ -316,6 +316,7 @@ if [ "$(value stopped_check)" = 1 ]; then
   else
     size=$(stat -c %s "$dir/rtl/stopped.bin")
     tail_hex=$(tail -c 16 "$dir/rtl/stopped.bin" | od -An -v -tx1 | tr -d ' \n')
+    tail_hex=${tail_hex:--}
     cut=$(awk -v n="$size" -v t="$tail_hex" '$3 == n && $4 == t { print $2; exit }' "$stops")
     [ "$(value abort_on)" = ring_full ] && cut=${cut:-"(not checked, the ring was full)"}
     if [ -z "$cut" ] || ! cmp -n $((size > 16 ? size - 16 : 0)) "$dir/rtl/stopped.bin" \

@@ -385,6 +385,8 @@ static void stop_point(kul_run_t *run, const kul_bytes_t *au, int pic, int last,
     kul_bits_free(&closed);
   }
   fprintf(run->stops, "%d %d %ld ", pic, last, cut.size);
+  // An empty cut has "-" for its tail, so that every line keeps five fields
+  if (cut.size == 0) fputc('-', run->stops);
   for (long i = cut.size > 16 ? cut.size - 16 : 0; i < cut.size; i++)
     fprintf(run->stops, "%02x", cut.data[i]);
   fprintf(run->stops, " %s\n", type < 0 ? "-" : type_names[type]);

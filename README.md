@@ -147,7 +147,7 @@ Targets are those of the requirements.
 | CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.35% and +0.11% (`rc_1mbps`, model) | `make test` |
 | The same, further rates | within 3% | 1 Mbit/s: 0.00% and 0.00% (`static_1mbps`, model); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`, model); 100 Mbit/s: 0.00% and 0.00% (`rc_100mbps`, model); the 4Kp30 bits a macroblock of 20 Mbit/s (61,440 bit/s): 0.00% and 0.00% (`rc_61440_pan`, model), 0.00% and +0.09% (`rc_61440_cut`, model); of 100 Mbit/s (306,048 bit/s): +0.71% and +0.27% (`rc_306048_pan`, model), +1.36% and -0.48% (`rc_306048_cut`); of 1 Mbit/s (3,072 bit/s): +133.85% and +95.31% (`rc_3072_pan` and `rc_3072_cut`, model, missed) | `make regress` |
 | Intra-only build, CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 733,312 bit/s (240 Mbit/s at 3840x2160): +0.71% and +0.31% (`intra_rc_733k`, model); 122,880 bit/s: 0.00% and +0.55% (`intra_rc_122k`, model) | `make regress` |
-| CBR rate over each 30-picture window, 60 pictures at 3840x2160, a pan with a cut at picture 20, reference model | within 3% | 100 Mbit/s: +0.55% and +0.32%, decoder output equal to the model's reconstruction. 1 and 20 Mbit/s not yet run to the end. | `make regress` (`model uhd`) |
+| CBR rate over each 30-picture window, 60 pictures at 3840x2160, a pan with a cut at picture 20, reference model | within 3% | 100 Mbit/s: +0.55% and +0.32%, decoder output equal to the model's reconstruction; 1 Mbit/s: 0.00% and 0.00%, every P picture forced from macroblock 0 or 4 and filler holding the rate. 20 Mbit/s not yet run. | `make regress` (`model uhd`) |
 | Intra-only build, worst cycles from a row's last input beat to its slice's last byte, 176x144 | at most two row times (8,690) | 5,541 (`intra_rc_low`), 5,287 (`intra_rc_high`) | `make test` |
 | The same, strong noise under rate control at the top rate, sink ready in 30% and 50% of cycles | at most two row times (1,580, 2,370 and 8,690) | 32x48: 755 and 735; 48x48: 1,038 and 1,008; 176x144: 3,901 and 3,898 (`intra_latency_*_sink30`, `intra_latency_*_sink50`) | `make test` |
 | The same, sink at the stated bound (ready in 25% of cycles) | at most two row times | 32x48: 837; 48x48: 1,134; 176x144: 4,287 (`intra_latency_*_sink25`) | `make test` |
@@ -289,9 +289,11 @@ unit and neither top has been laid out (see the known issues).
   pictures.
 - Coverage has been measured on four unit testbenches only (see "Coverage" under
   "Measured results").
-- The 3840x2160 model runs at 1 and 20 Mbit/s (`model uhd`) have not been run to the end,
-  so the rate target at 4K is shown at 100 Mbit/s only. One rate takes about 35 minutes of
-  the model on the shared machine.
+- The 3840x2160 model run at 20 Mbit/s (`model uhd`) has not been run, so the rate
+  target at 4K is shown at 100 and 1 Mbit/s only. One rate takes 30 to 35 minutes of
+  the model on the shared machine. At 1 Mbit/s the underflow guard forces every P
+  picture from its first macroblocks, so that run shows the guard and the filler rather
+  than the picture QP control.
 - At 3,072 bit/s, the 4Kp30 bits a macroblock of 1 Mbit/s, no controller meets the 3%
   window at 176x144 (`rc_3072_pan`, `rc_3072_cut`: +133.85% and +95.31%). The smallest P
   access unit, a picture-timing SEI and one slice of skipped macroblocks, is 200 bits
