@@ -13,6 +13,7 @@ export CCACHE_DIR=$build/ccache
 export KUL_CASE_TIMEOUT=${KUL_CASE_TIMEOUT:-2400}
 export KUL_KNOWN_TIMEOUT=${KUL_KNOWN_TIMEOUT:-900}
 [ "$mode" = regress ] && KUL_KNOWN_TIMEOUT=$KUL_CASE_TIMEOUT
+[ "$mode" = regress ] && export KUL_KNOWN_PROOF_TIMEOUT=1200
 
 # The release regression also runs the long cases marked "regress" in the test list
 select='^(known )?case '
@@ -37,9 +38,16 @@ list=$build/$mode.list
   cases | grep -v -E 'p720|1080|rc_|_1mbps'
   models
   echo "lint"
+  # Mutants of the slowest testbenches go first, so that the pool does not end on a long one
   tail -n +2 dv/mutants/table.tsv | while IFS=$'\t' read -r id unit rest; do
-    grep -qx "$unit" dv/mutants/units.txt && echo "mutant $id"
-  done
+    case $unit in
+      kul_rec) rank=0 ;;
+      kul_ime | kul_dbf) rank=1 ;;
+      kul_ec | kul_fme) rank=2 ;;
+      *) rank=3 ;;
+    esac
+    grep -qx "$unit" dv/mutants/units.txt && echo "$rank mutant $id"
+  done | sort -s -n -k1,1 | cut -d' ' -f2-
 } > "$list"
 
 scripts/run_tests.sh "$build" "$list" 2>&1 | tee "$build/$mode.log"

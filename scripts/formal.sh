@@ -55,10 +55,13 @@ known=(
   "nal_stream_prove"
 )
 
+# A proof of the known list is stopped after 5 minutes, as a known case is cut early, so
+# that its expected failure does not hold a CI job for the full 20 minutes
 run_proof() {
-  local name=$1 file=$2 task=$3 dir=$out/$1
+  local name=$1 file=$2 task=$3 dir=$out/$1 limit=1200
+  [[ " ${known[*]} " == *" $name "* ]] && limit=${KUL_KNOWN_PROOF_TIMEOUT:-300}
   rm -rf "$dir"
-  timeout 1200 sby -f "$file" "$task" -d "$dir" > "$out/$name.log" 2>&1
+  timeout "$limit" sby -f "$file" "$task" -d "$dir" > "$out/$name.log" 2>&1
   # Anything but PASS (a failure, an unknown result, a timeout or a tool error) fails
   if [ "$(cut -d' ' -f1 "$dir/status" 2>/dev/null)" = PASS ]; then
     echo "TEST formal_$name PASS"

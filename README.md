@@ -142,7 +142,7 @@ Targets are those of the requirements.
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` |
-| Proofs | all pass | `nal_hold_prove`, `mb_ctrl_done_prove`, `dma_rd_route4_prove`, `mutant_m16_prove`, `mutant_m17_prove`, `mutant_m31_same_netlist`, `mutant_m34_equiv_netlist` and their cover entries pass, each run alone; `nal_stream_prove` fails (known). The whole `make formal` was not run after these were added. Unbounded: `kul_fifo`, `kul_dma_split`, `kul_dma_rd` routing at 4 bursts in flight, `kul_nal_hold`, `kul_mb_ctrl` done records, mutants M16, M17 and M29; bounded at 12 cycles: `kul_dma` per command | `make formal` |
+| Proofs | all pass | `nal_hold_prove`, `mb_ctrl_done_prove`, `dma_rd_route4_prove`, `mutant_m16_prove`, `mutant_m17_prove`, `mutant_m31_same_netlist`, `mutant_m34_equiv_netlist` and their cover entries pass, each run alone; `nal_stream_prove` fails (known). The whole `make formal` ran on 4b5315f, before the M31 and M34 entries: every entry passed but `nal_stream_prove`, which was still undecided after 417 seconds of `abc pdr` when it was stopped, and which CI stops after 5 minutes as a known failure (`make regress` gives it 20). Unbounded: `kul_fifo`, `kul_dma_split`, `kul_dma_rd` routing at 4 bursts in flight, `kul_nal_hold`, `kul_mb_ctrl` done records, mutants M16, M17 and M29; bounded at 12 cycles: `kul_dma` per command | `make formal` |
 | Planted faults M31 to M43, drawn from the files added since the first draw | each killed or proved equivalent, at most two waived in the whole table | 10 killed (M33 by the new `slice_limit_tail_emulation`), M31 and M34 proved equivalent, M38 waived | `make mutants` (these rows run one at a time) |
 | CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.35% and +0.11% (`rc_1mbps`, model) | `make test` |
 | The same, further rates | within 3% | 1 Mbit/s: 0.00% and 0.00% (`static_1mbps`, model); 20 Mbit/s: 0.00% and 0.00% (`rc_20mbps`, model); 100 Mbit/s: 0.00% and 0.00% (`rc_100mbps`, model); the 4Kp30 bits a macroblock of 20 Mbit/s (61,440 bit/s): 0.00% and 0.00% (`rc_61440_pan`, model), 0.00% and +0.09% (`rc_61440_cut`, model); of 100 Mbit/s (306,048 bit/s): +0.71% and +0.27% (`rc_306048_pan`, model), +1.36% and -0.48% (`rc_306048_cut`); of 1 Mbit/s (3,072 bit/s): +133.85% and +95.31% (`rc_3072_pan` and `rc_3072_cut`, model, missed) | `make regress` |
@@ -382,10 +382,14 @@ unit and neither top has been laid out (see the known issues).
   directed top-level cases. On P pictures the mode decision notice of `kul_rec` now waits
   for the intra estimate, so a late estimate delays the skip candidate of the next
   macroblock. No case has shown a cycle cost from it (the 720p figures are unchanged).
-- `make ci` takes 20 minutes on an 8-core machine restricted to six cores (92 CPU-minutes,
-  commit 9792329), within the half-hour aim, but 57 minutes restricted to two cores with
-  other work on the remaining cores (96 CPU-minutes, commit 8fb9ba3). Its largest entries
-  are the top-level build (9 to 11 CPU-minutes), elaboration (5) and the `kul_rec` mutants
-  (2 to 6 each), whose unit testbench is compiled again on every copy. The top-level
-  testbench simulates about 13,000 to 16,000 cycles a second because Verilator unrolls
-  the search array's loops (`p720_fixed_qp`: 3.24 million cycles in 241 CPU seconds).
+- `make ci` takes longer than its aims. On this 8-core machine restricted to six cores
+  it took 41 minutes (2,475 seconds, 12,645 CPU-seconds, 492 passed and 0 failed with
+  the five known failures apart, commit 4105b57), against the half-hour aim, with other
+  work on the remaining cores. Restricted to two cores (`taskset -c 0,1 bash .ci/run`) it
+  took 101 minutes (6,057 seconds, 10,356 CPU-seconds, commit d753197, which had neither
+  the 13 new mutant rows nor the fixes of five entries that failed there), against the
+  100-minute aim. Since then a known proof is stopped after 5 minutes instead of 20 and
+  the mutants of the slowest testbenches run first, which was not timed. The largest
+  entries are the elaboration (683 CPU-seconds), the top-level build (1,108), the
+  `kul_rec` mutants (220 to 580 each, eight of them), whose unit testbench is compiled
+  again for every copy, the `kul_rec` unit testbench (401) and `p720_fixed_qp` (375).
