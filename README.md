@@ -285,8 +285,8 @@ unit and neither top has been laid out (see the known issues).
   them off for `kul_ec.sv`, `kul_ec_pack.sv`, `kul_ec_block.sv` or `rtl/common` alone
   does not remove the difference, so the counters inside the CAVLC functions, scan or
   length stage change the simulation.
-  The `in_p_picture` cover points of the intra modes wait for intra macroblocks in P
-  pictures.
+  The `in_p_picture` cover points of the intra modes stay in `dv/cover/known.tsv`: no
+  instrumented run has been made since intra macroblocks in P pictures were built.
 - Coverage has been measured on four unit testbenches only (see "Coverage" under
   "Measured results").
 - The 3840x2160 model run at 20 Mbit/s (`model uhd`) has not been run, so the rate
