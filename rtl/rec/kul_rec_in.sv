@@ -95,6 +95,22 @@ module kul_rec_in
   end
 
   // Intra candidate a cycle after the estimate, ties to Intra16x16, then Intra8x8
+  mb_type_e intra_type;
+  cost_t intra_min;
+
+  always_comb begin
+    if (ipe_q.i16_cost <= ipe_q.i8_cost && ipe_q.i16_cost <= ipe_q.i4_cost) begin
+      intra_type = MbI16x16;
+      intra_min  = ipe_q.i16_cost;
+    end else if (ipe_q.i8_cost <= ipe_q.i4_cost) begin
+      intra_type = MbI8x8;
+      intra_min  = ipe_q.i8_cost;
+    end else begin
+      intra_type = MbI4x4;
+      intra_min  = ipe_q.i4_cost;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cost_valid_q <= 1'b0;
@@ -104,16 +120,8 @@ module kul_rec_in
       cost_valid_q <= 1'b0;
     end else if (ipe_full_q && !cost_valid_q) begin
       cost_valid_q <= 1'b1;
-      if (ipe_q.i16_cost <= ipe_q.i8_cost && ipe_q.i16_cost <= ipe_q.i4_cost) begin
-        intra_type_q <= MbI16x16;
-        intra_cost_q <= intra_cost_t'(ipe_q.i16_cost) + intra_penalty(ipe_q.token.qp);
-      end else if (ipe_q.i8_cost <= ipe_q.i4_cost) begin
-        intra_type_q <= MbI8x8;
-        intra_cost_q <= intra_cost_t'(ipe_q.i8_cost) + intra_penalty(ipe_q.token.qp);
-      end else begin
-        intra_type_q <= MbI4x4;
-        intra_cost_q <= intra_cost_t'(ipe_q.i4_cost) + intra_penalty(ipe_q.token.qp);
-      end
+      intra_type_q <= intra_type;
+      intra_cost_q <= intra_cost_t'(intra_min) + intra_penalty(ipe_q.token.qp);
     end
   end
 
@@ -140,6 +148,7 @@ module kul_rec_in
   logic early_notice;
   logic late_notice;
   logic intra_wins;
+  logic notice_intra;
   cost_t kept_cost;
   mv_t [3:0] kept_mv;
 
@@ -152,6 +161,7 @@ module kul_rec_in
   );
   assign intra_wins = p_pic_i && !(first_beat && fme_result_i.token.forced) &&
                       (intra_cost_q < intra_cost_t'(kept_cost));
+  assign notice_intra = !p_pic_i || (first_beat && forced_intra) || intra_wins;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,8 +184,8 @@ module kul_rec_in
         notice_pending_q <= 1'b0;
         decided_q <= 1'b1;
         intra_q <= intra_wins;
-        md_o.intra <= !p_pic_i || (first_beat && forced_intra) || intra_wins;
-        md_o.mv <= (!p_pic_i || (first_beat && forced_intra) || intra_wins) ? '0 : kept_mv;
+        md_o.intra <= notice_intra;
+        md_o.mv <= notice_intra ? '0 : kept_mv;
       end
       if (take_i) begin
         decided_q <= 1'b0;
