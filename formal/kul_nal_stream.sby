@@ -1,19 +1,19 @@
 # kul_nal_stream with one data bit compared: byte order, tlast at every unit end, and
-# closed packets across stops, unbounded (abc pdr). It fails today: a data beat that
-# loads in the cycle a pending cut beat takes the output register loses its bytes. The
-# cover task reaches a tracked unit end under backpressure and a packet cut by a stop,
-# within 24 cycles.
+# closed packets across stops, unbounded (k-induction at depth 3 over the lemmas of the
+# props file). The cover task reaches a tracked unit end under backpressure and a packet
+# cut by a stop, within 24 cycles.
 [tasks]
 prove
 cover
 
 [options]
 prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc boolector
 
 [script]

@@ -94,6 +94,62 @@ module kul_nal_stream_props
         (!u_check.input_open_q && (u_check.pending_q == '0)));
   end
 
+  // Lemmas for the induction. They tie the checker's count and tracked byte to the
+  // writer's buffer and output register, and hold in every reachable state.
+  logic [2:0] out_bytes;
+  logic [5:0] tracked_slot;
+  logic in_buffer;
+
+  assign out_bytes = u_stream.out_valid_q ? 3'($countones(u_stream.out_keep_q)) : 3'd0;
+  assign in_buffer = u_check.tracking_q && (u_check.ahead_q >= 7'(out_bytes));
+  assign tracked_slot = 6'(u_check.ahead_q - 7'(out_bytes));
+
+  // verilog_format: off
+  same_discard : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((u_check.discard_q == u_stream.discard_q) && (u_check.stop_seen_q == u_stream.stop_seen_q)));
+  count_match : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_check.pending_q == 7'(u_stream.fill_q) + 7'(out_bytes)));
+  discard_empty : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!u_stream.discard_q || ((u_stream.fill_q == '0) && !u_check.input_open_q)));
+  no_stale_end : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((u_stream.end_q >> u_stream.fill_q) == '0));
+  buffer_value : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!in_buffer || (u_stream.buf_q[tracked_slot][CheckBits-1:0] == u_check.tracked_q)));
+  buffer_end : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!in_buffer || (u_stream.end_q[tracked_slot] == u_check.unit_last_q)));
+  newest_byte : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(u_check.tracking_q && !u_check.newer_q && !u_check.unit_last_q) ||
+      (u_check.ahead_q + 7'd1 == u_check.pending_q)));
+  newer_bytes : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(in_buffer && u_check.newer_q) ||
+      (u_check.ahead_q + 7'd1 < u_check.pending_q)));
+  loaded_open : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_stream.out_valid_q ? (u_stream.open_q == !u_stream.out_last_q) :
+      (u_stream.open_q == u_check.open_q)));
+  cut_open : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!u_stream.cut_pending_q || u_stream.open_q));
+  discard_cut : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!u_stream.discard_q || !u_stream.open_q || u_stream.cut_pending_q));
+  start_closed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!u_stream.au_start_q || !u_stream.open_q || u_stream.cut_pending_q));
+  first_beat_closed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(u_stream.out_valid_q && u_stream.out_user_q) || !u_check.open_q));
+  input_closed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_stream.discard_q ||
+      ((u_stream.fill_q == '0) ? !u_check.input_open_q :
+      (u_stream.end_q[5'(u_stream.fill_q - 6'd1)] != u_check.input_open_q))));
+  keep_contiguous : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!u_stream.out_valid_q || (u_stream.out_keep_q == 4'b0000) ||
+      (u_stream.out_keep_q == 4'b0001) || (u_stream.out_keep_q == 4'b0011) ||
+      (u_stream.out_keep_q == 4'b0111) || (u_stream.out_keep_q == 4'b1111)));
+  port_not_newest : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(u_check.tracking_q && !in_buffer) || u_check.newer_q || u_check.unit_last_q));
+  newest_closes : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!((u_stream.fill_q == '0) && !u_stream.cut_pending_q) || !u_stream.open_q));
+  fill_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_stream.fill_q <= 6'd32));
+  // verilog_format: on
+
   // A tracked byte that ends its unit under backpressure, and a packet cut by a stop
   // verilog_format: off
   tracked_last_out : cover property (@(posedge clk_i) disable iff (!rst_ni)

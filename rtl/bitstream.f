@@ -13,4 +13,5 @@ rtl/bitstream/kul_nal_pack.sv
 rtl/bitstream/kul_nal_check.sv
 rtl/bitstream/kul_nal_ring.sv
 rtl/bitstream/kul_nal_stream.sv
+rtl/bitstream/kul_nal_out.sv
 rtl/bitstream/kul_nal.sv

@@ -112,9 +112,9 @@ module kul_nal
   logic [31:0] mark_bytes;
   logic pack_idle;
   logic hold_empty;
-  logic fill_valid;
-  logic fill_ready;
-  logic [4:0] fill_count;
+  logic fill_load;
+  logic fill_drained;
+  logic fill_done;
   logic flush_done;
   logic [31:0] flush_bytes;
 
@@ -490,10 +490,7 @@ module kul_nal
           end
 
           NalFillerBody: begin
-            if (fill_valid && fill_ready) begin
-              filler_left_q <= filler_left_q - 32'(fill_count);
-              if (filler_left_q == 32'(fill_count)) state_q <= NalFillerTail;
-            end
+            if (fill_done) state_q <= NalFillerTail;
           end
 
           NalFillerTail: begin
@@ -525,74 +522,45 @@ module kul_nal
   end
 
   // The filler body bypasses the packer once its header bytes have left it
-  assign fill_valid = (state_q == NalFillerBody) && !item_valid_q && hold_empty && pack_idle;
-  assign fill_count = (filler_left_q >= 32'd16) ? 5'd16 : 5'(filler_left_q);
+  assign fill_load = (state_q == NalFiller) && item_free && (filler_left_q != '0);
+  assign fill_drained = (state_q == NalFillerBody) && !item_valid_q && hold_empty && pack_idle;
 
-  if (Cfg.intra_only != 0) begin : g_stream
-    kul_nal_stream #(
-      .Cfg          (Cfg),
-      .axis_bs_req_t(axis_bs_req_t),
-      .axis_bs_rsp_t(axis_bs_rsp_t)
-    ) u_stream (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .pic_start_i  (pic_start_i),
-      .in_valid_i   (bytes_valid),
-      .in_ready_o   (bytes_ready),
-      .in_count_i   (bytes_count),
-      .in_bytes_i   (bytes),
-      .in_ctl_i     (bytes_ctl),
-      .fill_valid_i (fill_valid),
-      .fill_ready_o (fill_ready),
-      .fill_count_i (fill_count),
-      .stop_i       (stop_i),
-      .bs_req_o     (bs_req_o),
-      .bs_rsp_i     (bs_rsp_i),
-      .pic_offset_o (pic_offset_o),
-      .mark_o       (mark),
-      .mark_bytes_o (mark_bytes),
-      .flush_done_o (flush_done),
-      .flush_bytes_o(flush_bytes)
-    );
-    assign ring_wr_ptr_o = '0;
-    assign dma_req_o = '0;
-    assign slice_done_o = 1'b0;
-    assign slice_end_ptr_o = '0;
-    assign ring_stall_o = 1'b0;
-  end else begin : g_ring
-    kul_nal_ring #(
-      .Cfg         (Cfg),
-      .dma_wr_req_t(dma_wr_req_t),
-      .dma_wr_rsp_t(dma_wr_rsp_t)
-    ) u_ring (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .pic_start_i  (pic_start_i),
-      .stop_i       (stop_i),
-      .ring_reset_i (ring_reset_i),
-      .in_valid_i   (bytes_valid),
-      .in_ready_o   (bytes_ready),
-      .in_count_i   (bytes_count),
-      .in_bytes_i   (bytes),
-      .in_ctl_i     (bytes_ctl),
-      .fill_valid_i (fill_valid),
-      .fill_ready_o (fill_ready),
-      .fill_count_i (fill_count),
-      .ring_i       (ring_i),
-      .ring_wr_ptr_o(ring_wr_ptr_o),
-      .dma_req_o    (dma_req_o),
-      .dma_rsp_i    (dma_rsp_i),
-      .pic_offset_o (pic_offset_o),
-      .mark_o       (mark),
-      .mark_bytes_o (mark_bytes),
-      .flush_done_o (flush_done),
-      .flush_bytes_o(flush_bytes),
-      .slice_done_o (slice_done_o),
-      .slice_end_o  (slice_end_ptr_o),
-      .stall_o      (ring_stall_o)
-    );
-    assign bs_req_o = '0;
-  end
+  kul_nal_out #(
+    .Cfg          (Cfg),
+    .dma_wr_req_t (dma_wr_req_t),
+    .dma_wr_rsp_t (dma_wr_rsp_t),
+    .axis_bs_req_t(axis_bs_req_t),
+    .axis_bs_rsp_t(axis_bs_rsp_t)
+  ) u_out (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .pic_start_i   (pic_start_i),
+    .stop_i        (stop_i),
+    .ring_reset_i  (ring_reset_i),
+    .in_valid_i    (bytes_valid),
+    .in_ready_o    (bytes_ready),
+    .in_count_i    (bytes_count),
+    .in_bytes_i    (bytes),
+    .in_ctl_i      (bytes_ctl),
+    .fill_load_i   (fill_load),
+    .fill_bytes_i  (filler_left_q),
+    .fill_drained_i(fill_drained),
+    .fill_done_o   (fill_done),
+    .ring_i        (ring_i),
+    .ring_wr_ptr_o (ring_wr_ptr_o),
+    .dma_req_o     (dma_req_o),
+    .dma_rsp_i     (dma_rsp_i),
+    .bs_req_o      (bs_req_o),
+    .bs_rsp_i      (bs_rsp_i),
+    .pic_offset_o  (pic_offset_o),
+    .mark_o        (mark),
+    .mark_bytes_o  (mark_bytes),
+    .flush_done_o  (flush_done),
+    .flush_bytes_o (flush_bytes),
+    .slice_done_o  (slice_done_o),
+    .slice_end_o   (slice_end_ptr_o),
+    .stall_o       (ring_stall_o)
+  );
 
   assign pic_bits_valid_o = mark;
   assign pic_bits_o = {mark_bytes[28:0], 3'd0};

@@ -157,7 +157,9 @@ module kul_nal_ring
   assign is_flush = cur_valid && (cur_ctl == CtlFlush);
   assign need_push = !drop_q && ((cur_valid && cur_ctl != CtlFlush && lane_end >= 5'd16) ||
       (is_flush && strobe_q[15:0] != '0));
-  assign push_bytes = 5'($countones(beat_in.strb));
+  // Every push starts at push_ptr_q and ends at the beat end, or at pos_q for a flush. Both
+  // counts come from registers, which keeps the merged strobes off the pointer paths.
+  assign push_bytes = is_flush ? 5'(pos_q[3:0] - push_ptr_q[3:0]) : 5'd16 - 5'(push_ptr_q[3:0]);
 
   // Free bytes counted from the last byte handed to the DMA
   assign room = (free_q[31:6] != '0) || (free_q[5:0] >= 6'(pushed_q) + 6'(push_bytes));
@@ -252,7 +254,7 @@ module kul_nal_ring
         if (!pic_start_i) pic_bytes_q <= pic_bytes_q + 32'(cur_count);
       end
       if (push) begin
-        push_ptr_q <= ring_add(push_ptr_q, 32'(push_bytes), ring_q.size);
+        push_ptr_q <= is_flush ? pos_q : next_beat_offset;
         if (is_flush) begin
           strobe_q[15:0] <= '0;
         end else begin
@@ -461,6 +463,10 @@ module kul_nal_ring
   free_after_push : assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_wait_q == '0 |-> free_q >= 32'(pushed_q))
     else $error("kul_nal_ring: free space below the last push");
+  push_span : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push |-> 5'($countones(beat_in.strb)) == push_bytes &&
+      ring_add(push_ptr_q, 32'(push_bytes), ring_q.size) == (is_flush ? pos_q : next_beat_offset))
+    else $error("kul_nal_ring: pushed strobes do not span the pointer to the beat end");
   ring_aligned : assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_i.size[3:0] == '0 && ring_i.base[3:0] == '0)
     else $error("kul_nal_ring: ring base and size must be multiples of 16");

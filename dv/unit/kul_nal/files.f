@@ -8,6 +8,7 @@ rtl/bitstream/kul_nal_hold.sv
 rtl/bitstream/kul_nal_pack.sv
 rtl/bitstream/kul_nal_check.sv
 rtl/bitstream/kul_nal_ring.sv
+rtl/bitstream/kul_nal_out.sv
 rtl/bitstream/kul_nal.sv
 dv/unit/kul_nal/tb_kul_nal.sv
 formal/kul_nal_hold_checker.sv

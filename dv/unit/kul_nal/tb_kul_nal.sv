@@ -78,8 +78,8 @@ module tb_kul_nal;
   // Cycles in which a beat waits for the reader to free ring bytes
   int full_stalls;
   always @(posedge clk) begin
-    if (rst_n && dut.g_ring.u_ring.need_push && dut.g_ring.u_ring.beat_in_ready && dut.g_ring.u_ring.cmd_in_ready &&
-        !dut.g_ring.u_ring.can_push) full_stalls++;
+    if (rst_n && dut.u_out.g_ring.u_ring.need_push && dut.u_out.g_ring.u_ring.beat_in_ready && dut.u_out.g_ring.u_ring.cmd_in_ready &&
+        !dut.u_out.g_ring.u_ring.can_push) full_stalls++;
   end
 
   initial clk = 1'b0;
