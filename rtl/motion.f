@@ -9,5 +9,6 @@ rtl/motion/kul_fme_chroma.sv
 rtl/motion/kul_fme_search.sv
 rtl/motion/kul_fme_out.sv
 rtl/motion/kul_fme_address.sv
+rtl/motion/kul_fme_region.sv
 rtl/motion/kul_fme_neighbours.sv
 rtl/motion/kul_fme.sv

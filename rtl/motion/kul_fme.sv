@@ -227,67 +227,39 @@ module kul_fme
     .rows_o  (rd_rows)
   );
 
-  // Read alignment to the returning data
-  logic [WinRdLatency-1:0] ret_valid_q;
-  logic [WinRdLatency-1:0] ret_chroma_q;
-  logic [WinRdLatency-1:0][5:0] ret_row_q;
-  logic [WinRdLatency-1:0][4:0] ret_offset_q;
-  logic [WinRdLatency-1:0] ret_skip_q;
-  logic [WinRdLatency-1:0] ret_buf_q;
-  logic [WinRdLatency-1:0][2:0] ret_frac_x_q;
-  logic [WinRdLatency-1:0][2:0] ret_frac_y_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ret_valid_q <= '0;
-      ret_chroma_q <= '0;
-      ret_row_q <= '0;
-      ret_offset_q <= '0;
-      ret_skip_q <= '0;
-      ret_buf_q <= '0;
-      ret_frac_x_q <= '0;
-      ret_frac_y_q <= '0;
-    end else begin
-      ret_valid_q[0] <= rd_fire;
-      ret_chroma_q[0] <= rd_chroma_q;
-      ret_row_q[0] <= rd_count_q;
-      ret_offset_q[0] <= rd_offset;
-      ret_skip_q[0] <= rd_skip_q;
-      ret_buf_q[0] <= rd_part_q[0];
-      ret_frac_x_q[0] <= unsigned'(rd_mv_q.x[2:0]);
-      ret_frac_y_q[0] <= unsigned'(rd_mv_q.y[2:0]);
-      for (int unsigned i = 1; i < WinRdLatency; i++) begin
-        ret_valid_q[i] <= ret_valid_q[i-1];
-        ret_chroma_q[i] <= ret_chroma_q[i-1];
-        ret_row_q[i] <= ret_row_q[i-1];
-        ret_offset_q[i] <= ret_offset_q[i-1];
-        ret_skip_q[i] <= ret_skip_q[i-1];
-        ret_buf_q[i] <= ret_buf_q[i-1];
-        ret_frac_x_q[i] <= ret_frac_x_q[i-1];
-        ret_frac_y_q[i] <= ret_frac_y_q[i-1];
-      end
-    end
-  end
-
-  localparam int unsigned Ret = WinRdLatency - 1;
-
-  logic ret_luma;
+  // Window read return and the luma regions
+  logic ret_busy;
   logic ret_chroma;
+  logic ret_skip;
+  logic [5:0] ret_row;
+  logic [3:0] ret_offset;
+  logic [2:0] ret_frac_x;
+  logic [2:0] ret_frac_y;
+  logic [1:0][RegionSize-1:0][RegionSize-1:0][7:0] region;
 
-  assign ret_luma   = ret_valid_q[Ret] && !ret_chroma_q[Ret];
-  assign ret_chroma = ret_valid_q[Ret] && ret_chroma_q[Ret];
-
-  // Luma regions, two so that the next partition's region loads during the search
-  logic [1:0][RegionSize-1:0][RegionSize-1:0][7:0] region_q;
-
-  always_ff @(posedge clk_i) begin
-    if (ret_luma) begin
-      for (int unsigned c = 0; c < RegionSize; c++) begin
-        region_q[ret_buf_q[Ret]][ret_row_q[Ret]][c] <=
-            win_rsp_i.rd_data[6'(ret_offset_q[Ret])+6'(c)];
-      end
-    end
-  end
+  kul_fme_region #(
+    .RegionSize(RegionSize)
+  ) u_region (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .rd_valid_i     (rd_fire),
+    .rd_chroma_i    (rd_chroma_q),
+    .rd_skip_i      (rd_skip_q),
+    .rd_buf_i       (rd_part_q[0]),
+    .rd_row_i       (rd_count_q),
+    .rd_offset_i    (rd_offset),
+    .rd_mv_i        (rd_mv_q),
+    .data_valid_i   (win_rsp_i.rd_valid),
+    .data_i         (win_rsp_i.rd_data),
+    .busy_o         (ret_busy),
+    .chroma_valid_o (ret_chroma),
+    .chroma_skip_o  (ret_skip),
+    .chroma_row_o   (ret_row),
+    .chroma_offset_o(ret_offset),
+    .chroma_frac_x_o(ret_frac_x),
+    .chroma_frac_y_o(ret_frac_y),
+    .region_o       (region)
+  );
 
   always_comb begin
     win_req_o = '0;
@@ -333,7 +305,7 @@ module kul_fme
     .part_y_i    (part_y),
     .part_w_i    (part_w),
     .part_h_i    (part_h),
-    .region_i    (region_q[part_q[0]]),
+    .region_i    (region[part_q[0]]),
     .src_i       (src_q),
     .busy_o      (search_busy),
     .best_o      (best),
@@ -351,8 +323,8 @@ module kul_fme
   logic [7:0][1:0][7:0] chroma_pred;
   chroma_tag_t chroma_in_tag;
 
-  assign chroma_in_tag.skip = ret_skip_q[Ret];
-  assign chroma_in_tag.row  = 3'(ret_row_q[Ret] - 6'd1 + 6'(part_y >> 1));
+  assign chroma_in_tag.skip = ret_skip;
+  assign chroma_in_tag.row  = 3'(ret_row - 6'd1 + 6'(part_y >> 1));
   assign chroma_in_tag.col  = 3'(part_x >> 1);
 
   kul_fme_chroma #(
@@ -361,12 +333,12 @@ module kul_fme
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .valid_i (ret_chroma),
-    .first_i (ret_row_q[Ret] == '0),
+    .first_i (ret_row == '0),
     .tag_i   (chroma_in_tag),
     .data_i  (win_rsp_i.rd_data),
-    .offset_i(ret_offset_q[Ret][3:0]),
-    .frac_x_i(ret_frac_x_q[Ret]),
-    .frac_y_i(ret_frac_y_q[Ret]),
+    .offset_i(ret_offset),
+    .frac_x_i(ret_frac_x),
+    .frac_y_i(ret_frac_y),
     .valid_o (chroma_valid),
     .tag_o   (chroma_tag),
     .pred_o  (chroma_pred),
@@ -376,7 +348,7 @@ module kul_fme
   // Sequencer
   logic work_idle;
 
-  assign work_idle = !rd_active_q && (ret_valid_q == '0) && !search_busy;
+  assign work_idle = !rd_active_q && !ret_busy && !search_busy;
 
   // Steps start on the transition itself to save a cycle per step
   always_comb begin
@@ -601,9 +573,6 @@ module kul_fme
   input_last_on_final_beat : assert property (@(posedge clk_i) disable iff (!rst_ni) in_fire |->
       (in_beat_i.last == (in_count_q == 5'(SrcBeats - 1))))
     else $error("kul_fme: input macroblock is not %0d beats", SrcBeats);
-  read_data_returns : assert property (@(posedge clk_i) disable iff (!rst_ni) ret_valid_q[Ret] |->
-      win_rsp_i.rd_valid)
-    else $error("kul_fme: window read data missing");
   lock_stable : assert property (@(posedge clk_i) disable iff (!rst_ni) win_req_o.lock_valid &&
       !win_rsp_i.lock_ready |=> win_req_o.lock_valid && $stable(win_req_o.lock_x) &&
       $stable(win_req_o.lock_y))

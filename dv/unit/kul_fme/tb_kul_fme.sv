@@ -486,15 +486,15 @@ module tb_kul_fme;
   int other_buffer;
 
   always @(posedge clk) begin
-    if (other_buffer >= 0 && dut.region_q[other_buffer] != other_region) begin
+    if (other_buffer >= 0 && dut.u_region.region_q[other_buffer] != other_region) begin
       $display("ERROR: a load into region buffer %0d changed buffer %0d", 1 - other_buffer,
                other_buffer);
       errors++;
     end
     other_buffer = -1;
-    if (rst_n && dut.ret_luma) begin
-      other_buffer = 1 - int'(dut.ret_buf_q[WinRdLatency-1]);
-      other_region = dut.region_q[other_buffer];
+    if (rst_n && dut.u_region.ret_luma) begin
+      other_buffer = 1 - int'(dut.u_region.ret_buf_q[WinRdLatency-1]);
+      other_region = dut.u_region.region_q[other_buffer];
     end
   end
 
