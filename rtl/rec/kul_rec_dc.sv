@@ -1,7 +1,8 @@
 // DC Hadamard paths of kul_rec for Intra16x16 luma and 4:2:0 chroma. The DCs of the
-// 4x4 blocks are collected by block position, transformed, and quantized one lane a
-// cycle. The levels then go through the inverse Hadamard and the DC scaling of 8.5.10
-// and 8.5.11, again one lane a cycle, since a macroblock needs this only once.
+// 4x4 blocks are collected by block position, transformed into registers, and quantized
+// one lane a cycle. The levels then go through the inverse Hadamard, again registered,
+// and the DC scaling of 8.5.10 and 8.5.11 one lane a cycle, since a macroblock needs
+// this only once.
 module kul_rec_dc
   import kul_pkg::*;
   import kul_rec_pkg::*;
@@ -28,10 +29,12 @@ module kul_rec_dc
     output deq_t   [ 1:0][3:0] chroma_dc_o
 );
 
-  typedef enum logic [1:0] {
-    DcIdle  = 2'd0,
-    DcQuant = 2'd1,
-    DcScale = 2'd2
+  typedef enum logic [2:0] {
+    DcIdle    = 3'd0,
+    DcForward = 3'd1,
+    DcQuant   = 3'd2,
+    DcInverse = 3'd3,
+    DcScale   = 3'd4
   } dc_state_e;
 
   dc_state_e state_q;
@@ -56,11 +59,20 @@ module kul_rec_dc
     end
   end
 
-  // Forward Hadamards
+  // Forward Hadamards, registered so that the quantizer lane starts from flops
   logic [15:0][CoefWidth-1:0] luma_had;
   coef_t [1:0][3:0] chroma_had;
+  logic [15:0][CoefWidth-1:0] luma_had_q;
+  coef_t [1:0][3:0] chroma_had_q;
 
   assign luma_had = had4_2d(luma_in_q);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == DcForward) begin
+      luma_had_q   <= luma_had;
+      chroma_had_q <= chroma_had;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
@@ -75,7 +87,8 @@ module kul_rec_dc
     end
   end
 
-  // One quantizer lane
+  // One quantizer lane. The QP and the rounding offset are held from the forward step,
+  // so the lanes see no port on their path.
   logic [2:0] rem6;
   logic [3:0] div6;
   logic [4:0] qbits;
@@ -83,24 +96,42 @@ module kul_rec_dc
   coef_t lane_coef;
   level_t lane_level;
 
-  assign rem6   = chroma_q ? chroma_rem6_i : luma_rem6_i;
-  assign div6   = chroma_q ? chroma_div6_i : luma_div6_i;
-  assign qbits  = 5'(16 + int'(div6));
-  assign offset = quant_offset(5'(15 + int'(div6)), intra_i) << 1;
+  logic [3:0] div6_in;
+
+  assign div6_in = chroma_q ? chroma_div6_i : luma_div6_i;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == DcForward) begin
+      rem6   <= chroma_q ? chroma_rem6_i : luma_rem6_i;
+      div6   <= div6_in;
+      offset <= quant_offset(5'(15 + int'(div6_in)), intra_i) << 1;
+    end
+  end
+
+  assign qbits = 5'(16 + int'(div6));
 
   always_comb begin
     if (chroma_q) begin
-      lane_coef = chroma_had[index_q[2]][index_q[1:0]];
+      lane_coef = chroma_had_q[index_q[2]][index_q[1:0]];
     end else begin
-      lane_coef = (coef_t'(luma_had[index_q]) + coef_t'(1)) >>> 1;
+      lane_coef = (coef_t'(luma_had_q[index_q]) + coef_t'(1)) >>> 1;
     end
     lane_level = quantize(lane_coef, quant_mf(rem6, 1'b0, 3'd0), qbits, offset);
   end
 
-  // Inverse Hadamards of the levels
+  // Inverse Hadamards of the levels, registered before the scaling lane
   logic [15:0][CoefWidth-1:0] luma_c_wide;
   logic [15:0][CoefWidth-1:0] luma_f;
   coef_t [1:0][3:0] chroma_f;
+  logic [15:0][CoefWidth-1:0] luma_f_q;
+  coef_t [1:0][3:0] chroma_f_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == DcInverse) begin
+      luma_f_q   <= luma_f;
+      chroma_f_q <= chroma_f;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < 16; i++) luma_c_wide[i] = CoefWidth'(luma_c_q[i]);
@@ -123,10 +154,10 @@ module kul_rec_dc
 
   always_comb begin
     if (chroma_q) begin
-      scale_in = level_t'(chroma_f[index_q[2]][index_q[1:0]]);
+      scale_in = level_t'(chroma_f_q[index_q[2]][index_q[1:0]]);
       lane_dc  = dequantize(scale_in, dequant_v(rem6, 1'b0, 3'd0), div6, DeqHalf);
     end else begin
-      scale_in = level_t'(luma_f[index_q]);
+      scale_in = level_t'(luma_f_q[index_q]);
       lane_dc  = dequantize(scale_in, dequant_v(rem6, 1'b0, 3'd0), div6, DeqQuarter);
     end
   end
@@ -151,17 +182,19 @@ module kul_rec_dc
         case (state_q)
           DcIdle: begin
             if (start_i) begin
-              state_q  <= DcQuant;
+              state_q  <= DcForward;
               index_q  <= '0;
               chroma_q <= chroma_i;
             end
           end
+          DcForward: state_q <= DcQuant;
           DcQuant: begin
             index_q <= last_index ? '0 : index_q + 4'd1;
             if (last_index) begin
-              state_q <= DcScale;
+              state_q <= DcInverse;
             end
           end
+          DcInverse: state_q <= DcScale;
           DcScale: begin
             index_q <= last_index ? '0 : index_q + 4'd1;
             if (last_index) begin
@@ -169,7 +202,7 @@ module kul_rec_dc
               done_o  <= 1'b1;
             end
           end
-          default: state_q <= DcIdle;
+          default:   state_q <= DcIdle;
         endcase
       end
     end

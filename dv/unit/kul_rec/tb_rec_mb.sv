@@ -818,9 +818,12 @@ module tb_rec_mb
           blks.push_back(blk);
         end
       end
-      if (size > int'(MaxMbBits)) pcm_seen++;
-      if (size > int'(MaxMbBits) && p_picture && win == 2) p_intra_pcm++;
-      else coded_seen++;
+      if (size > int'(MaxMbBits)) begin
+        pcm_seen++;
+        if (p_picture && win == 2) p_intra_pcm++;
+      end else begin
+        coded_seen++;
+      end
       if (size > int'(MaxMbBits) - 200 && size <= int'(MaxMbBits) + 200) near_seen++;
     end
 
@@ -1512,7 +1515,6 @@ module tb_rec_mb
     end
     repeat (20) @(negedge clk_i);
     if (exp_md.size() != 0) errors++;
-    errors_o = errors;
     mbs_o = mbs_done;
     $display("tb_rec_mb: %0d macroblocks, %0d blocks, types %p, 8x8 %0d", mbs_done, blocks_checked,
              types_seen, eight_seen);
@@ -1520,6 +1522,7 @@ module tb_rec_mb
              pcm_seen + coded_seen, pcm_seen, near_seen);
     $display("tb_rec_mb: %0d macroblock sizes compared with the model", sizes_checked);
     if (sizes_checked != pcm_seen + coded_seen || exp_size.size() != 0) errors++;
+    errors_o = errors;
     $display("tb_rec_mb: %0d cycles a macroblock at most, %0d on average", busy_max,
              (mbs_done == 0) ? 0 : int'(busy_total / mbs_done));
     busy_max_o = busy_max;
