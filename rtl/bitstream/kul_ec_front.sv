@@ -227,7 +227,12 @@ module kul_ec_front
   // Scan stage
 
   scan_blk_t scan;
+  logic [4:0] scan_total;
+  logic [1:0] scan_ones;
+  logic [2:0] scan_ones_sign;
+  logic [3:0] scan_zeros;
   level_t [15:0] scan_list;
+  logic [15:0][3:0] scan_run;
   logic scan_ready;
 
   assign s1_ready = scan_ready;
@@ -251,19 +256,27 @@ module kul_ec_front
   kul_cavlc_scan u_scan (
     .level_i    (s1_blk_q.level),
     .max_coeff_i(s1_max_q),
-    .total_o    (scan.total),
-    .ones_o     (scan.ones),
-    .ones_sign_o(scan.ones_sign),
-    .zeros_o    (scan.zeros),
+    .total_o    (scan_total),
+    .ones_o     (scan_ones),
+    .ones_sign_o(scan_ones_sign),
+    .zeros_o    (scan_zeros),
     .list_o     (scan_list),
-    .run_o      (scan.run)
+    .run_o      (scan_run)
   );
 
+  // Every field of the block is written here. Verilator orders logic by whole variables, and
+  // with the scan outputs wired straight into some fields it ran this block before them in
+  // the instrumented build, so full took the TotalCoeff of the block before.
   always_comb begin
     scan.kind = s1_blk_q.kind;
     scan.mb_last = s1_blk_q.last;
     scan.table_sel = token_table(s1_nc_q);
-    scan.full = (scan.total == s1_max_q);
+    scan.total = scan_total;
+    scan.ones = scan_ones;
+    scan.ones_sign = scan_ones_sign;
+    scan.zeros = scan_zeros;
+    scan.run = scan_run;
+    scan.full = (scan_total == s1_max_q);
     // I_PCM samples pass in block order
     scan.list = (s1_blk_q.kind == BlkPcm) ? s1_blk_q.level : scan_list;
   end

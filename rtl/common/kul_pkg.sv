@@ -82,6 +82,41 @@ package kul_pkg;
     intra_only: 1
   };
 
+  // Reduced configurations for the netlist checks, 64 pixels wide with the fewest window
+  // slots that the refine reach allows. The logic of every unit is the same, only the
+  // line buffers and the window shrink.
+  localparam cfg_t EncSmallCfg = '{
+    max_width_mbs: 4,
+    max_height_mbs: 144,
+    max_mbs: 576,
+    cmd_depth: EncCfg.cmd_depth,
+    done_depth: EncCfg.done_depth,
+    win_slots: 12,
+    ime_candidates: EncCfg.ime_candidates,
+    rd_outstanding: EncCfg.rd_outstanding,
+    wr_outstanding: EncCfg.wr_outstanding,
+    rc_lag: EncCfg.rc_lag,
+    stage_depth: EncCfg.stage_depth,
+    id_value: EncCfg.id_value,
+    intra_only: 0
+  };
+
+  localparam cfg_t IntraSmallCfg = '{
+    max_width_mbs: 4,
+    max_height_mbs: 144,
+    max_mbs: 576,
+    cmd_depth: IntraCfg.cmd_depth,
+    done_depth: IntraCfg.done_depth,
+    win_slots: 0,
+    ime_candidates: 0,
+    rd_outstanding: 0,
+    wr_outstanding: 0,
+    rc_lag: IntraCfg.rc_lag,
+    stage_depth: IntraCfg.stage_depth,
+    id_value: IntraCfg.id_value,
+    intra_only: 1
+  };
+
   // Scalar types
   typedef logic [AxiAddrWidth-1:0] addr_t;
   typedef logic [AxiDataWidth-1:0] beat_t;
