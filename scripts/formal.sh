@@ -30,6 +30,10 @@ proofs=(
   "mutant_m29_prove kul_mutant_equiv.sby m29"
   "mutant_m16_prove kul_mutant_equiv.sby m16"
   "mutant_m17_prove kul_mutant_equiv.sby m17"
+  "mutant_m45_prove kul_mutant_equiv.sby m45"
+  "mutant_m48_prove kul_mutant_equiv.sby m48"
+  "mutant_m55_prove kul_mutant_equiv.sby m55"
+  "mutant_m56_prove kul_mutant_equiv.sby m56"
   "nal_hold_prove kul_nal_hold.sby prove"
   "nal_hold_cover20 kul_nal_hold.sby cover"
   "mb_ctrl_done_prove kul_mb_ctrl.sby prove"
@@ -38,6 +42,12 @@ proofs=(
   "dma_rd_cover24 kul_dma_rd.sby cover"
   "nal_stream_prove kul_nal_stream.sby prove"
   "nal_stream_cover24 kul_nal_stream.sby cover"
+  "regs_done_prove kul_regs.sby prove"
+  "regs_done_cover24 kul_regs.sby cover"
+  "refwin_owned_prove kul_refwin.sby owned"
+  "refwin_written_prove kul_refwin.sby written"
+  "refwin_release_prove kul_refwin.sby release"
+  "refwin_cover16 kul_refwin.sby cover"
 )
 
 # Mutants checked on their netlists: kind, ID, top module, options and files ahead of its
@@ -46,13 +56,14 @@ proofs=(
 netlists=(
   "same_netlist M03 kul_rec_issue ../rtl/common/kul_pkg.sv ../rtl/rec/kul_rec_pkg.sv"
   "same_netlist M31 kul_regs_monitor ../rtl/common/kul_pkg.sv"
+  "same_netlist M47 kul_rec_nbr ../rtl/common/kul_pkg.sv ../rtl/rec/kul_rec_pkg.sv
+    ../rtl/rec/kul_rec_ipred_nxn.sv ../rtl/rec/kul_rec_ipred16.sv"
   "equiv_netlist M34 kul_dbf_chain -Wno-index-oob ../rtl/common/kul_pkg.sv ../rtl/dbf/kul_dbf_pkg.sv
     ../rtl/dbf/kul_dbf_luma_filter.sv ../rtl/dbf/kul_dbf_chroma_filter.sv"
 )
 
 # Proofs that fail on the current design, each in the known-issues list of the README
 known=(
-  "nal_stream_prove"
 )
 
 # A proof of the known list is stopped after 5 minutes, as a known case is cut early, so

@@ -5,4 +5,5 @@ rtl/mem/kul_refwin.sv
 dv/unit/common_mem/kul_tb_rd_memory.sv
 dv/unit/kul_refwin/tb_kul_refwin.sv
 formal/kul_refwin_checker.sv
+formal/kul_refwin_release_checker.sv
 dv/unit/kul_refwin/kul_refwin_binds.sv

@@ -20,3 +20,23 @@ bind kul_refwin kul_refwin_checker #(
     .request_high_i ({refine_request_high, search_request_high}),
     .request_pos_i  ({refine_request_pos, search_request_pos})
 );
+
+// Release bound of a fetch, checked while the test memory keeps to these waits
+bind kul_refwin kul_refwin_release_checker #(
+    .NumSlots  (NumSlots),
+    .CmdWait   (16),
+    .BeatWait  (192),
+    .TrackDepth(TrackDepth)
+) u_release_check (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .clear_i     (pic_start_i),
+    .allocate_i  ((state_q == FetchIdle) && fetch_go && !skip && victim_found && track_ready),
+    .slot_i      (victim),
+    .done_i      (done_q),
+    .cmd_valid_i (dma_req_o.cmd_valid),
+    .cmd_ready_i (dma_rsp_i.cmd_ready),
+    .head_valid_i(u_track.head_valid),
+    .head_end_i  (data_end),
+    .track_i     (1'b1)
+);
