@@ -10,12 +10,20 @@
 m29 dbf
 m16 search
 m17 rec
+m45 rcmb
+m48 bits
+m55 dczeros
+m56 region
 
 [options]
 mode prove
+bits: depth 4
 
 [engines]
-abc pdr
+~bits: abc pdr
+# A block enters the length pipeline the cycle after both registers load, so a short
+# induction closes this one
+bits: smtbmc
 
 [script]
 # The filter core and the slot RAM are left as black boxes, so their outputs are
@@ -33,6 +41,18 @@ search: cd ..
 rec: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_sp.sv kul_ram_1r1w.sv kul_fifo.sv kul_cavlc_pkg.sv kul_cavlc_tables_pkg.sv kul_cavlc_scan.sv kul_cavlc_len.sv kul_rec_pkg.sv kul_rec_xform.sv kul_rec_dc.sv kul_rec_tsize.sv kul_rec_mvp.sv kul_rec_ipred_nxn.sv kul_rec_ipred16.sv kul_rec_in.sv kul_rec_record.sv kul_rec_bits.sv kul_rec_out.sv kul_rec_nbr.sv kul_rec_issue.sv kul_rec_pix.sv kul_rec_result.sv kul_rec_seq.sv kul_rec.sv kul_rec_up_props.sv --top kul_rec_up_props --blackboxed-module kul_ram_sp --blackboxed-module kul_ram_1r1w --blackboxed-module kul_rec_in --blackboxed-module kul_rec_mvp --blackboxed-module kul_rec_xform --blackboxed-module kul_rec_dc --blackboxed-module kul_rec_tsize --blackboxed-module kul_rec_issue --blackboxed-module kul_rec_nbr --blackboxed-module kul_rec_pix --blackboxed-module kul_rec_result
 rec: prep -top kul_rec_up_props
 rec: cutpoint -blackbox
+
+rcmb: read_slang -D SYNTHESIS kul_pkg.sv kul_rc_mb.sv kul_rc_mb_need_props.sv --top kul_rc_mb_need_props
+rcmb: prep -top kul_rc_mb_need_props
+
+bits: read_slang -D SYNTHESIS kul_pkg.sv kul_cavlc_pkg.sv kul_cavlc_tables_pkg.sv kul_cavlc_scan.sv kul_cavlc_len.sv kul_rec_pkg.sv kul_rec_bits.sv kul_rec_bits_dc_props.sv --top kul_rec_bits_dc_props
+bits: prep -top kul_rec_bits_dc_props
+
+dczeros: read_slang -D SYNTHESIS kul_pkg.sv kul_cavlc_pkg.sv kul_cavlc_tables_pkg.sv kul_cavlc_scan.sv kul_cavlc_dc_zeros_props.sv --top kul_cavlc_dc_zeros_props
+dczeros: prep -top kul_cavlc_dc_zeros_props
+
+region: read_slang -D SYNTHESIS kul_pkg.sv kul_fme_region.sv kul_fme_region_frac_props.sv --top kul_fme_region_frac_props
+region: prep -top kul_fme_region_frac_props
 
 [files]
 ../rtl/common/kul_pkg.sv
@@ -77,3 +97,18 @@ rec: ../rtl/rec/kul_rec_result.sv
 rec: ../rtl/rec/kul_rec_seq.sv
 rec: ../rtl/rec/kul_rec.sv
 rec: kul_rec_up_props.sv
+rcmb: ../rtl/ctrl/kul_rc_mb.sv
+rcmb: kul_rc_mb_need_props.sv
+bits: ../rtl/bitstream/kul_cavlc_pkg.sv
+bits: ../rtl/bitstream/kul_cavlc_tables_pkg.sv
+bits: ../rtl/bitstream/kul_cavlc_scan.sv
+bits: ../rtl/bitstream/kul_cavlc_len.sv
+bits: ../rtl/rec/kul_rec_pkg.sv
+bits: ../rtl/rec/kul_rec_bits.sv
+bits: kul_rec_bits_dc_props.sv
+dczeros: ../rtl/bitstream/kul_cavlc_pkg.sv
+dczeros: ../rtl/bitstream/kul_cavlc_tables_pkg.sv
+dczeros: ../rtl/bitstream/kul_cavlc_scan.sv
+dczeros: kul_cavlc_dc_zeros_props.sv
+region: ../rtl/motion/kul_fme_region.sv
+region: kul_fme_region_frac_props.sv

@@ -64,7 +64,7 @@ draw() {
   if [ -n "$list" ]; then
     local file
     for file in $(grep -v '^#' "$list"); do
-      grep -q "	$file\$" dv/mutants/unit_files.txt && continue
+      grep -qP "\t\Q$file\E(\t|\$)" dv/mutants/unit_files.txt && continue
       echo "mutants: $file is not in dv/mutants/unit_files.txt" >&2
       rm -f "$drawn"
       return 1
@@ -97,8 +97,12 @@ draw() {
         [ "$pass" = 1 ] && [ $got_data -ge $want_data ] && continue
         got_data=$((got_data + 1))
       fi
-      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\tunit %s\n' "$next" "$unit" "$file" "$line" "$class" \
-        "$(sed 's/^[[:space:]]*//' <<< "$text")" "$(sed 's/^[[:space:]]*//' <<< "$new")" "$unit" >> "$table"
+      # A file that no unit testbench compiles names its test in a third column
+      local test
+      test=$(awk -F'\t' -v f="$file" '$2 == f && $3 != "" {print $3; exit}' dv/mutants/unit_files.txt)
+      [ -n "$test" ] || test="unit $unit"
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$file" "$line" "$class" \
+        "$(sed 's/^[[:space:]]*//' <<< "$text")" "$(sed 's/^[[:space:]]*//' <<< "$new")" "$test" >> "$table"
       has_row[$file]=1
       next=$((next + 1))
     done < "$drawn"
@@ -131,9 +135,31 @@ open(path, 'w').write('\n'.join(lines))
 print(at + 1)
 PY
 )
+  # A unit row stops its testbench at the first mismatch. A case row builds the top-level
+  # testbench in the copy, and a case stopped by the wall clock is no kill.
+  local status=1 cut=0
+  if [ "$at" != 0 ]; then
+    case $test in
+      unit\ *)
+        (cd "$copy" && timeout 1800 make unit U="${test#unit }" BUILD=build NPROC=1 ARGS=+stop_on_fail) \
+          > "$out/$id.log" 2>&1
+        status=$?
+        ;;
+      case\ *)
+        (cd "$copy" && NPROC=1 KUL_CASE_TIMEOUT=1800 scripts/run_case.sh "dv/tests/cases/${test#case }.case" build) \
+          > "$out/$id.log" 2>&1
+        status=$?
+        grep -q 'status 124\|testbench not built\|model not built\|model failed' "$out/$id.log" && cut=1
+        ;;
+      *)
+        echo "no test kind in '$test'" > "$out/$id.log"
+        cut=1
+        ;;
+    esac
+  fi
   if [ "$at" = 0 ]; then
     echo "TEST mutant_$id FAIL (line $file:$line not found)" > "$result"
-  elif (cd "$copy" && timeout 1800 make unit U="${test#unit }" BUILD=build NPROC=1 ARGS=+stop_on_fail > "$out/$id.log" 2>&1); then
+  elif [ "$status" = 0 ] && [ "$cut" = 0 ]; then
     # A survivor proved equivalent or waived is reported with its proof or reason and
     # counts as neither pass nor fail
     local reason proof
@@ -146,8 +172,8 @@ PY
     else
       echo "TEST mutant_$id FAIL (survived: $file:$at)" > "$result"
     fi
-  elif grep -q '^TEST .* FAIL\|Assertion failed\|watchdog' "$out/$id.log"; then
-    echo "TEST mutant_$id PASS (killed by ${test#unit })" > "$result"
+  elif [ "$cut" = 0 ] && grep -q '^TEST .* FAIL\|Assertion failed\|watchdog' "$out/$id.log"; then
+    echo "TEST mutant_$id PASS (killed by ${test#* })" > "$result"
   else
     echo "TEST mutant_$id FAIL (no kill: it did not build or the test did not finish)" > "$result"
   fi
