@@ -16,13 +16,13 @@ export KUL_KNOWN_TIMEOUT=${KUL_KNOWN_TIMEOUT:-900}
 [ "$mode" = regress ] && export KUL_KNOWN_PROOF_TIMEOUT=1200
 
 # The release regression also runs the long cases marked "regress" in the test list
-select='^(known )?case '
-[ "$mode" = regress ] && select='^(regress )?(known )?case '
+regress=""
+[ "$mode" = regress ] && regress='(regress )?'
 cases() {
-  grep -E "$select" dv/tests/tests.list | sed 's/^regress //'
+  grep -E "^$regress(known )?(case|stages) " dv/tests/tests.list | sed 's/^regress //'
 }
 models() {
-  grep -E "${select/case/model}" dv/tests/tests.list | sed 's/^regress //'
+  grep -E "^$regress(known )?model " dv/tests/tests.list | sed 's/^regress //'
 }
 
 # Longest jobs first, so that the pool finishes together. The unit testbenches go ahead
@@ -32,6 +32,8 @@ list=$build/$mode.list
 {
   echo "top"
   echo "elab"
+  # The netlist checks synthesize both builds, so they start early in a release run
+  [ "$mode" = regress ] && echo "gate"
   grep -E '^(known )?unit ' dv/tests/tests.list
   cases | grep -E 'p720|1080|rc_|_1mbps'
   scripts/formal.sh --list | sed -E 's/^(known )?/\1formal /'
@@ -46,7 +48,10 @@ list=$build/$mode.list
       kul_ec | kul_fme) rank=2 ;;
       *) rank=3 ;;
     esac
-    grep -qx "$unit" dv/mutants/units.txt && echo "$rank mutant $id"
+    # A survivor of the known-issues list runs and is reported, and is not counted
+    known=""
+    grep -q "^$id\b" dv/mutants/known.txt 2>/dev/null && known="known "
+    grep -qx "$unit" dv/mutants/units.txt && echo "$rank ${known}mutant $id"
   done | sort -s -n -k1,1 | cut -d' ' -f2-
 } > "$list"
 

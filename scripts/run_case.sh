@@ -11,6 +11,8 @@ build=$(realpath -m "${2:-$root/build}")
 make_build=$(realpath -m --relative-to="$root" "$build")
 seed=${SEED:-1}
 name=$(basename "$case_file" .case)
+# A run with the stage monitor keeps its own folder and result name
+[ -n "${KUL_STAGES:-}" ] && name=${name}_stages
 dir=$build/cases/$name
 rm -rf "$dir"
 mkdir -p "$dir/model" "$dir/rtl"

@@ -9,7 +9,10 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=$(realpath -m "$1")
 make_build=$(realpath -m --relative-to="$root" "$build")
 list=$(realpath "$2")
-jobs=$(nproc)
+jobs=${KUL_JOBS:-$(nproc)}
+# With KUL_COVERAGE=1 the unit and top-level testbenches are built with the coverage
+# counters, and every entry that passes leaves its data file for the coverage entry
+coverage=${KUL_COVERAGE:-0}
 out=$build/tests
 rm -rf "$out"
 mkdir -p "$out/coverage"
@@ -35,13 +38,21 @@ done < "$list"
 
 # The model and the top-level testbench are shared by every case. Without a "top" entry
 # they are built here, before the pool starts.
-if printf '%s\n' "${entries[@]}" | grep -q ' case ' && ! printf '%s\n' "${entries[@]}" | grep -q ' top '; then
+if printf '%s\n' "${entries[@]}" | grep -qE ' (case|stages) ' && ! printf '%s\n' "${entries[@]}" | grep -q ' top '; then
   make model BUILD="$make_build" > "$out/model_build.log" 2>&1 || tail -20 "$out/model_build.log"
-  make top BUILD="$make_build" NPROC="$jobs" > "$out/top_build.log" 2>&1 || tail -20 "$out/top_build.log"
-  make top_intra BUILD="$make_build" NPROC="$jobs" > "$out/top_intra_build.log" 2>&1 ||
+  make top BUILD="$make_build" NPROC="$jobs" COVERAGE="$coverage" > "$out/top_build.log" 2>&1 ||
+    tail -20 "$out/top_build.log"
+  make top_intra BUILD="$make_build" NPROC="$jobs" COVERAGE="$coverage" > "$out/top_intra_build.log" 2>&1 ||
     tail -20 "$out/top_intra_build.log"
   touch "$out/top.done"
 fi
+
+# Coverage of a passing entry only, so that a failing run does not count as reached
+keep_coverage() {
+  if [ "$coverage" = 1 ] && [ -f "$1" ]; then
+    cp "$1" "$out/coverage/$2.dat"
+  fi
+}
 
 wait_for_top() {
   while [ ! -f "$out/top.done" ]; do
@@ -57,9 +68,10 @@ run_entry() {
       # Both builds at once, because the cases wait for both
       {
         make --no-print-directory model BUILD="$make_build" > "$out/model_build.log" 2>&1 &&
-          make --no-print-directory top BUILD="$make_build" NPROC="$jobs" > "$out/top_build.log" 2>&1
+          make --no-print-directory top BUILD="$make_build" NPROC="$jobs" COVERAGE="$coverage" \
+            > "$out/top_build.log" 2>&1
       } &
-      make --no-print-directory top_intra BUILD="$make_build" NPROC="$jobs" \
+      make --no-print-directory top_intra BUILD="$make_build" NPROC="$jobs" COVERAGE="$coverage" \
         > "$out/top_intra_build.log" 2>&1
       wait
       touch "$out/top.done"
@@ -72,35 +84,40 @@ run_entry() {
       fi
       ;;
     unit)
-      timeout 3600 make --no-print-directory unit U="$argument" BUILD="$make_build" NPROC=1 > "$result.raw" 2>&1
+      timeout 3600 make --no-print-directory unit U="$argument" BUILD="$make_build" NPROC=1 \
+        COVERAGE="$coverage" > "$result.raw" 2>&1
       status=$?
       grep -E '^TEST ' "$result.raw" > "$result"
       if [ $status -ne 0 ] || ! grep -q '^TEST ' "$result"; then
         tail -20 "$result.raw" | grep -v '^TEST ' | sed 's/^/  /' >> "$result"
         grep -q '^TEST .* FAIL' "$result" || echo "TEST unit_$argument FAIL" >> "$result"
       fi
-      if [ -f "$build/unit/$argument/coverage.dat" ]; then
-        cp "$build/unit/$argument/coverage.dat" "$out/coverage/unit_$argument.dat"
-      fi
       if grep -q '^TEST .* FAIL' "$result"; then
         echo FAIL > "$out/unit_$argument.status"
       else
         echo PASS > "$out/unit_$argument.status"
+        keep_coverage "$build/unit/$argument/coverage.dat" "unit_$argument"
       fi
       ;;
-    case)
-      # A known issue may hang until its watchdog, so it gets a shorter cap
-      local limit=${KUL_CASE_TIMEOUT:-3600}
+    case | stages)
+      # A known issue may hang until its watchdog, so it gets a shorter cap. A "stages"
+      # entry runs the case again with the stage monitor, under its own name.
+      local limit=${KUL_CASE_TIMEOUT:-3600} stages=${KUL_STAGES:-} name
       [ "$known" = 1 ] && limit=${KUL_KNOWN_TIMEOUT:-900}
-      wait_for_top
-      KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=$limit scripts/run_case.sh "$argument" "$build" > "$result" 2>&1
-      local name
+      [ "$kind" = stages ] && stages=1
       name=$(basename "$argument" .case)
+      [ -n "$stages" ] && name=${name}_stages
+      wait_for_top
+      KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=$limit KUL_STAGES=$stages scripts/run_case.sh "$argument" \
+        "$build" > "$result" 2>&1
       if ! grep -q '^TEST ' "$result"; then
         echo "TEST $name FAIL" >> "$result"
       fi
-      if [ -f "$build/cases/$name/rtl/coverage.dat" ]; then
-        cp "$build/cases/$name/rtl/coverage.dat" "$out/coverage/case_$name.dat"
+      if grep -q '^TEST .* FAIL' "$result"; then
+        echo FAIL > "$out/case_$name.status"
+      else
+        echo PASS > "$out/case_$name.status"
+        keep_coverage "$build/cases/$name/rtl/coverage.dat" "case_$name"
       fi
       ;;
     coverage)
@@ -113,6 +130,10 @@ run_entry() {
         dv/model/selfcheck.sh "$make_build" "$argument" >> "$result.raw" 2>&1
       grep -E '^TEST ' "$result.raw" > "$result"
       grep -q '^TEST ' "$result" || echo "TEST model_$argument FAIL" >> "$result"
+      ;;
+    gate)
+      scripts/gate.sh "$build/gate" > "$result" 2>&1
+      grep -q '^TEST ' "$result" || echo "TEST gate FAIL" >> "$result"
       ;;
     lint)
       scripts/lint.sh "$build/lint" > "$result.raw" 2>&1
@@ -129,21 +150,26 @@ run_entry() {
       grep -q '^TEST ' "$result" || echo "TEST formal_$argument FAIL" >> "$result"
       ;;
     mutant)
-      # A unit's mutants run once its own testbench has passed
-      local unit
-      unit=$(awk -F'\t' -v id="$argument" '$1 == id {print $2}' dv/mutants/table.tsv)
-      if ! grep -qE "^(known )?unit $unit\$" "$list"; then
-        echo "TEST mutant_$argument FAIL (the list has no testbench of ${unit:-its unit})" > "$result"
+      # A row runs once its own test (a unit testbench or a top-level case) has passed
+      local test test_kind test_name entry
+      test=$(awk -F'\t' -v id="$argument" '$1 == id {print $8}' dv/mutants/table.tsv)
+      read -r test_kind test_name <<< "$test"
+      entry="unit $test_name"
+      [ "$test_kind" = case ] && entry="case dv/tests/cases/$test_name.case"
+      if [ -z "$test_name" ] || ! grep -qE "^(known )?$entry\$" "$list"; then
+        echo "TEST mutant_$argument FAIL (the list has no ${test:-test of this row})" > "$result"
         return
       fi
-      while [ ! -f "$out/unit_$unit.status" ]; do
+      while [ ! -f "$out/${test_kind}_$test_name.status" ]; do
         sleep 5
       done
-      if [ "$(cat "$out/unit_$unit.status")" = PASS ]; then
-        scripts/mutants.sh one "$build/mutants" "$argument" > "$result" 2>&1
+      if [ "$(cat "$out/${test_kind}_$test_name.status")" = PASS ]; then
+        # Mutant copies are built without the coverage counters, whatever the caller asked for
+        env -u MAKEFLAGS -u MFLAGS COVERAGE=0 scripts/mutants.sh one "$build/mutants" "$argument" \
+          > "$result" 2>&1
         grep -q '^TEST \|^NOTE ' "$result" || echo "TEST mutant_$argument FAIL" >> "$result"
       else
-        echo "NOTE mutant_$argument not run, because the testbench of $unit failed" > "$result"
+        echo "NOTE mutant_$argument not run, because its test $test failed" > "$result"
       fi
       ;;
     *)
@@ -159,8 +185,8 @@ run_timed() {
     run_entry "$@"
   fi
 }
-export -f run_entry run_timed wait_for_top
-export out build make_build jobs list
+export -f run_entry run_timed wait_for_top keep_coverage
+export out build make_build jobs list coverage
 
 start=$(date +%s)
 for index in "${!entries[@]}"; do
@@ -195,6 +221,9 @@ for index in "${!entries[@]}"; do
   else
     cat "$result"
     failed=$((failed + $(grep -c '^TEST .* FAIL' "$result")))
+    while read -r line; do
+      known_lines+=("$line")
+    done < <(grep '^KNOWN .* FAIL' "$result" | sed 's/^\(KNOWN [^ ]* FAIL\).*/\1/')
   fi
   passed=$((passed + $(grep -c '^TEST .* PASS' "$result")))
 done

@@ -4,12 +4,13 @@
 // Tasks: load_file / dump_file move a pitched region between a file and memory,
 //   write_byte / read_byte (function) give single-byte access, set_read_latency,
 //   set_write_latency, set_ready_percent, set_gap_percent, set_error_range,
-//   set_interleave and set_quiet (all ready, no gap) change the timing, and reseed
-//   restarts the random sequence.
+//   set_error_response, set_interleave and set_quiet (all ready, no gap) change the timing,
+//   and reseed restarts the random sequence.
 // Plusargs, read once at time 0 with the prefix of parameter PlusPrefix ("axi_"):
 //   +axi_rdlat=N or +axi_rdlat_min/+axi_rdlat_max, +axi_wrlat_min/+axi_wrlat_max,
 //   +axi_ready=PERCENT, +axi_gap=PERCENT, +axi_interleave=0/1, +axi_quiet,
-//   +axi_err_lo=HEX +axi_err_hi=HEX (error range, end exclusive), +axi_seed=N.
+//   +axi_err_lo=HEX +axi_err_hi=HEX (error range, end exclusive), +axi_err_resp=2 or 3
+//   (SLVERR, the default, or DECERR), +axi_seed=N.
 // Asserting rst_ni drops every outstanding transaction and holds all valid and ready low.
 module kul_axi_mem #(
     parameter type axi_req_t = kul_pkg::axi_req_t,
@@ -63,6 +64,7 @@ module kul_axi_mem #(
   int unsigned max_w_beats = 256;
   addr_t err_lo = 0;
   addr_t err_hi = 0;
+  logic [1:0] err_resp = kul_pkg::AxiRespSlvErr;
 
   // Statistics
   longint unsigned cycle = 0;
@@ -224,6 +226,10 @@ module kul_axi_mem #(
     err_hi = high;
   endtask
 
+  task automatic set_error_response(logic [1:0] resp);
+    err_resp = resp;
+  endtask
+
   function automatic bit hits_error(addr_t addr, int unsigned len, int unsigned size);
     addr_t last = addr + addr_t'(len + 1) * (addr_t'(1) << size) - 1;
     return (err_hi > err_lo) && (addr < err_hi) && (last >= err_lo);
@@ -277,6 +283,7 @@ module kul_axi_mem #(
     if ($test$plusargs({PlusPrefix, "quiet"})) set_quiet();
     void'($value$plusargs({PlusPrefix, "err_lo=%h"}, err_lo));
     void'($value$plusargs({PlusPrefix, "err_hi=%h"}, err_hi));
+    if ($value$plusargs({PlusPrefix, "err_resp=%d"}, value)) err_resp = 2'(value);
   end
 
   // Pick the ID whose head burst is due, at random among those
@@ -407,7 +414,7 @@ module kul_axi_mem #(
           r_valid_q <= 1'b1;
           r_id_q <= burst.id;
           r_data_q <= burst.error ? '0 : read_beat(burst, rd_beat[id]);
-          r_resp_q <= burst.error ? kul_pkg::AxiRespSlvErr : kul_pkg::AxiRespOkay;
+          r_resp_q <= burst.error ? err_resp : kul_pkg::AxiRespOkay;
           r_last_q <= (rd_beat[id] == burst.len);
         end else begin
           r_valid_q <= 1'b0;
@@ -425,7 +432,7 @@ module kul_axi_mem #(
         if (id >= 0 && !chance(gap_percent)) begin
           b_valid_q <= 1'b1;
           b_id_q <= b_q[id][0].id;
-          b_resp_q <= b_q[id][0].error ? kul_pkg::AxiRespSlvErr : kul_pkg::AxiRespOkay;
+          b_resp_q <= b_q[id][0].error ? err_resp : kul_pkg::AxiRespOkay;
         end else begin
           b_valid_q <= 1'b0;
         end

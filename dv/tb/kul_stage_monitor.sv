@@ -147,16 +147,22 @@ module kul_stage_monitor;
   int dropped[NumChannels];
 
   // Coefficient blocks carry no address. Each group up to its last block belongs to the next
-  // record on the kul_ec record channel that has blocks, in order.
+  // record on the kul_ec record channel that has blocks, in order. After a stop the blocks
+  // of a dropped macroblock can still drain into kul_ec after the next picture has
+  // started, so the pairing runs through the stopped attempt and across picture starts,
+  // and a group whose record came before the current picture started is counted as
+  // dropped.
   typedef struct {
     int epoch;
     int addr;
+    bit compare;
   } blk_owner_t;
 
   coef_blk_t blocks[$];
   int group_sizes[$];
   int group_count;
   blk_owner_t blk_owners[$];
+  int stale_groups;
 
   // FieldSliceStart is checked with the macroblock that follows it
   bit slice_pending;
@@ -206,6 +212,7 @@ module kul_stage_monitor;
     attempt_cycle = 0;
     stray_stop = 1'b0;
     group_count = 0;
+    stale_groups = 0;
     slice_pending = 1'b0;
     slice_pending_addr = 0;
     slice_pending_qp = 0;
@@ -559,15 +566,23 @@ module kul_stage_monitor;
     endcase
   endfunction
 
+  // A record whose groups came before the picture started belongs to an earlier picture
+  function automatic void add_owner(mb_rec_t r, bit compare);
+    if (record_blocks(r) == 0) return;
+    if (stale_groups != 0) begin
+      stale_groups--;
+      compare = 1'b0;
+    end
+    blk_owners.push_back('{int'(r.token.epoch), int'(r.token.addr), compare});
+    match_blocks();
+  endfunction
+
   function automatic void on_rec(channel_e ch, mb_rec_t r);
     unit_start();
     unit_hold(ch, int'(r.token.epoch), int'(r.token.addr));
     check_rec(ch, r);
     unit_end(ch);
-    if (ch == ChEcRec && record_blocks(r) != 0) begin
-      blk_owners.push_back('{int'(r.token.epoch), int'(r.token.addr)});
-      match_blocks();
-    end
+    if (ch == ChEcRec) add_owner(r, 1'b1);
   endfunction
 
   function automatic void check_blocks(blk_owner_t owner, int size);
@@ -606,7 +621,9 @@ module kul_stage_monitor;
   function automatic void match_blocks();
     while (blk_owners.size() != 0 && group_sizes.size() != 0) begin
       int size = group_sizes.pop_front();
-      check_blocks(blk_owners.pop_front(), size);
+      blk_owner_t owner = blk_owners.pop_front();
+      if (owner.compare) check_blocks(owner, size);
+      else dropped[ChEcBlk]++;
       repeat (size) void'(blocks.pop_front());
     end
   endfunction
@@ -741,13 +758,12 @@ module kul_stage_monitor;
     end
   endfunction
 
-  // Picture context at its start
+  // Picture context at its start. Block groups still owed to records of the last picture,
+  // or records still owed to its groups, are kept for the pairing but not compared.
   function automatic void clear_macroblocks();
     drop_held();
-    blocks.delete();
-    group_sizes.delete();
-    group_count = 0;
-    blk_owners.delete();
+    foreach (blk_owners[k]) blk_owners[k].compare = 1'b0;
+    stale_groups = group_sizes.size() + ((group_count != 0 && blk_owners.size() == 0) ? 1 : 0);
     field_bits.delete();
     align_at = -1;
     slice_pending = 1'b0;
@@ -811,8 +827,13 @@ module kul_stage_monitor;
   // A reset starts the sequence again and drops partial macroblocks
   function automatic void on_reset();
     clear_macroblocks();
+    blocks.delete();
+    group_sizes.delete();
+    group_count = 0;
+    blk_owners.delete();
+    stale_groups = 0;
     pic_index = -1;
-    attempt   = 1'b0;
+    attempt = 1'b0;
     write_cmds.delete();
     write_beat = 0;
     for (int ch = 0; ch < int'(NumChannels); ch++) begin
@@ -872,6 +893,14 @@ module kul_stage_monitor;
           end
           if (`KUL_STAGE_DUT.rec_dma_req.data_valid && `KUL_STAGE_DUT.rec_dma_rsp.data_ready) begin
             on_write_beat(`KUL_STAGE_DUT.rec_dma_req.data, `KUL_STAGE_DUT.rec_dma_req.strb);
+          end
+        end else if (attempt) begin
+          // Records and blocks of the attempt are only paired
+          if (`KUL_STAGE_DUT.ec_rec_valid && `KUL_STAGE_DUT.ec_rec_ready) begin
+            add_owner(`KUL_STAGE_DUT.ec_rec, 1'b0);
+          end
+          if (`KUL_STAGE_DUT.ec_blk_valid && `KUL_STAGE_DUT.ec_blk_ready) begin
+            on_block(`KUL_STAGE_DUT.ec_blk);
           end
         end
       end

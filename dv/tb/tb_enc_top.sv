@@ -2,6 +2,12 @@
 module tb_enc_top;
   import kul_pkg::*;
 
+`ifdef KUL_SMALL_CFG
+  localparam cfg_t DutCfg = EncSmallCfg;
+`else
+  localparam cfg_t DutCfg = EncCfg;
+`endif
+
   // Memory map of the test
   localparam longint unsigned SrcBase = 64'h12_0000_0000;
   localparam longint unsigned SrcFrameStride = 64'h0200_0000;
@@ -109,6 +115,8 @@ module tb_enc_top;
     int abort_on;
     int abort_restart;
     int stream_error_picture;
+    int error_resp;
+    int abort_in_stop;
     int ring_rebase;
     int slice_irq;
     int ring_threshold;
@@ -151,7 +159,7 @@ module tb_enc_top;
   logic irq;
 
   kul_enc_top #(
-      .Cfg(EncCfg)
+      .Cfg(DutCfg)
   ) u_dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
@@ -251,6 +259,8 @@ module tb_enc_top;
         abort_on: AbortOnRows,
         abort_restart: 1,
         stream_error_picture: 0,
+        error_resp: 2,
+        abort_in_stop: 0,
         ring_rebase: 0,
         slice_irq: 0,
         ring_threshold: 0,
@@ -320,6 +330,8 @@ module tb_enc_top;
         end
         "abort_restart": cfg.abort_restart = parse_int(value);
         "stream_error_picture": cfg.stream_error_picture = parse_int(value);
+        "error_resp": cfg.error_resp = parse_int(value);
+        "abort_in_stop": cfg.abort_in_stop = parse_int(value);
         "ring_rebase": cfg.ring_rebase = parse_int(value);
         "slice_irq": cfg.slice_irq = parse_int(value);
         "ring_threshold": cfg.ring_threshold = parse_int(value);
@@ -654,6 +666,13 @@ module tb_enc_top;
       fail($sformatf("IRQ_STATUS %h, ABORTED not set after the abort", data));
     if (aborted && data[2]) fail($sformatf("IRQ_STATUS %h, DMA_ERROR set by the abort", data));
     if (!aborted && !data[2]) fail("DMA_ERROR not set after the error response");
+    if (!aborted && cfg.abort_in_stop != 0) begin
+      if (!abort_in_stop_sent) fail("no abort was written while the error stopped the picture");
+      else if (!data[4])
+        fail($sformatf("IRQ_STATUS %h, ABORTED not set by the abort in the stop", data));
+    end
+    if (!aborted && cfg.abort_in_stop == 0 && data[4])
+      fail($sformatf("IRQ_STATUS %h, ABORTED set without an abort", data));
     for (int pic = collected + 1; pic < pushed; pic++) begin
       read_reg(RegDoneInfo, info);
       if (!info[31] || info[1:0] != 2'd3)
@@ -720,6 +739,38 @@ module tb_enc_top;
       end
     end
   end
+
+  // The first error response of the stopped picture, for an abort written while it stops
+  longint unsigned error_seen_cycle = 0;
+  bit abort_in_stop_sent = 1'b0;
+
+  always @(posedge clk) begin
+    logic [1:0] resp;
+    resp = 2'b00;
+    if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.resp[1]) resp = axi_rsp.r.resp;
+    if (axi_rsp.b_valid && axi_req.b_ready && axi_rsp.b.resp[1]) resp = axi_rsp.b.resp;
+    if (rst_n && error_pending && error_seen_cycle == 0 && resp[1]) begin
+      error_seen_cycle = cycle;
+      $fdisplay(log_fd, "first error response at cycle %0d, RESP %0d", cycle, resp);
+      if (int'(resp) != cfg.error_resp) begin
+        fail($sformatf("error response %0d, the case asks for %0d", resp, cfg.error_resp));
+      end
+    end
+  end
+
+  // CTRL.ABORT while the error's stop is in progress. The error sets the record status and
+  // both interrupt bits are set. HALTED must still be clear after the write, or the abort
+  // did not meet the stop.
+  task automatic abort_in_stop();
+    logic [31:0] data;
+    write_reg(RegCtrl, 32'h2);
+    abort_in_stop_sent = 1'b1;
+    $fdisplay(log_fd, "abort at cycle %0d, %0d cycles after the first error response", cycle,
+              cycle - error_seen_cycle);
+    read_reg(RegStatus, data);
+    if (data[1])
+      fail($sformatf("STATUS %h after the abort, the error's stop had already ended", data));
+  endtask
 
   // Abort of a picture that waits on its source rows, with commands queued behind it
   task automatic abort_mid_picture();
@@ -1101,8 +1152,8 @@ module tb_enc_top;
     $fdisplay(log_fd, "STALL picture %0d source %0d ring %0d window %0d", pic, src, ring, window);
     $fdisplay(log_fd, "window lock waits counted by the testbench %0d", window_expected);
     if (longint'(window) != window_expected) begin
-      fail($sformatf("PERF_WIN_STALL %0d, the lock channels waited %0d cycles", window,
-                     window_expected));
+      fail($sformatf(
+           "PERF_WIN_STALL %0d, the lock channels waited %0d cycles", window, window_expected));
     end
     case (pic)
       StallRowsPicture: begin
@@ -1428,6 +1479,12 @@ module tb_enc_top;
                             ) + 64);
       error_pending = 1'b1;
     end
+    if (cfg.error_resp != 2 && cfg.error_resp != 3)
+      fail("error_resp must be 2 (SLVERR) or 3 (DECERR)");
+    u_mem.set_error_response(2'(cfg.error_resp));
+    if (cfg.abort_in_stop != 0 && (cfg.error_picture == 0 && cfg.stream_error_picture == 0)) begin
+      fail("abort_in_stop needs error_picture or stream_error_picture");
+    end
     if (cfg.abort_picture >= 0) begin
       if (cfg.rows_paced != 0 || cfg.reset_at != 0 || cfg.error_picture > 0 ||
           cfg.stream_error_picture > 0 || cfg.abort_picture < 1 ||
@@ -1514,6 +1571,8 @@ module tb_enc_top;
         if (stall_mode && pushed - 1 == StallRingPicture) hold_ring_full();
       end
       if (abort_pending && cfg.abort_on == AbortOnRingFull && ring_hold) abort_on_ring_full();
+      if (cfg.abort_in_stop != 0 && error_pending && error_seen_cycle != 0 && !abort_in_stop_sent)
+        abort_in_stop();
       if (abort_pending && cfg.abort_on == AbortOnRestart && abort_target != 0 &&
           cycle + 200 >= abort_target) begin
         abort_on_restart();

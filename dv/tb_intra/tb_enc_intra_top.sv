@@ -2,6 +2,12 @@
 module tb_enc_intra_top;
   import kul_pkg::*;
 
+`ifdef KUL_SMALL_CFG
+  localparam cfg_t DutCfg = IntraSmallCfg;
+`else
+  localparam cfg_t DutCfg = IntraCfg;
+`endif
+
   localparam int unsigned ClockPeriod = 10;
   localparam int unsigned RowCyclesPerMb = 395;
   localparam int unsigned CommandsAhead = 2;
@@ -99,7 +105,7 @@ module tb_enc_intra_top;
   logic irq;
 
   kul_enc_intra_top #(
-      .Cfg(IntraCfg)
+      .Cfg(DutCfg)
   ) u_dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
