@@ -16,9 +16,10 @@ endif
 VBASE := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -fno-reorder -j $(NPROC)
 # COVERAGE=1 builds the testbenches with line, branch and cover-point counters, and each
-# run writes its own data file for make coverage. It is off by default because the
-# instrumented kul_ec testbench codes some pictures differently (see the README).
+# run writes its own data file for make coverage.
 COVERAGE ?= 0
+# Extra testbench defines, for example +define+KUL_SMALL_CFG for the reduced configuration
+TB_DEFINES ?=
 ifeq ($(COVERAGE),1)
 VBASE += --coverage-line --coverage-user --coverage-per-instance dv/cover/coverage.vlt
 COVER_FILES := -f dv/cover/cover.f
@@ -27,13 +28,14 @@ endif
 # The code that runs once at start-up is compiled without optimization
 VFLAGS := $(VBASE) -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0
 # Unit testbenches run for seconds, while optimizing their generated C++ takes many
-# minutes, so they compile without optimization
+# minutes, so they compile without optimization. Their C++ files are not grouped, so that
+# the compiler cache reuses every file that a planted fault leaves unchanged.
 UNIT_VFLAGS := $(VBASE) -CFLAGS "-O0" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
-  -MAKEFLAGS OPT_GLOBAL=-O0
+  -MAKEFLAGS OPT_GLOBAL=-O0 --output-groups 0
 MODEL_SRC := $(wildcard dv/model/*.c)
 
 .PHONY: all lint elab test unit top top_intra model mutants synth pnr formal clean ci regress \
-  coverage
+  coverage gate
 
 all: lint elab test
 
@@ -44,7 +46,7 @@ elab:
 	scripts/elab.sh $(BUILD)/elab
 
 test:
-	scripts/run_tests.sh $(BUILD) dv/tests/tests.list
+	KUL_JOBS=$(NPROC) KUL_COVERAGE=$(COVERAGE) scripts/run_tests.sh $(BUILD) dv/tests/tests.list
 
 # One unit testbench: make unit U=kul_dma
 unit:
@@ -59,14 +61,14 @@ unit:
 # Top-level testbench binary
 top:
 	@mkdir -p $(BUILD)/top
-	$(VERILATOR) $(VFLAGS) -f rtl/kul_enc.f -f dv/tb/files.f $(COVER_FILES) --top-module tb_enc_top \
+	$(VERILATOR) $(VFLAGS) $(TB_DEFINES) -f rtl/kul_enc.f -f dv/tb/files.f $(COVER_FILES) --top-module tb_enc_top \
 	  -Mdir $(BUILD)/top -o Vtb_enc_top $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/top/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top/build.log; exit 1)
 
 # Intra-only build's testbench binary
 top_intra:
 	@mkdir -p $(BUILD)/top_intra
-	$(VERILATOR) $(VFLAGS) -f dv/tb_intra/files.f $(COVER_FILES) --top-module tb_enc_intra_top \
+	$(VERILATOR) $(VFLAGS) $(TB_DEFINES) -f dv/tb_intra/files.f $(COVER_FILES) --top-module tb_enc_intra_top \
 	  -Mdir $(BUILD)/top_intra -o Vtb_enc_intra_top $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/top_intra/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top_intra/build.log; exit 1)
 
@@ -97,6 +99,11 @@ regress:
 
 pnr:
 	scripts/synth.sh $(BUILD)/pnr $(U) pnr
+
+# Netlists of both builds at the reduced configuration: reset from unknown state and one
+# intra-only case
+gate:
+	scripts/gate.sh $(BUILD)/gate
 
 formal:
 	scripts/formal.sh $(BUILD)/formal

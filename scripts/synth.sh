@@ -76,14 +76,22 @@ default_parts() {
 parts=${KUL_PARTS-$(default_parts "$unit")}
 parts=$(echo $parts)
 results=$work/results/asap7/$unit/base
-stamp=$( (cat $files "$repo/syn/config.mk" "$repo/syn/link_parts.py"; echo "$parts") | sha1sum | cut -c1-40)
+
+# KUL_CFG names a configuration of kul_pkg (IntraSmallCfg) that overrides the Cfg parameter
+# of the unit and of every part. A module without that parameter keeps one netlist for all.
+cfg=${KUL_CFG:-}
+unit_file=$(echo "$files" | grep "/$unit\.sv\$" | head -1)
+[ -n "$unit_file" ] && ! grep -q 'parameter cfg_t Cfg' "$unit_file" && cfg=
+top_params=${cfg:+Cfg kul_pkg::$cfg}
+stamp=$( (cat $files "$repo/syn/config.mk" "$repo/syn/link_parts.py"; echo "$parts${cfg:+ $cfg}") | sha1sum | cut -c1-40)
 
 flow() {
   local home=$1
   shift
   make -C "$FLOW_HOME" --no-print-directory \
     DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$home" NUM_CORES="$cores" \
-    KUL_TOP="$unit" KUL_FILES="$(echo $files)" KUL_SYN_DIR="$repo/syn" "$@"
+    KUL_TOP="$unit" KUL_FILES="$(echo $files)" KUL_SYN_DIR="$repo/syn" \
+    VERILOG_TOP_PARAMS="$top_params" "$@"
 }
 
 run_synth() {

@@ -1,0 +1,176 @@
+#!/usr/bin/env bash
+# Netlist checks of both builds at the reduced configuration: gate.sh OUTDIR [STEP...]
+# Steps: netlists, reset, case (all of them by default)
+set -u -o pipefail
+
+repo=$(cd "$(dirname "$0")/.." && pwd)
+out=$(realpath -m "${1:-build/gate}")
+shift
+steps=${*:-netlists reset case}
+mkdir -p "$out"
+failed=0
+
+result() {
+  echo "TEST $1 $2${3:+ ($3)}"
+  [ "$2" = PASS ] || failed=1
+}
+
+# Both tops at the reduced configurations of kul_pkg
+declare -A cfg=([kul_enc_intra_top]=IntraSmallCfg [kul_enc_top]=EncSmallCfg)
+tops=${KUL_GATE_TOPS:-kul_enc_intra_top kul_enc_top}
+
+# With one configuration for the whole netlist, units that take only Cfg can be parts too,
+# which keeps every Yosys run of the intra-only build small
+declare -A parts=(
+  [kul_enc_intra_top]="kul_rec kul_ipe kul_ec kul_rc kul_mb_ctrl kul_stream_pass"
+  [kul_enc_top]="kul_ime kul_fme kul_rec kul_ipe kul_ec kul_rc kul_mb_ctrl"
+)
+gate_case=${KUL_GATE_CASE:-dv/tests/cases/intra_gate.case}
+
+# Port widths of the flattened port structs, which the testbenches take by bit
+declare -A ports=(
+  [kul_enc_intra_top]="apb_req_i 54 apb_rsp_o 34 pix_req_i 35 pix_rsp_o 1 bs_req_o 39 bs_rsp_i 1"
+  [kul_enc_top]="apb_req_i 54 apb_rsp_o 34 axi_req_o 288 axi_rsp_i 146 src_rows_i 12 src_tag_i 4"
+)
+
+cells_dir=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
+cell_models() {
+  ls "$cells_dir"/*RVT*.v "$cells_dir"/empty.v 2>/dev/null
+}
+
+# A compiled simulation newer than its netlist and testbench is used again
+fresh() {
+  local target=$1 source
+  shift
+  [ -s "$target" ] || return 1
+  for source in "$@" "$repo/dv/gate/kul_fakeram_models.v"; do
+    [ "$target" -nt "$source" ] || return 1
+  done
+}
+
+netlist_of() {
+  echo "$out/synth/$1/netlist.v"
+}
+
+# The top module of a netlist with its port widths, or a failure naming what differs
+check_ports() {
+  local top=$1 netlist=$2 name width found
+  python3 - "$netlist" "$top" ${ports[$top]} << 'EOF'
+import re
+import sys
+
+path, top, pairs = sys.argv[1], sys.argv[2], sys.argv[3:]
+text = open(path).read()
+match = re.search(r"^module\s+%s\s*\((.*?)^endmodule" % re.escape(top), text, re.M | re.S)
+if not match:
+    sys.exit(f"no module {top} in {path}")
+body = match.group(1)
+for name, width in zip(pairs[0::2], pairs[1::2]):
+    decl = re.search(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):0\]\s+)?%s\s*;" % re.escape(name),
+                     body, re.M)
+    if not decl:
+        sys.exit(f"port {name} not declared in {top}")
+    seen = int(decl.group(2)) + 1 if decl.group(2) else 1
+    if seen != int(width):
+        sys.exit(f"port {name} is {seen} bits, expected {width}")
+EOF
+}
+
+# Netlists of both tops
+if [[ " $steps " == *" netlists "* ]]; then
+  for top in $tops; do
+    log=$out/synth_$top.log
+    if KUL_CFG=${cfg[$top]} KUL_PARTS=${parts[$top]} "$repo/scripts/synth.sh" "$out/synth" "$top" \
+        netlist > "$log" 2>&1 &&
+        [ -s "$(netlist_of "$top")" ]; then
+      read -r warnings problems latches < "$out/synth/$top/checks"
+      cells=$(python3 "$repo/syn/link_parts.py" cells "$(netlist_of "$top")" "$top" | head -1)
+      echo "  $top at ${cfg[$top]}: $cells, check problems $problems, latches $latches"
+      result "gate_netlist_$top" PASS
+    else
+      tail -5 "$log" | sed 's/^/  /'
+      result "gate_netlist_$top" FAIL "synthesis failed, see $log"
+    fi
+  done
+fi
+
+# Reset from unknown state in Icarus, and the same without reset, which must fail
+if [[ " $steps " == *" reset "* ]]; then
+  for top in $tops; do
+    name=gate_reset_$top
+    netlist=$(netlist_of "$top")
+    tb_top=tb_gate_reset_intra
+    [ "$top" = kul_enc_top ] && tb_top=tb_gate_reset_enc
+    tb=$repo/dv/gate/$tb_top.sv
+    if [ ! -s "$netlist" ]; then
+      result "$name" FAIL "no netlist"
+      continue
+    fi
+    if [ -z "$(cell_models)" ]; then
+      result "$name" FAIL "no ASAP7 cell models under $cells_dir"
+      continue
+    fi
+    if ! problem=$(check_ports "$top" "$netlist" 2>&1); then
+      result "$name" FAIL "$problem"
+      continue
+    fi
+    vvp_file=$out/reset_$top.vvp
+    if ! iverilog -g2012 -o "$vvp_file" -s "$tb_top" "$tb" "$netlist" \
+        "$repo/dv/gate/kul_fakeram_models.v" $(cell_models) > "$out/reset_$top.build.log" 2>&1; then
+      grep -m 5 -i error "$out/reset_$top.build.log" | sed 's/^/  /'
+      result "$name" FAIL "Icarus build failed, see $out/reset_$top.build.log"
+      continue
+    fi
+    vvp -n "$vvp_file" > "$out/reset_$top.log" 2>&1
+    vvp -n "$vvp_file" +no_reset > "$out/reset_$top.no_reset.log" 2>&1
+    sed 's/^/  /' "$out/reset_$top.log" | grep -E 'ok|FAIL|PASS|note'
+    if ! grep -q '^PASS reset check' "$out/reset_$top.log"; then
+      result "$name" FAIL "see $out/reset_$top.log"
+    elif ! grep -q '^FAIL reset check' "$out/reset_$top.no_reset.log"; then
+      result "$name" FAIL "the run without reset did not fail, so the check cannot see X"
+    else
+      result "$name" PASS
+    fi
+  done
+fi
+
+# One top-level case of the intra-only build on its netlist in Icarus. A wrapper under the
+# testbench's usual name lets run_case.sh check the stream and records as for the RTL.
+if [[ " $steps " == *" case "* || " $steps " == *" case_build "* ]]; then
+  top=kul_enc_intra_top
+  case_name=$(basename "$gate_case" .case)
+  name=gate_case_$case_name
+  netlist=$(netlist_of "$top")
+  sim_build=$out/case
+  vvp_file=$sim_build/tb_gate_case_intra.vvp
+  mkdir -p "$sim_build/top_intra"
+  if [ ! -s "$netlist" ]; then
+    result "$name" FAIL "no netlist"
+  elif [ -z "$(cell_models)" ]; then
+    result "$name" FAIL "no ASAP7 cell models under $cells_dir"
+  elif ! problem=$(check_ports "$top" "$netlist" 2>&1); then
+    result "$name" FAIL "$problem"
+  elif ! fresh "$vvp_file" "$netlist" "$repo/dv/gate/tb_gate_case_intra.sv" &&
+      ! iverilog -g2012 -o "$vvp_file" -s tb_gate_case_intra "$repo/dv/gate/tb_gate_case_intra.sv" \
+        "$netlist" "$repo/dv/gate/kul_fakeram_models.v" $(cell_models) \
+        > "$sim_build/build.log" 2>&1; then
+    rm -f "$vvp_file"
+    grep -m 5 -i error "$sim_build/build.log" | sed 's/^/  /'
+    result "$name" FAIL "Icarus build failed, see $sim_build/build.log"
+  elif [[ " $steps " != *" case "* ]]; then
+    echo "  $vvp_file built"
+  else
+    printf '#!/bin/sh\nexec vvp -n "%s" "$@"\n' "$vvp_file" > "$sim_build/top_intra/Vtb_enc_intra_top"
+    chmod +x "$sim_build/top_intra/Vtb_enc_intra_top"
+    KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=${KUL_GATE_TIMEOUT:-14400} \
+      "$repo/scripts/run_case.sh" "$repo/$gate_case" "$sim_build" > "$out/case.log" 2>&1
+    sed 's/^/  /' "$out/case.log"
+    if grep -q "^TEST $case_name PASS" "$out/case.log"; then
+      result "$name" PASS
+    else
+      result "$name" FAIL "see $out/case.log"
+    fi
+  fi
+fi
+
+exit $failed
