@@ -57,9 +57,15 @@ After a restart at macroblock ``n``, issue resumes at ``n`` with ``slice_first =
 fetch and the reference window accept a token stream that goes back, and fetch again
 what they no longer hold. A restart costs the time of the macroblocks in flight. At
 176x144 that is 2,500 to 3,200 cycles, taken as the difference between P pictures with
-one restart and without one in the ``slice_640`` and ``slice_700`` cases. After a stop, issue ends, ``kul_nal`` closes the open slice after the last
-committed macroblock and ends the picture, and the record is written once every issued
-AXI transaction has completed.
+one restart and without one in the ``slice_640`` and ``slice_700`` cases.
+
+After a stop, issue ends, ``kul_nal`` closes the open slice after the last committed
+macroblock and ends the picture, and the record is written once every issued AXI
+transaction has completed. The next picture waits only for those write responses, so
+macroblocks of the stopped picture can still be draining through the stages in front of
+the coder when it starts. A record can then reach ``kul_ec`` before the picture start and
+its coefficient blocks after it. They arrive ahead of every macroblock of the new
+picture, and ``kul_ec`` drops both by the record's epoch.
 
 Slice size check
 ~~~~~~~~~~~~~~~~
@@ -72,7 +78,10 @@ hands the packer only items that a check has accepted, so the packer and the rin
 never see a byte that may still be taken back, and the ring position needs no
 checkpoint of its own.
 ``kul_nal_items`` builds the header and field items, and ``kul_nal_check`` holds the
-tracker, the queue and the packer.
+tracker, the queue and the packer. ``kul_nal_out`` holds the ring writer and the filler
+body, which bypasses the packer at sixteen bytes a cycle once the filler's header bytes
+have left it. The filler start is registered, so the queue's empty flag never reaches
+the ring writer's pointers.
 
 At ``FieldMbEnd`` the tracker packs out the whole bytes and builds the closing bits of
 the slice: the partial byte, the pending ``mb_skip_run`` when the macroblock is skipped,
@@ -251,6 +260,16 @@ vector goes down to -131 quarter samples, whose integer part is -33. The skip pa
 the region only from its second row on, so we start the skip load there and it never
 reads above the strip.
 
+The fetch gives a strip a slot only when the slot is empty or holds a complete strip
+that no held lock, lock request or lookahead strip covers, so a strip is never replaced
+while a client may read it. It then sends the luma and chroma read commands of the strip,
+and the strip is released to the clients when the last beat of its chroma command
+arrives. Read commands wait in a 16-entry tracking queue, so the release comes at most
+``3 + 2 (A + B) + 16 B`` cycles after the slot is picked, where the DMA accepts a command
+within ``A`` cycles and ends the oldest command within ``B`` cycles of the one before it.
+A picture start empties the window first. With ``A`` and ``B`` of 2 the bound is 43
+cycles.
+
 ``kul_refwin`` asserts ``win_stall_o`` in every cycle in which a lock request of either
 client waits for ``lock_ready``. A register can count these cycles to show how long the
 window holds back the search and refine stages.
@@ -273,12 +292,12 @@ Intra-only build
 changes four things. ``kul_mb_ctrl`` starts a slice at every row and never waits on the
 interlock, because upper neighbours always lie in an earlier slice. ``kul_ec`` closes a
 row's slice as soon as its last macroblock is coded, and the slice-end item of ``kul_nal``
-closes the slice's packet at once, so a slice never waits for the next row to arrive. ``kul_nal``
-instantiates ``kul_nal_stream`` in place of the ring writer. It also accepts every item
-as it is written. The intra build has no slice limit, and the stream writer drops all
-bytes after a stop, so nothing has to be taken back. A macroblock's bytes then leave
-while the macroblock is still being coded, instead of waiting in the item queue for its
-check while a slow sink stands idle.
+closes the slice's packet at once, so a slice never waits for the next row to arrive.
+``kul_nal_out`` instantiates ``kul_nal_stream`` in place of the ring writer, and
+``kul_nal`` accepts every item as it is written. The intra build has no slice limit,
+and the stream writer drops all bytes after a stop, so nothing has to be taken back. A
+macroblock's bytes then leave while the macroblock is still being coded, instead of
+waiting in the item queue for its check while a slow sink stands idle.
 
 ``kul_stream_in`` writes the pixel lines into two macroblock rows of one
 ``kul_ram_1r1w`` (192 KB at 4096 wide), so row ``r`` is coded while row ``r + 1``
@@ -317,23 +336,25 @@ Take, upper and upper-right row store reads, decision       5
 Sixteen 4x4 blocks: predict, store, issue, 7 engine stages  160
 Chroma prediction                                           10
 Chroma DC pass, one block a cycle                           8
-Chroma DC Hadamard, quantization and scaling                22
+Chroma DC Hadamard, quantization and scaling                24
 Chroma AC pass                                              8
 Engine drain                                                8
 Bit count for the I_PCM decision                            5
 Record write                                                27
 Commit                                                      1
-Total, take to the next possible take                       254
+Total, take to the next possible take                       256
 ==========================================================  ======
 
 The chroma DC step waits 4 cycles for the three forward stages of the last DC block to
 drain, starts the DC unit, and takes 8 cycles each to quantize and to scale the eight
-DC coefficients, plus a cycle for the done pulse. The next macroblock can be taken in the cycle in which the final record is published.
+DC coefficients, plus a cycle each to register the forward and the inverse Hadamard
+(so that neither adder tree lies in front of the quantizer or the scaling lane) and a
+cycle for the done pulse. The next macroblock can be taken in the cycle in which the final record is published.
 An Intra8x8 macroblock needs 52 cycles for its luma blocks and an Intra16x16 macroblock
 88, and an inter macroblock less than either. The bound assumes that the next
 macroblock's inputs and a free output buffer slot are waiting. The unit testbench
 (``make unit U=kul_rec``) measures the same interval on every macroblock of its runs,
-I and P pictures with intra candidates, and reports 254 cycles at most.
+I and P pictures with intra candidates, and reports 256 cycles at most.
 
 Budgets
 -------
@@ -346,5 +367,5 @@ Average cycles per macroblock, 720p P         at most 370
 Design budget of every stage                  330
 Search stage                                  316 plus pipeline
 Coder, largest non-I_PCM macroblock           about 230
-Reconstruction, Intra4x4 macroblock (bound)   254
+Reconstruction, Intra4x4 macroblock (bound)   256
 ============================================  =============

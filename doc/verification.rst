@@ -36,6 +36,11 @@ first picture and after a stop, as the encoder's does, and it recomputes the
 with ``perf_target`` holds the target for every P picture, and ``run_case.sh`` prints the
 worst picture and the average. The case keys ``axi_ready`` and ``axi_gap`` set the
 memory model's backpressure, also together with a fixed read latency (``rdlat``).
+The memory model answers an injected error with SLVERR, or with DECERR when the case sets
+``error_resp 3``. With ``abort_in_stop`` the testbench writes CTRL.ABORT as soon as it
+sees the first error response, while the error still stops the picture (HALTED must
+still be clear after the write). The error then sets the record status, and DMA_ERROR
+and ABORTED must both be set.
 
 A picture stopped by an abort or an AXI error is checked against the model too. The
 model codes that picture first as the testbench pushed it and records, for every
@@ -68,6 +73,15 @@ number, and its ``stops.txt`` names that picture. The monitor therefore leaves t
 start of that picture uncompared and gives its number to the next start. A stop that
 does not come in that start, or one in any other picture, fails ``stage_pic``.
 
+Coefficient blocks carry neither an address nor an epoch, so the monitor gives each group
+of blocks to the next record on the ``kul_ec`` record channel that has blocks, in order.
+It keeps this pairing through the uncompared attempt and across picture starts, because
+the blocks of a macroblock dropped by a stop can still reach ``kul_ec`` after the
+recovery picture has started. A group whose record came before the current picture
+started is counted as dropped and not compared. An entry ``stages CASE`` in the test list
+runs a case with ``KUL_STAGES=1`` under the name ``CASE_stages``, and every channel that
+carried traffic must then pass.
+
 The intra-only build has its own testbench, ``tb_enc_intra_top`` in ``dv/tb_intra``, with
 the same APB master, an AXI4-Stream pixel source that sends the NV12 lines in stream
 order with random gaps, and a bitstream sink with random backpressure. The sink checks
@@ -81,9 +95,10 @@ the decoder's output with the model's reconstruction.
 ``dv/model/selfcheck.sh BUILD`` runs ffmpeg's decoder on every stream of a set of model
 runs and the stream checker on the rate-controlled ones. ``selfcheck.sh BUILD hd`` runs
 60 pictures of 1920x1080 at 20 Mbit/s. ``selfcheck.sh BUILD uhd`` runs 60 pictures of
-3840x2160, a pan with a cut at picture 20 to a zooming fractal, at 1, 20 and 100 Mbit/s,
-and fails a rate window off by more than 3%. The CPB is half a second, except at 1 Mbit/s,
-where the IDR command needs at least 1,558,272 bits at this size and the run uses
+3840x2160 at 1, 20 and 100 Mbit/s on two contents, a pan and the same pan cut at picture
+20 to a zooming fractal, and fails a rate window off by more than 3%. Arguments after
+``uhd`` pick contents (``pan``, ``cut``) or rates. The CPB is half a second, except at
+1 Mbit/s, where the IDR command needs at least 1,558,272 bits at this size and the run uses
 1,600,000.
 
 Intra macroblocks in P pictures
@@ -169,10 +184,26 @@ Checks that run in CI
 ``make ci`` runs lint and elaboration of both builds, every entry of
 ``dv/tests/tests.list``, the SymbiYosys proofs of ``scripts/formal.sh`` and the mutants
 of the units whose own tests pass, as one pool of ``nproc`` jobs started longest first.
-A unit's mutants start only after its own testbench has passed. A test that cannot run
+A mutant starts only after the test named in its row has passed. A test that cannot run
 is a failure. Entries marked ``known`` stand in the known-issues list of the README; they
 run and are reported, and are not counted. Testbench builds go through ``ccache`` when it
-is installed, which the many mutant copies share.
+is installed. The unit testbenches are built with one C++ file for every file that
+Verilator writes (``--output-groups 0``), so a mutant copy compiles again only the files
+that its fault changes and takes every other object from the cache of the unit build.
+
+The elaboration reads each build with Yosys, turns its processes into cells, counts the
+latches and runs ``check`` for combinational loops and for nets with no driver or more
+than one. The 32 search lanes of ``kul_ime_sad`` are one module without parameters, so we
+check it once on its own and keep it as a black box in the frame encoder. A loop cannot
+pass through a lane, because the lane's own run asserts that no path from its inputs
+reaches its outputs through combinational cells alone, and that the same cone does reach
+them once it may pass through flops. Before ``check``, wide muxes and the indexed reads and
+writes of register arrays are cut into narrower cells with the same connections bit for
+bit, because the time ``check`` spends on a cell grows with the square of its port width.
+A wide read mux becomes a ``$pmux``, which ``check`` models as every input driving every
+output, so a loop reported through one may be false, but none is missed.
+An undriven variable reaches Yosys with its unknown initial value as its driver, so
+``check`` finds undriven nets only. Verilator's lint reports both (``UNDRIVEN``).
 
 Cases marked ``regress`` in the test list repeat a measurement that CI already makes, on
 more rate settings or longer runs. They run in ``make regress``, which adds them to the
@@ -187,9 +218,9 @@ Proofs
 ``make formal`` runs the SymbiYosys proofs of ``formal/`` at small sizes. Each property
 is written once in a checker module as a clocked ``assert property`` of one expression,
 which SymbiYosys proves and Verilator runs as a concurrent assertion. The checkers of
-``kul_nal_hold``, ``kul_mb_ctrl``, ``kul_dma_rd`` and ``kul_nal_stream`` are bound into
-those units' testbenches. A checker follows one item that a free input picks, so a
-proof covers every item. An undecided proof fails.
+``kul_nal_hold``, ``kul_mb_ctrl``, ``kul_regs``, ``kul_dma_rd``, ``kul_refwin`` and
+``kul_nal_stream`` are bound into those units' testbenches. A checker follows one item
+that a free input picks, so a proof covers every item. An undecided proof fails.
 
 .. list-table::
    :header-rows: 1
@@ -231,45 +262,105 @@ proof covers every item. An undecided proof fails.
      - the full unit
      - abc pdr
      - unbounded
-   * - ``nal_stream_prove`` (known)
+   * - ``nal_stream_prove``
      - ``kul_nal_stream`` bytes leave in order, once, with ``tlast`` on the last beat of
        every NAL unit, and a packet cut by a stop is closed before the next picture
      - the full unit, 1 data bit
+     - k-induction (yices), depth 3
+     - unbounded
+   * - ``regs_done_prove``
+     - every accepted CTRL.PUSH is queued, popped and answered by exactly one record that
+       DONE_INFO returns once and in order, with status 1 for a stop started by an AXI
+       error and status 3 for every command queued behind a stop
+     - ``kul_regs`` with ``kul_mb_ctrl``, shipped queue depths
      - abc pdr
-     - fails
+     - unbounded
+   * - ``refwin_owned_prove``
+     - a completed strip is never replaced while a held lock or a granted request covers it
+     - 4 slots, free picture, locks and DMA
+     - k-induction (yices), depth 2
+     - unbounded
+   * - ``refwin_written_prove``
+     - no read beat is written into a completed slot
+     - 4 slots, free picture, locks and DMA
+     - k-induction (yices), depth 2
+     - unbounded
+   * - ``refwin_release_prove``
+     - a strip is complete within 43 cycles of the fetch picking its slot, or the window
+       is emptied, with a DMA that takes a command within 2 cycles and ends the oldest
+       command within 2 cycles of the one before
+     - 4 slots, 16 commands in flight
+     - k-induction (yices), depth 5
+     - unbounded
    * - ``mutant_m16_prove``, ``mutant_m17_prove``, ``mutant_m29_prove``
      - mutant equivalence (see Mutants)
      - the unit, with free submodule outputs for M17 and M29
      - abc pdr
+     - unbounded
+   * - ``mutant_m45_prove``, ``mutant_m55_prove``, ``mutant_m56_prove``
+     - mutant equivalence (see Mutants)
+     - ``kul_rc_mb`` for M45, ``kul_cavlc_scan`` for M55, ``kul_fme_region`` for M56
+     - abc pdr
+     - unbounded
+   * - ``mutant_m48_prove``
+     - mutant equivalence (see Mutants)
+     - ``kul_rec_bits`` and two ``kul_cavlc_scan``
+     - smtbmc, induction of depth 4
      - unbounded
 
 The ``*_cover*`` entries show that the assumptions leave the interesting traffic
 possible, for example a full queue behind a rollback or four bursts in flight on both
 IDs, within the depth in their name.
 
-``nal_stream_prove`` finds a beat that is lost when a pending cut beat and a data beat
-load in the same cycle. This happens when a picture starts while the cut beat of an
-abort still waits at the port, or when a second stop comes in the cycle the first cut
-beat leaves. It is in the known-issues list.
+The writer's byte buffer is too deep for ``abc pdr`` to find its invariant alone, so
+``formal/kul_nal_stream_props.sv`` states it as lemmas, each proved with the properties:
+the checker's byte count equals the buffer fill plus the bytes of the output beat, the
+tracked byte and its end mark sit at the position that count gives, the newest byte of an
+open unit never leaves without ``tlast``, and a pending cut goes with an open packet. With
+them the proof closes by induction over three cycles.
 
-The ``kul_mb_ctrl`` proof covers the records at their source. The command and done
-queues of ``kul_regs`` between CTRL.PUSH, that source and DONE_INFO are ``kul_fifo``
-instances, which the FIFO proofs cover. The command-level checks of the ``kul_dma_rd``
-checker (bursts asked for, beats owed, ``data_last`` on the last beat of each command)
-run in the ``kul_dma`` testbench and are covered formally only by the bounded
-``dma_read_bmc12``. The reference window (``kul_refwin``) has no proof. Its checker
-(``formal/kul_refwin_checker.sv``, a completed strip is never replaced or written while a
-held lock or a granted request covers it) runs only in the ``kul_refwin`` testbench, and
-no bound on the release of a fetched strip is checked.
+``kul_nal_stream`` is the only writer of AXI4-Stream packets in the intra-only build.
+``kul_stream_pass`` moves source beats into ``kul_rec`` and is covered by the
+``kul_fifo`` proofs and the intra cases.
+
+``regs_done_prove`` runs ``kul_regs`` against the real ``kul_mb_ctrl``, whose command
+input is left free because no property reads command contents. Besides the
+``kul_regs_done_checker`` properties it proves that every accepted push is in exactly
+one place (queued, running or waiting in the done queue) until DONE_INFO returns it. An
+abort write and an AXI error in the same cycle may give status 1 or 2, because the
+interface specification only orders them when one comes first. ``kul_regs_done_checker``
+is bound into the ``kul_regs`` testbench, where the records come from the testbench
+instead of ``kul_mb_ctrl``.
+
+The command-level checks of the ``kul_dma_rd`` checker (bursts asked for, beats owed,
+``data_last`` on the last beat of each command) run in the ``kul_dma`` testbench and are
+covered formally only by the bounded ``dma_read_bmc12``.
+
+The ``kul_refwin`` proofs leave the picture, the lock positions and the DMA free, apart
+from a lock request that is held until granted and no read beat without a command in
+flight. The strip multipliers of the lock requests are cut to free values, because the
+properties hold for any lock range. ``refwin_written_prove`` needs lemmas on the read
+tracking queue: a live entry (neither stale nor discarded) belongs to a slot being
+filled, only a strip's luma and chroma commands share a slot, in that order, and the
+strip being set up has no chroma command in flight. ``refwin_release_prove`` takes the
+other properties and these lemmas as assumptions, and adds lemmas that bound the cycles
+left to the tracked fetch in each phase (setting up, waiting for room and for the DMA at
+each command, then one end wait for each command ahead of its chroma command). It also
+leaves out a reset after the first, which ends the tracking anyway. These lemmas are
+immediate assertions, so each constrains the cycle it describes.
+``kul_refwin_release_checker`` also runs in the ``kul_refwin`` testbench with a command
+wait of 16 and an end wait of 192 cycles, and skips a fetch during which the test memory
+was slower.
 
 Mutants
 -------
 
 ``dv/mutants/table.tsv`` lists one-line faults planted on purpose to measure the tests.
 They are deliberate test bugs. ``scripts/mutants.sh run`` applies each to a copy of the
-repository, never to the product, and runs the unit test named in its row. A mutant is
-killed when that test fails or its watchdog fires. A mutant that does not build counts
-as no kill. The rows were drawn once with ``shuf`` over the RTL lines of all units that
+repository, never to the product, and runs the test named in its row. That is the unit
+testbench of the file, or a top-level case for a file that no unit testbench compiles. A
+mutant is killed when that test fails or its watchdog fires. A mutant that does not build,
+or a case stopped by the wall clock, counts as no kill. The rows were drawn once with ``shuf`` over the RTL lines of all units that
 contain an operator of the fixed list in the script, half on control lines and half on
 data lines, and later draws only add rows. A later draw can be limited to a list of files
 (``scripts/mutants.sh draw SEED COUNT LIST``). It then takes one line from each listed
@@ -336,6 +427,98 @@ written it first. A proof would need a model of the token order into ``kul_fme``
 none was written. The reasons of every waiver are in ``dv/mutants/waivers.tsv``. A
 survivor with a proof or a waiver is reported as a note, neither passed nor failed.
 
+Rows M44 to M55 come from a third draw over the files that still had no row
+(``dv/mutants/draw_remaining.txt``), and M56 and M57 from a fourth over the files that
+the ``kul_fme`` and ``kul_nal`` splits added (``dv/mutants/draw_split.txt``), each with
+seed 20261221 and one row a file. ``kul_stream_pass`` is compiled by no unit testbench,
+so its row M53 runs the intra-only case ``intra_width2``, which builds the top-level
+testbench in the copy. The rows of ``kul_nal_stream`` run its own testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Outcome
+   * - M44
+     - ``kul_rec_result`` writes one level too many
+     - survives the corrected ``kul_rec`` testbench, a known issue
+   * - M45
+     - ``kul_rc_mb`` resets ``fixed_need_q`` to ones
+     - proved equivalent, ``mutant_m45_prove``
+   * - M46
+     - ``kul_mb_slice`` inverts its reset condition
+     - killed by ``kul_mb_ctrl``
+   * - M47
+     - ``kul_rec_nbr`` copies a ninth chroma sample from past the row
+     - proved equivalent, ``mutant_m47_same_netlist``
+   * - M48
+     - ``kul_rec_bits`` fills the levels above a chroma DC block with ones
+     - proved equivalent, ``mutant_m48_prove``
+   * - M49
+     - ``kul_stream_in`` subtracts the line offset of a slot instead of adding it
+     - killed by ``kul_stream_in``
+   * - M50
+     - ``kul_dma_rd_track`` drops the data of a live request
+     - killed by ``kul_fetch``
+   * - M51
+     - ``kul_nal_stream`` clears ``tlast`` where it sets it
+     - killed by ``kul_nal_stream``
+   * - M52
+     - ``kul_dma_bursts`` queues a command without its valid
+     - killed by ``kul_dma``
+   * - M53
+     - ``kul_stream_pass`` counts beats that were not transferred
+     - killed by ``intra_width2``
+   * - M54
+     - ``kul_rec_pix`` predicts chroma outside its state
+     - killed by ``kul_rec``
+   * - M55
+     - the default arm of the chroma DC total_zeros table returns ones
+     - proved equivalent, ``mutant_m55_prove``
+   * - M56
+     - ``kul_fme_region`` resets ``ret_frac_x_q`` to ones
+     - proved equivalent, ``mutant_m56_prove``
+   * - M57
+     - ``kul_nal_out`` takes a filler beat without its valid
+     - killed by ``kul_nal``
+
+M45 is a reset value that no state reads. ``mutant_m45_prove`` runs ``kul_rc_mb`` with a
+copy of ``fixed_need_q`` that resets to ones and loads where the register loads, and shows
+that the two agree whenever the sequencer is in ``MbDiff``, the only state that reads it.
+M48 writes ones above the four levels of the second chroma DC block. ``mutant_m48_prove``
+shows that a copy of ``dc_level_q`` that loads as in the mutant equals the register on
+every block that enters the DC length pipeline, apart from those twelve levels of a chroma
+block, and that ``kul_cavlc_scan`` at maxNumCoeff 4 does not read them. M55 changes a
+table arm that is never selected. ``mutant_m55_prove`` shows that a block scanned at
+maxNumCoeff 4 with TotalCoeff from 1 to 3 always has one of the nine pairs of the table.
+That both callers (``kul_cavlc_len`` and ``kul_ec_block``) ask for the chroma DC table only
+in that case was checked by reading the RTL.
+M56 is the reset value of a tag pipeline that loads every cycle. ``mutant_m56_prove``
+shows that a copy resetting to ones equals ``ret_frac_x_q`` whenever a chroma read
+returns, and ``kul_fme_chroma`` takes the fraction only with that valid.
+
+Up to now the ``kul_rec`` testbench added its end-of-run size count to the run's errors
+after it had reported them, and counted an I_PCM macroblock of an I picture twice. Its
+normal run passed, but with ``+stop_on_fail`` it stopped at cycle 559395 on the
+unchanged design, so every ``kul_rec`` mutant still alive there was reported killed. This
+is what happened to M03, M17 and M36 on earlier commits and to M44 here. The testbench is
+corrected, and its normal and ``+stop_on_fail`` runs both pass on the unchanged design.
+M17, M36, M44, M47, M48 and M54 were run with the corrected testbench. M17 survives, as
+its proof says, and so do M36, which is now the second waiver of the table, and M44.
+
+M44 writes level entry 25 of an I_PCM macroblock at count 24, one beyond its 24 sample
+blocks. No test has shown that entry being read before it is written again, and no
+proof was written. With both waivers taken, it stands in the known-issues list
+(``dv/mutants/known.txt``): CI runs it and reports it as known, and does not count it.
+
+M36 loads ``count_q`` with ones when ``kul_rec_seq`` takes a macroblock. ``StDecide``
+clears it three states later, and the states in between (``StRowUp``, ``StRowUpRight``
+and ``StRowWait``) go on without reading it. Every reader of the count (``kul_rec_issue``,
+``kul_rec_pix``, ``kul_rec_result``, the forced DC flag, and the registers of
+``kul_rec_ipred16``, which load every cycle) uses it only in states after ``StDecide``.
+This was checked by reading the RTL. No proof was written.
+
 Coverage
 --------
 
@@ -343,11 +526,20 @@ Coverage comes from the test builds themselves. With ``COVERAGE=1`` the testbenc
 built with Verilator's line and user coverage (``--coverage-line --coverage-user
 --coverage-per-instance``), every unit run and case writes its own data file
 (``coverage.dat`` in its unit build folder or in the case's ``rtl`` folder), and
-``scripts/run_tests.sh`` copies them to ``tests/coverage`` of the build. ``make coverage``
+``scripts/run_tests.sh`` copies the files of the entries that passed to ``tests/coverage``
+of the build. ``make coverage``
 merges them with ``verilator_coverage``, writes the lcov file and annotated sources to
 ``coverage/`` of the build, and prints line and branch figures for the whole RTL and per
-unit and the count of every cover point. The testbench and model files are not
-instrumented (``dv/cover/coverage.vlt``).
+unit and build, and the count of every cover point. The testbench and model files are not
+instrumented (``dv/cover/coverage.vlt``). A test list entry ``coverage`` runs the same
+report after the pool and fails below either target or on a cover point that no test
+hits. ``make test COVERAGE=1`` builds the testbenches with the counters, and the mutant
+copies are always built without them.
+
+Verilator writes no points for the bodies of functions declared in packages (for example
+``kul_cavlc_pkg``, ``kul_cavlc_tables_pkg`` and ``kul_rec_pkg``), so those lines are
+outside the figures. Their results are checked through the units that call them, against
+the model and, for the code tables, against the ``kul_ec`` testbench's own tables.
 
 Verilator 5.052 has no separate branch coverage. It counts each arm of an ``if``, a
 ``case`` and a ``?:`` as its own point, and we take these arms as the branches. A line
@@ -422,15 +614,11 @@ with their reason.
    * - ``dma.read_slverr``
      - A read response with SLVERR, and ``read_decerr``, ``write_slverr``, ``write_decerr``
 
-The ``in_p_picture`` points of the intra modes wait for intra macroblocks in P pictures
-and stand in ``dv/cover/known.tsv`` until then.
+The ``in_p_picture`` points of Intra4x4 and Intra8x8 modes 1 to 8 stand in
+``dv/cover/known.tsv`` until an instrumented run of the top-level cases counts them.
 
 Not yet run
 -----------
 
-Coverage is not part of ``make ci``. The instrumented ``kul_ec`` testbench fails
-``random_pictures`` and takes 231 cycles for the densest macroblock, where the plain build
-passes with 229, so the counters change what Verilator simulates there. Until that is
-resolved the test builds stay uninstrumented by default, and line, branch and cover-point
-figures of the whole test list have not been measured. The layout target is not part of
-the per-landing run either.
+Coverage is not part of ``make ci`` yet, because the whole test list has not been run
+with ``COVERAGE=1``. The layout target is not part of the per-landing run either.

@@ -27,6 +27,7 @@ UNIT_OF = {
     "kul_enc_top": "top",
     "kul_enc_intra_top": "top",
 }
+BUILDS = {"kul_enc_top": "rtl/kul_enc.f", "kul_enc_intra_top": "rtl/kul_enc_intra.f"}
 UNITS = ["kul_regs", "kul_mb_ctrl", "kul_rc", "kul_dma", "kul_fetch", "kul_refwin", "kul_ime",
          "kul_fme", "kul_ipe", "kul_rec", "kul_ec", "kul_nal", "kul_dbf", "kul_stream_in"]
 
@@ -39,6 +40,19 @@ def unit_of(path):
         if name == unit or name.startswith(unit + "_"):
             return unit
     return "common"
+
+
+def file_list(path):
+    """RTL files of a .f list, nested lists included"""
+    files = set()
+    with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+        for row in handle:
+            row = row.split("//")[0].strip()
+            if row.startswith("-f "):
+                files |= file_list(row[3:].strip())
+            elif row.endswith(".sv"):
+                files.add(row)
+    return files
 
 
 def rtl_path(path):
@@ -174,10 +188,28 @@ def main():
         handle.write("\n".join(sorted(set(missed_lines))) + "\n")
         handle.write("\n".join(sorted(set(missed_arms))) + "\n")
 
-    print(f"{'unit':<16} {'lines':>14} {'%':>6} {'branches':>14} {'%':>6}")
-    for unit in sorted(tally, key=lambda name: (name == "all", name)):
+    # Each build over the files of its list, counted from every test. A file of a list
+    # without a single point in the data is named, so that it cannot drop out unseen.
+    absent_files = set()
+    for build, listing in BUILDS.items():
+        members = file_list(listing)
+        absent_files |= {path for path in members if path not in lines}
+        for path, counts in lines.items():
+            if path not in members:
+                continue
+            for number, count in counts.items():
+                if (path, number) not in excluded:
+                    tally[build][0] += count > 0
+                    tally[build][1] += 1
+        for (path, number, _column, _kind), count in arms.items():
+            if path in members and (path, number) not in excluded:
+                tally[build][2] += count > 0
+                tally[build][3] += 1
+
+    print(f"{'unit':<18} {'lines':>14} {'%':>6} {'branches':>14} {'%':>6}")
+    for unit in sorted(tally, key=lambda name: (name == "all", name in BUILDS, name)):
         line_hit, line_total, arm_hit, arm_total = tally[unit]
-        print(f"{unit:<16} {line_hit:>6} / {line_total:<6}{percent(line_hit, line_total):>6.1f}"
+        print(f"{unit:<18} {line_hit:>6} / {line_total:<6}{percent(line_hit, line_total):>6.1f}"
               f" {arm_hit:>6} / {arm_total:<6}{percent(arm_hit, arm_total):>6.1f}")
 
     # Cover points, every module of the cover list present
@@ -185,6 +217,8 @@ def main():
     with open(COVER_LIST, encoding="utf-8") as handle:
         modules = [os.path.basename(row.strip())[:-3] for row in handle
                    if row.strip() and "bind" not in row]
+    if absent_files:
+        print(f"RTL files without coverage points: {', '.join(sorted(absent_files))}")
     print("cover points:")
     unhit = []
     known_unhit = []

@@ -108,30 +108,44 @@ if [ "$group" = hd ]; then
   exit $status
 fi
 
-# 3840x2160 over 60 pictures: a pan, then a cut at picture 20 to a zooming fractal, at 1, 20
-# and 100 Mbit/s. The 1 Mbit/s CPB is the smallest round size above the IDR command limit
-# at this picture size (3 * (16 * 32400 + 1024) bits). One content file serves every rate,
-# and each rate takes tens of minutes, so the group runs alone.
+# 3840x2160 over 60 pictures at 1, 20 and 100 Mbit/s, two contents: a pan, and the same pan
+# cut at picture 20 to a zooming fractal. The 1 Mbit/s CPB is the smallest round size above
+# the IDR command limit at this picture size (3 * (16 * 32400 + 1024) bits). Each run takes
+# tens of minutes, so the group runs alone, and arguments pick contents (pan, cut) or rates.
 if [ "$group" = uhd ]; then
   shift 2
-  rates=${*:-"1000000 20000000 100000000"}
-  uhd_cut="testsrc2=size=4800x2600:rate=30,crop=3840:2160:'n*7':'n*3',trim=end_frame=20[a];mandelbrot=size=3840x2160:rate=30[b];[a][b]concat=n=2"
-  input=$(cd "$work" && pwd)/uhd_cut.nv12
-  if ! ffmpeg -nostdin -v error -y -f lavfi -i "$uhd_cut" -frames:v 60 -pix_fmt nv12 \
-      -f rawvideo "$input"; then
-    echo "TEST uhd_cut FAIL (source)"
-    exit 1
-  fi
-  for rate in $rates; do
-    cpb=$((rate / 2))
-    [ "$rate" -le 2000000 ] && cpb=1600000
-    check "uhd_cut_$rate" "$uhd_cut" 3840 2160 60 "rc 1" "bitrate $rate" "cpb_size $cpb" \
-      "qp 26" "rate_target 3"
-    grep -h '^rate:' "$work/uhd_cut_$rate/check.log" 2>/dev/null | sed "s/^/  uhd_cut_$rate: /"
-    rm -f "$work/uhd_cut_$rate/decoded.yuv" "$work/uhd_cut_$rate/recon_crop.yuv" \
-      "$work/uhd_cut_$rate/out/recon.yuv"
+  contents=""
+  rates=""
+  for argument in "$@"; do
+    case $argument in
+      pan | cut) contents="$contents $argument" ;;
+      *) rates="$rates $argument" ;;
+    esac
   done
-  rm -f "$input"
+  [ -n "$contents" ] || contents="pan cut"
+  [ -n "$rates" ] || rates="1000000 20000000 100000000"
+  uhd_pan="testsrc2=size=4800x2600:rate=30,crop=3840:2160:'n*7':'n*3'"
+  uhd_cut="$uhd_pan,trim=end_frame=20[a];mandelbrot=size=3840x2160:rate=30[b];[a][b]concat=n=2"
+  for content in $contents; do
+    eval "source=\$uhd_$content"
+    input=$(cd "$work" && pwd)/uhd_$content.nv12
+    if ! ffmpeg -nostdin -v error -y -f lavfi -i "$source" -frames:v 60 -pix_fmt nv12 \
+        -f rawvideo "$input"; then
+      echo "TEST uhd_$content FAIL (source)"
+      status=1
+      continue
+    fi
+    for rate in $rates; do
+      cpb=$((rate / 2))
+      [ "$rate" -le 2000000 ] && cpb=1600000
+      name=uhd_${content}_$rate
+      check "$name" "$source" 3840 2160 60 "rc 1" "bitrate $rate" "cpb_size $cpb" \
+        "qp 26" "rate_target 3"
+      grep -h '^rate:' "$work/$name/check.log" 2>/dev/null | sed "s/^/  $name: /"
+      rm -f "$work/$name/decoded.yuv" "$work/$name/recon_crop.yuv" "$work/$name/out/recon.yuv"
+    done
+    rm -f "$input"
+  done
   exit $status
 fi
 
