@@ -115,8 +115,9 @@ if [[ " $steps " == *" reset "* ]]; then
       continue
     fi
     vvp_file=$out/reset_$top.vvp
-    if ! iverilog -g2012 -o "$vvp_file" -s "$tb_top" "$tb" "$netlist" \
-        "$repo/dv/gate/kul_fakeram_models.v" $(cell_models) > "$out/reset_$top.build.log" 2>&1; then
+    if ! iverilog -g2012 -o "$vvp_file" -s "$tb_top" "$tb" "$repo/dv/gate/kul_gate_reset_check.sv" \
+        "$netlist" "$repo/dv/gate/kul_fakeram_models.v" $(cell_models) \
+        > "$out/reset_$top.build.log" 2>&1; then
       grep -m 5 -i error "$out/reset_$top.build.log" | sed 's/^/  /'
       result "$name" FAIL "Icarus build failed, see $out/reset_$top.build.log"
       continue
