@@ -83,7 +83,6 @@ cfg=${KUL_CFG:-}
 unit_file=$(echo "$files" | grep "/$unit\.sv\$" | head -1)
 [ -n "$unit_file" ] && ! grep -q 'parameter cfg_t Cfg' "$unit_file" && cfg=
 top_params=${cfg:+Cfg kul_pkg::$cfg}
-stamp=$( (cat $files "$repo/syn/config.mk" "$repo/syn/link_parts.py"; echo "$parts${cfg:+ $cfg}") | sha1sum | cut -c1-40)
 
 flow() {
   local home=$1
@@ -104,23 +103,84 @@ run_synth() {
   fi
 }
 
-# Synthesis, kept from the last run with "sta", or from a run with the same sources
+# Part cache. A netlist is filed under the hash of the files that the unit's own tree
+# reads, the flow configuration, the configuration name and the part list, so a part
+# without parameters is mapped once for every unit, top and configuration that holds it.
+cache=${KUL_PART_CACHE:-$out/part_cache}
+mkdir -p "$cache" && cache=$(cd "$cache" && pwd) || fail "cannot make the part cache $cache"
+cache_key() {
+  local deps=$work/deps.txt
+  cd "$repo" || return 1
+  slang -D SYNTHESIS -D KUL_FAKERAM --compat=vcs --ignore-unknown-modules --top "$unit" \
+    ${cfg:+-G Cfg=kul_pkg::$cfg} --Mall "$deps" --depfile-trim -q $files \
+    > "$work/deps.log" 2>&1 || return 1
+  [ -s "$deps" ] || return 1
+  (
+    cd "$repo" || exit 1
+    for f in $(sort "$deps"); do
+      echo "${f#"$repo"/}"
+      cat "$f"
+    done
+    cat "$repo/syn/config.mk" "$repo/syn/constraint.sdc" "$FLOW_HOME"/scripts/synth*.tcl
+    [ -z "$parts" ] || cat "$repo/syn/link_parts.py"
+    yosys -V
+    echo "unit $unit cfg ${cfg:-none} parts ${parts:-none}"
+  ) | sha1sum | cut -c1-40
+}
+
+# Parts of a unit, each through the cache. A part that another run is synthesizing is
+# left for later, so two runs of the same command in two shells share the parts between
+# them and the second only waits at the end.
+synth_parts() {
+  local part rc waiting=""
+  for part in $parts; do
+    echo "part $part of $unit"
+    env -u KUL_PARTS KUL_PART_NOWAIT=1 "$0" "$out" "$part" netlist
+    rc=$?
+    if [ $rc -eq 75 ]; then
+      waiting="$waiting $part"
+    elif [ $rc -ne 0 ]; then
+      fail "part $part failed"
+    fi
+  done
+  for part in $waiting; do
+    echo "part $part of $unit, waiting for the run that holds it"
+    env -u KUL_PARTS -u KUL_PART_NOWAIT "$0" "$out" "$part" netlist || fail "part $part failed"
+  done
+}
+
 mkdir -p "$work"
+if [ "$layout" = netlist ]; then
+  key=$(cache_key) || fail "could not list the sources of $unit, see $work/deps.log"
+  entry=$cache/$unit/$key
+  mkdir -p "$cache/$unit"
+  exec 9> "$entry.lock"
+
+  # Exit code 75 tells the caller that another run holds this part
+  if [ -n "${KUL_PART_NOWAIT:-}" ]; then
+    flock -n 9 || exit 75
+  else
+    flock 9
+  fi
+  unset KUL_PART_NOWAIT
+  if [ -f "$entry/netlist.v" ] && [ -f "$entry/checks" ]; then
+    echo "part $unit: netlist from the cache ($entry)"
+    cp "$entry/netlist.v" "$entry/checks" "$work/"
+    exit 0
+  fi
+fi
+
 if [ "$layout" = sta ]; then
   [ -f "$results/1_synth.odb" ] || fail "no earlier synthesis to time"
-elif [ "$layout" = netlist ] && [ -f "$work/netlist.v" ] && [ "$(cat "$work/netlist.stamp" 2>/dev/null)" = "$stamp" ]; then
-  echo "part $unit: netlist of the same sources kept"
-  exit 0
 elif [ -z "$parts" ]; then
-  rm -f "$work/netlist.stamp"
+  rm -f "$work/netlist.v"
   run_synth "$work" synth
   cp "$results/1_2_yosys.v" "$work/netlist.v"
 else
-  rm -f "$work/netlist.stamp"
+  rm -f "$work/netlist.v"
+  synth_parts
   part_netlists=""
   for part in $parts; do
-    echo "part $part of $unit"
-    env -u KUL_PARTS NUM_CORES="$cores" "$0" "$out" "$part" netlist || fail "part $part failed"
     part_netlists="$part_netlists $out/$part/netlist.v"
   done
 
@@ -153,7 +213,11 @@ if [ "$layout" != sta ]; then
   echo "$warnings $problems $latches" > "$work/checks"
 fi
 if [ "$layout" = netlist ]; then
-  echo "$stamp" > "$work/netlist.stamp"
+  staging=$(mktemp -d "$cache/$unit/.new.XXXXXX") || fail "cannot write to $cache"
+  cp "$work/netlist.v" "$work/checks" "$staging/"
+  rm -rf "$entry"
+  mv -T "$staging" "$entry" || fail "could not file the netlist in $entry"
+  echo "part $unit: netlist filed in $entry"
   exit 0
 fi
 
@@ -170,22 +234,31 @@ field() {
   sed -n "s/^$1 //p" "$summary" 2>/dev/null
 }
 number='^-?[0-9]+(\.[0-9]+)?$'
-for key in slack internal_slack cells macros area; do
+for key in cells macros area; do
   [[ "$(field $key)" =~ $number ]] || fail "could not parse $key in $summary"
 done
 
+# A group without a timed path says "none", which is a result. Anything else must be a number.
+path_report() {
+  local prefix=$1 title=$2 value
+  value=$(field ${prefix}slack)
+  if [ "$value" = none ]; then
+    echo "$title: no such path"
+    return
+  fi
+  [[ "$value" =~ $number ]] || fail "could not parse ${prefix}slack in $summary"
+  echo "$title $value ps"
+  echo "  path $(field ${prefix}startpoint) -> $(field ${prefix}endpoint)"
+  echo "  logic levels $(field ${prefix}logic_levels): $(field ${prefix}logic)"
+}
+
 echo "unit $unit"
-echo "worst setup slack (WC) $(field slack) ps"
+echo "clock $(field clock)"
 echo "cells $(field cells) (macros $(field macros))"
 echo "area $(field area) um^2"
-echo "critical path $(field startpoint) -> $(field endpoint)"
-echo "logic levels $(field logic_levels): $(field logic)"
-echo "worst internal setup slack (WC) $(field internal_slack) ps"
-echo "internal path $(field internal_startpoint) -> $(field internal_endpoint)"
-echo "logic levels $(field internal_logic_levels): $(field internal_logic)"
-[[ "$(field buffered_slack)" =~ $number ]] || fail "could not parse buffered_slack in $summary"
-echo "worst setup slack after fanout buffering (WC) $(field buffered_slack) ps"
-echo "buffered path $(field buffered_startpoint) -> $(field buffered_endpoint)"
+path_report "" "worst setup slack (WC)"
+path_report internal_ "worst register-to-register setup slack (WC)"
+path_report buffered_ "worst setup slack after fanout buffering (WC)"
 
 # Cells by submodule kept in the netlist
 if [ -n "$parts" ]; then

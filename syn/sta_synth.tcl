@@ -25,6 +25,20 @@ puts $summary "cells $cells"
 puts $summary "macros $macros"
 puts $summary [format "area %.1f" $area]
 
+# A part without a clock port has only the SDC's virtual clock, against which its port
+# delays are set, so its paths from inputs to outputs are still timed.
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+if { [llength $clock_ports] > 0 } {
+  puts $summary "clock [join $clock_ports { }]"
+} else {
+  puts $summary "clock virtual"
+}
+
 # Worst setup path at WC, over all paths and over the internal ones (group clk)
 proc summarize { summary prefix ends } {
   if { [llength $ends] == 0 } {
@@ -41,8 +55,7 @@ proc summarize { summary prefix ends } {
   set pins [lreverse [[$worst path] pins]]
 
   # A path from a register starts at the clock port, so begin at the register pin
-  set clock_ports [get_full_name [get_property [lindex [all_clocks] 0] sources]]
-  if { [get_full_name [lindex $pins 0]] in $clock_ports } {
+  if { [get_full_name [lindex $pins 0]] in $::clock_ports } {
     set pins [lrange $pins 1 end]
   }
   set start [lindex $pins 0]
