@@ -661,6 +661,45 @@ module tb_kul_fetch;
     end
     report("fetch_rate", base_failures);
 
+    // A new picture while a read command waits for its handshake. The command must still
+    // complete, and its data must not reach the new picture's beats.
+    base_failures = failures;
+    u_memory.latency_min = 1;
+    u_memory.latency_max = 80;
+    u_memory.data_percent = 80;
+    out_ready_percent = 70;
+    issue_percent = 60;
+    camera = CameraGrowing;
+    row_period = 4;
+    for (int i = 0; i < 4; i++) begin
+      automatic int unsigned waited = 0;
+      // Only one or two macroblocks go in, so that no issue is pending at the start
+      u_memory.cmd_ready_percent = 0;
+      new_picture(64 + 16 * ($urandom % 4), 32 + 16 * ($urandom % 3));
+      start_picture();
+      issue_picture(1 + $urandom % 2);
+      while (!(dma_req.cmd_valid && !dma_rsp.cmd_ready) && waited < 20_000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!(dma_req.cmd_valid && !dma_rsp.cmd_ready)) fail("no read command held at the start");
+      repeat ($urandom % 8) @(posedge clk);
+      new_picture(32 + 2 * ($urandom % 60), 16 + 2 * ($urandom % 20));
+      camera_tag = next_tag;
+      camera_cycles = 0;
+      src_rows <= '0;
+      prev_valid = 1'b1;
+      pulse_picture_start();
+
+      // The held command is judged against the old picture only within 8 cycles
+      u_memory.cmd_ready_percent = 100;
+      repeat (4) @(posedge clk);
+      u_memory.cmd_ready_percent = 70;
+      issue_picture(1 << 30);
+      wait_output(400_000);
+    end
+    report("fetch_start_held_command", base_failures);
+
     // The stall checks of every test above, which must have seen both values
     $display("fetch_stall: %0d cycles checked high, %0d low, %0d left open", stall_high,
              stall_low, stall_open);

@@ -405,6 +405,8 @@ module tb_kul_rc;
     endcase
   endfunction
 
+  longint last_filler;
+
   // Requests every macroblock's QP while a second process commits them
   task automatic run_pic(input pic_t p, input int header_bits);
     int n_mbs;
@@ -554,6 +556,7 @@ module tb_kul_rc;
     pic_bits_valid <= 1'b0;
     while (!filler_valid) @(posedge clk);
     exp_filler = model_pic_end(p, total, sum_qp, exp_under, exp_avg);
+    last_filler = longint'(filler_bytes);
     if (longint'(filler_bytes) != exp_filler)
       fail($sformatf("filler %0d bytes, expected %0d", filler_bytes, exp_filler));
     if (underflow != exp_under)
@@ -1119,6 +1122,43 @@ module tb_kul_rc;
     report("rc_budget_forcing", errors_before);
   endtask
 
+  // An excess of a few bits still takes the smallest filler NAL unit of six bytes, and 49
+  // bits the first size above it. 300 kbit/s at 30 fps adds exactly 10,000 bits a picture,
+  // so the header size sets the excess of each picture.
+  task automatic test_small_filler();
+    int unsigned errors_before;
+    seq_params_t s;
+    pic_t p;
+    int excess[4];
+    longint start_full;
+    errors_before = errors;
+    excess = '{20, 48, 49, 1};
+    s = make_seq(1, 300_000, 200_000, 30, 1, 10, 45, 4);
+    bits_mode = 5;
+    force_bits = 1200;
+    foreach (excess[i]) begin
+      start_full = (i == 0) ? 100_000 : m_full + 10_000;
+      run_pic(make_pic(s, 4, 2, i == 0, 30),
+              int'(start_full + 10_000 - 100_000 - excess[i] - 8 * 1200));
+      if (last_filler != ((excess[i] > 48) ? 7 : 6))
+        fail($sformatf("excess of %0d bits gave %0d filler bytes", excess[i], last_filler));
+    end
+
+    // An IDR picture inside the sequence after an underflow starts from an empty buffer,
+    // so its initial_cpb_removal_delay is 0
+    s = make_seq(1, 500_000, 400_000, 25, 1, 0, 51, 6);
+    bits_mode = 2;
+    run_pic(make_pic(s, 5, 4, 1, 20), 50_000);
+    run_pic(make_pic(s, 5, 4, 0, 20), 400_000);
+    if (m_full + 20_000 >= 0) fail("buffer not below empty before the IDR picture");
+    p = make_pic(s, 5, 4, 1, 20);
+    p.cmd.frame.seq_start = 1'b0;
+    bits_mode = 1;
+    run_pic(p, 1000);
+    if (m_init_delay != 0) fail("IDR picture after an underflow with a delay");
+    report("rc_small_filler", errors_before);
+  endtask
+
   initial begin
     errors = 0;
     m_budget_starts = 0;
@@ -1162,6 +1202,7 @@ module tb_kul_rc;
     test_force_restart(1500, 153_024, 20);
     commit_pct = 20;
     test_random_sequences();
+    test_small_filler();
 
     $display("%0d values cross-checked against the C model", c_model_checks);
     if (c_model_checks == 0) fail("no cross-check against the C model ran");
