@@ -285,7 +285,7 @@ into one netlist before timing, so the paths between the parts are timed as well
 | `kul_dma` | 38,139 | 5,210 | none | +1383 | +1337 | `axi_rsp_i[131]` to a read-tracking FIFO count | 2b28102 |
 | `kul_fetch` | 16,406 | 3,136 | 4 fakeregfile_128x64 | +527 | +499 | `pic_i[430]` to `dma_req_o[1]` | 2b28102 |
 | `kul_refwin` | 54,807 | 34,768 | 80 fakeram7_128x64 | +508 | +369 | `pic_i[65]` to `strip_q[254]` | 02b5d86 |
-| `kul_ipe` | 105,577 | 13,591 | none | +217 | +189 | `in_token_i[11]` to `mb_up_left_q` | 2b28102 |
+| `kul_ipe` | 125,589 | 15,722 | none | +485 | +297 | the job register of `g_engine[0].u_satd` to `u_decide.i4_sum_q[19]`, the Intra4x4 cost sum | 074ea38 |
 | `kul_ec` | 24,840 | 3,713 | 2 fakeregfile_128x64 | +859 | +863 | `blk_i[210]` to `luma_tc_q[28]` | 2b28102 |
 | `kul_nal` | 41,823 | 5,918 | 2 fakeregfile_128x64 | +436 | +301 | `u_out.g_ring.u_ring.push_ptr_q` to `free_q`, the ring writer's free-space sum (after buffering `ring_q` to an address in the command queue) | 2c1ba52 |
 | `kul_dbf` | 64,704 | 17,481 | 30 fakeregfile_128x64, 2 fakeregfile_64x64 | +230 | +203 | `in_rec_i[512]` to `in_ready_o` | 2b28102 |
@@ -305,8 +305,13 @@ buffering of this netlist had not finished when these figures were taken, so `ku
 has no figure after buffering. The lane alone (its inputs with the 30% port delay)
 times at +828.9 ps, +788.8 ps after buffering, from the source pixels through the
 absolute differences to the row sums (`src_i[496]` to `row_sum_q[158]`). The linked
-`kul_rec`, `kul_fme` and `kul_ipe` in parts and both tops were not measured (see the known
-issues).
+`kul_rec` and `kul_fme` in parts and both tops were not measured (see the known issues).
+
+`kul_ipe` is linked from its two prediction front ends, its two SATD engines and the
+decision logic. Its worst path runs from the SATD result through the Intra4x4 sum into
+the decision's cost register. Its slowest input path, from `in_token_i[12]` to
+`mb_up_left_q`, has +790 ps, where the flat synthesis of 2b28102 (105,577 cells) had
++217 ps.
 
 The submodules of `kul_rec` that finished were timed one by one with
 `scripts/synth.sh OUTDIR <part> sta`, each with its inputs at the 30% port delay, so a
@@ -346,6 +351,10 @@ The cells by submodule, from the linked netlist:
 | --- | --- | --- | --- | --- |
 | `kul_ime` | `kul_ime_lane` (differences to partition SADs) | 32 | 33,230 | 1,063,360 |
 | `kul_ime` | own logic (reference array, vector costs, minimum) | 1 | 108,434 | 108,434 |
+| `kul_ipe` | `kul_ipe_pred` (prediction front end) | 2 | 29,907 | 59,814 |
+| `kul_ipe` | `kul_ipe_satd` (SATD engine) | 2 | 5,068 | 10,136 |
+| `kul_ipe` | `kul_ipe_decide` (mode costs and decision) | 1 | 3,369 | 3,369 |
+| `kul_ipe` | own logic (sample capture, DC and plane parameters, job sequencer, mode row store) | 1 | 52,270 | 52,270 |
 
 The frame encoder is therefore given unit by unit. Counted from the elaborated design, it
 holds 152 macros (80 fakeram7_128x64, 52 fakeregfile_128x64, 12 fakeregfile_32x46 and 8
@@ -489,7 +498,7 @@ known issues).
 - `kul_ime` is timed before buffering only (+492.7 ps), because the resizer had not
   finished on its 1,171,794 cells. The linked synthesis of `kul_rec` had not finished
   after three hours on the shared machine (`kul_rec_xform` alone took 79 minutes, most of
-  it in ABC) and was stopped, and `kul_fme` and `kul_ipe` in parts and both whole tops
+  it in ABC) and was stopped, and `kul_fme` in parts and both whole tops
   have not been synthesized and timed, so their timing at 384 MHz is not measured as a
   whole. Timed alone, every submodule of `kul_rec` that finished meets timing except
   `kul_rec_nbr` (below). `kul_rec_pix` and `kul_rec_result` were not timed. The
