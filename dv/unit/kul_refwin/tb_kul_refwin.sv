@@ -611,6 +611,62 @@ module tb_kul_refwin;
              real'(lock_count[1]));
     report("refwin_pace", base_failures);
 
+    // A new picture while a strip command waits for its handshake. Just after a search
+    // lock is granted the window fetches ahead of it, so the memory stops taking commands
+    // there and the clients stop locking, as start_picture needs.
+    base_failures = failures;
+    u_memory.latency_min = 1;
+    u_memory.latency_max = 80;
+    u_memory.data_percent = 80;
+    hold_cycles = 0;
+    begin
+      automatic int unsigned held_starts = 0;
+      for (int i = 0; i < 16; i++) begin
+        automatic int unsigned waited = 0;
+        u_memory.cmd_ready_percent = 70;
+        start_picture(10 + $urandom % 10, 2 + $urandom % 3);
+        repeat (20 + $urandom % 400) @(posedge clk);
+        while (client_state[0] != ClientLocking && waited < 5000) begin
+          @(posedge clk);
+          waited++;
+        end
+        while (client_state[0] == ClientLocking && waited < 10_000) begin
+          @(posedge clk);
+          waited++;
+        end
+        u_memory.cmd_ready_percent = 0;
+        running = 1'b0;
+        waited = 0;
+        while ((client_state[0] == ClientLocking || client_state[1] == ClientLocking) &&
+               waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (client_state[0] == ClientLocking || client_state[1] == ClientLocking) begin
+          u_memory.cmd_ready_percent = 70;
+          while (client_state[0] == ClientLocking || client_state[1] == ClientLocking) begin
+            @(posedge clk);
+          end
+        end
+        waited = 0;
+        while (!(dma_req.cmd_valid && !dma_rsp.cmd_ready) && waited < 200) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (dma_req.cmd_valid && !dma_rsp.cmd_ready) held_starts++;
+        pulse_picture_start(1 + $urandom % 12, 1 + $urandom % 3);
+
+        // The held command is exempt from the picture checks only within 8 cycles
+        u_memory.cmd_ready_percent = 100;
+        repeat (4) @(posedge clk);
+        u_memory.cmd_ready_percent = 70;
+        wait_picture(400_000);
+      end
+      $display("refwin_start_held_command: %0d of 16 starts with a command held", held_starts);
+      if (held_starts == 0) fail("no picture start met a held command");
+    end
+    report("refwin_start_held_command", base_failures);
+
     // The stall output was checked in every cycle, and it must have been seen high
     base_failures = failures;
     $display("refwin_stall: %0d cycles with a lock request waiting", stall_cycles);
