@@ -868,18 +868,24 @@ module tb_kul_nal;
 
   // A stop after a number of macroblocks: the open slice ends after the last committed one,
   // and with the reader held off the bytes without ring space are dropped
-  task automatic run_stopped(int mbs, int stop_at, bit hold_reader, output bit pass);
+  // With boundary set the stop comes settle cycles after the last macroblock end instead,
+  // or after the slice start when stop_at is 0, and no field follows it.
+  task automatic run_stopped(int mbs, int stop_at, bit hold_reader, output bit pass,
+                             input bit boundary = 1'b0, input int settle = 0);
     string slice_text;
     string mb_text;
+    string closed_texts[$];
     int run;
     int start;
     int start_offset;
+    int committed;
     bit [7:0] au[$];
     bit [7:0] rbsp[$];
 
     errors = 0;
     emulation_errors = 0;
     commit_got = {};
+    closed_texts = {""};
     done_seen = 1'b0;
     @(negedge clk);
     pic.cmd.frame.idr = 1'b0;
@@ -910,16 +916,23 @@ module tb_kul_nal;
       send_field(FieldMbEnd, {13'd0, epoch, 16'(m)}, 0);
       slice_text = {slice_text, mb_text};
       run = (mb_text.len() == 0) ? run + 1 : 0;
-      repeat (30) @(negedge clk);
+      closed_texts.push_back((run != 0) ? {slice_text, ue_string(run)} : slice_text);
+      if (!boundary || m + 1 < stop_at) repeat (30) @(negedge clk);
     end
-    if (run != 0) slice_text = {slice_text, ue_string(run)};
+    slice_text = closed_texts[stop_at];
 
-    // The stop comes in the middle of the next macroblock
-    send_field(FieldData, 32'h0001_2345, 20);
-    stop = 1'b1;
-    epoch = epoch + 1'b1;
-    send_field(FieldData, 32'h0000_0007, 5);
-    send_field(FieldMbEnd, {13'd0, 3'(epoch - 1'b1), 16'(stop_at)}, 0);
+    if (boundary) begin
+      repeat (settle) @(negedge clk);
+      stop = 1'b1;
+      epoch = epoch + 1'b1;
+    end else begin
+      // The stop comes in the middle of the next macroblock
+      send_field(FieldData, 32'h0001_2345, 20);
+      stop = 1'b1;
+      epoch = epoch + 1'b1;
+      send_field(FieldData, 32'h0000_0007, 5);
+      send_field(FieldMbEnd, {13'd0, 3'(epoch - 1'b1), 16'(stop_at)}, 0);
+    end
     while (!done_seen) @(negedge clk);
     @(negedge clk);
     stop = 1'b0;
@@ -927,6 +940,14 @@ module tb_kul_nal;
     while (ring.rd_ptr != ring_wr_ptr) @(negedge clk);
     repeat (4) @(negedge clk);
     for (int i = start; i < stream.size(); i++) au.push_back(stream[i]);
+
+    // A stop in the cycles of the last macroblock's size check may leave that macroblock
+    // out, and the slice must then end before it
+    committed = commit_got.size();
+    if (boundary && committed + 1 == stop_at) begin
+      stop_at = committed;
+      slice_text = closed_texts[stop_at];
+    end
     expect_value("stopped picture bytes", bytes_done, au.size());
     expect_value("stopped picture offset", offset_done, start_offset);
     void'(closed_size(slice_text, rbsp));
@@ -950,6 +971,9 @@ module tb_kul_nal;
           break;
         end
       end
+    end else if (stop_at == 0) begin
+      // The slice had no committed macroblock, so it is left out with its header
+      expect_value("stopped picture bytes without a commit", au.size(), 0);
     end else begin
       split_access_unit(au);
       expect_value("stopped picture NAL units", payloads.size(), 1);
@@ -1062,6 +1086,29 @@ module tb_kul_nal;
     run_limited(60, 150, 0, pass);
     report("slice_limit_tail_emulation", pass);
     tail_emulation = 1'b0;
+
+    // Stops between macroblocks, from the cycle after the last macroblock end to well
+    // after its check, and stops just after a slice start
+    begin
+      bit all_pass;
+      int settles[6];
+      settles = '{0, 1, 2, 4, 7, 30};
+      all_pass = 1'b1;
+      foreach (settles[i]) begin
+        run_stopped(20, 3 + i, 1'b0, pass, 1'b1, settles[i]);
+        all_pass &= pass;
+      end
+      report("stop_between_macroblocks", all_pass);
+      all_pass = 1'b1;
+      foreach (settles[i]) begin
+        run_stopped(20, 0, 1'b0, pass, 1'b1, settles[i]);
+        all_pass &= pass;
+      end
+      report("stop_before_first_commit", all_pass);
+    end
+
+    run_limited(40, 150, 30, pass);
+    report("picture_after_stops", pass);
 
     if (failures != 0) $fatal(1, "tb_kul_nal: %0d tests failed", failures);
     $finish;
