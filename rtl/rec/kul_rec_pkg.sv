@@ -361,20 +361,6 @@ package kul_rec_pkg;
     return y;
   endfunction
 
-  function automatic logic [15:0][DeqWidth-1:0] inv4_2d(input logic [15:0][DeqWidth-1:0] d);
-    logic [15:0][DeqWidth-1:0] rows, h;
-    logic [3:0][DeqWidth-1:0] line;
-    for (int r = 0; r < 4; r++) begin
-      line = inv4_1d(d[4*r+:4]);
-      rows[4*r+:4] = line;
-    end
-    for (int c = 0; c < 4; c++) begin
-      line = inv4_1d({rows[12+c], rows[8+c], rows[4+c], rows[c]});
-      for (int r = 0; r < 4; r++) h[4*r+c] = line[r];
-    end
-    return h;
-  endfunction
-
   function automatic logic [63:0][CoefWidth-1:0] fwd8_rows(input logic [63:0][CoefWidth-1:0] x);
     logic [63:0][CoefWidth-1:0] y;
     for (int r = 0; r < 8; r++) y[8*r+:8] = fwd8_1d(x[8*r+:8]);
