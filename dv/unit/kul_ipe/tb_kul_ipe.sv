@@ -593,6 +593,17 @@ module tb_kul_ipe;
     reset_mid_picture(3, 2, 2);
     run_picture("ipe_after_reset", 3, 2, 3, 0, -1, -1, 20, 30);
 
+    // A consumer that takes nothing for 2,000 cycles, about eight estimates, fills the
+    // result queue, so the next estimate waits for room
+    out_ready_pct = 0;
+    fork
+      begin
+        repeat (2000) @(posedge clk);
+        out_ready_pct = 100;
+      end
+    join_none
+    run_picture("ipe_stalled_consumer", 5, 2, 1, 0, -1, -1, 20, 30);
+
     if (errors == 0) $finish;
     else $fatal(1, "%0d tests failed", errors);
   end
