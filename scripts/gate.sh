@@ -38,6 +38,28 @@ cell_models() {
   ls "$cells_dir"/*RVT*.v "$cells_dir"/empty.v 2>/dev/null
 }
 
+# Icarus takes about 12 KB a cell to compile a netlist with these models (11.9 KB measured
+# between the kul_stream_pass and kul_regs netlists) and a third of that to run it. A compile
+# that would not fit in the free memory is refused rather than started, because running out
+# of memory takes other jobs of the machine with it.
+icarus_kb() {
+  local cells
+  cells=$(python3 "$repo/syn/link_parts.py" cells "$1" "$2" | awk 'NR == 1 { print $3 }')
+  [[ "$cells" =~ ^[0-9]+$ ]] || return 1
+  echo $((cells * 12 + 200000)) "$cells"
+}
+
+icarus_fits() {
+  local need=$1 cells=$2 free
+  free=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)
+  if [ $((need + ${KUL_GATE_RESERVE_KB:-3000000})) -gt "$free" ]; then
+    awk -v need="$need" -v cells="$cells" -v free="$free" 'BEGIN {
+      printf "Icarus needs about %.1f GB for %d cells, %.1f GB free\n", need / 1e6, cells, free / 1e6
+    }'
+    return 1
+  fi
+}
+
 # A compiled simulation newer than its netlist and testbench is used again
 fresh() {
   local target=$1 source
@@ -94,6 +116,40 @@ if [[ " $steps " == *" netlists "* ]]; then
   done
 fi
 
+# Icarus compile of a testbench with a netlist, under a memory limit from its cell count.
+# Prints the reason and returns 1 when the compile is not started or fails.
+icarus_build() {
+  local tb_top=$1 vvp_file=$2 log=$3 top=$4 netlist=$5 need cells
+  shift 5
+  if ! read -r need cells < <(icarus_kb "$netlist" "$top"); then
+    echo "could not count the cells of $netlist"
+    return 1
+  fi
+  if ! icarus_fits "$need" "$cells"; then
+    return 1
+  fi
+  echo "$need" > "$vvp_file.kb"
+  if ! (ulimit -v $((need * 2)) && iverilog -g2012 -o "$vvp_file" -s "$tb_top" "$@" "$netlist" \
+      "$repo/dv/gate/kul_fakeram_models.v" $(cell_models)) > "$log" 2>&1; then
+    rm -f "$vvp_file"
+    grep -m 5 -i error "$log" | sed 's/^/  /' >&2
+    echo "Icarus build failed, see $log"
+    return 1
+  fi
+}
+
+# The checks below need the netlist with the expected ports and the cell models
+usable() {
+  if [ ! -s "$2" ]; then
+    echo "no netlist"
+  elif [ -z "$(cell_models)" ]; then
+    echo "no ASAP7 cell models under $cells_dir"
+  else
+    check_ports "$1" "$2" 2>&1 && return 0
+  fi
+  return 1
+}
+
 # Reset from unknown state in Icarus, and the same without reset, which must fail
 if [[ " $steps " == *" reset "* ]]; then
   for top in $tops; do
@@ -101,29 +157,19 @@ if [[ " $steps " == *" reset "* ]]; then
     netlist=$(netlist_of "$top")
     tb_top=tb_gate_reset_intra
     [ "$top" = kul_enc_top ] && tb_top=tb_gate_reset_enc
-    tb=$repo/dv/gate/$tb_top.sv
-    if [ ! -s "$netlist" ]; then
-      result "$name" FAIL "no netlist"
-      continue
-    fi
-    if [ -z "$(cell_models)" ]; then
-      result "$name" FAIL "no ASAP7 cell models under $cells_dir"
-      continue
-    fi
-    if ! problem=$(check_ports "$top" "$netlist" 2>&1); then
+    vvp_file=$out/reset_$top.vvp
+    if ! problem=$(usable "$top" "$netlist"); then
       result "$name" FAIL "$problem"
       continue
     fi
-    vvp_file=$out/reset_$top.vvp
-    if ! iverilog -g2012 -o "$vvp_file" -s "$tb_top" "$tb" "$repo/dv/gate/kul_gate_reset_check.sv" \
-        "$netlist" "$repo/dv/gate/kul_fakeram_models.v" $(cell_models) \
-        > "$out/reset_$top.build.log" 2>&1; then
-      grep -m 5 -i error "$out/reset_$top.build.log" | sed 's/^/  /'
-      result "$name" FAIL "Icarus build failed, see $out/reset_$top.build.log"
+    if ! problem=$(icarus_build "$tb_top" "$vvp_file" "$out/reset_$top.build.log" "$top" \
+        "$netlist" "$repo/dv/gate/$tb_top.sv" "$repo/dv/gate/kul_gate_reset_check.sv"); then
+      result "$name" FAIL "not run: $problem"
       continue
     fi
-    vvp -n "$vvp_file" > "$out/reset_$top.log" 2>&1
-    vvp -n "$vvp_file" +no_reset > "$out/reset_$top.no_reset.log" 2>&1
+    limit=$(($(cat "$vvp_file.kb") * 2))
+    (ulimit -v $limit && vvp -n "$vvp_file") > "$out/reset_$top.log" 2>&1
+    (ulimit -v $limit && vvp -n "$vvp_file" +no_reset) > "$out/reset_$top.no_reset.log" 2>&1
     sed 's/^/  /' "$out/reset_$top.log" | grep -E 'ok|FAIL|PASS|note'
     if ! grep -q '^PASS reset check' "$out/reset_$top.log"; then
       result "$name" FAIL "see $out/reset_$top.log"
@@ -137,7 +183,7 @@ fi
 
 # One top-level case of the intra-only build on its netlist in Icarus. A wrapper under the
 # testbench's usual name lets run_case.sh check the stream and records as for the RTL.
-if [[ " $steps " == *" case "* || " $steps " == *" case_build "* ]]; then
+if [[ " $steps " == *" case "* ]]; then
   top=kul_enc_intra_top
   case_name=$(basename "$gate_case" .case)
   name=gate_case_$case_name
@@ -145,23 +191,15 @@ if [[ " $steps " == *" case "* || " $steps " == *" case_build "* ]]; then
   sim_build=$out/case
   vvp_file=$sim_build/tb_gate_case_intra.vvp
   mkdir -p "$sim_build/top_intra"
-  if [ ! -s "$netlist" ]; then
-    result "$name" FAIL "no netlist"
-  elif [ -z "$(cell_models)" ]; then
-    result "$name" FAIL "no ASAP7 cell models under $cells_dir"
-  elif ! problem=$(check_ports "$top" "$netlist" 2>&1); then
+  if ! problem=$(usable "$top" "$netlist"); then
     result "$name" FAIL "$problem"
   elif ! fresh "$vvp_file" "$netlist" "$repo/dv/gate/tb_gate_case_intra.sv" &&
-      ! iverilog -g2012 -o "$vvp_file" -s tb_gate_case_intra "$repo/dv/gate/tb_gate_case_intra.sv" \
-        "$netlist" "$repo/dv/gate/kul_fakeram_models.v" $(cell_models) \
-        > "$sim_build/build.log" 2>&1; then
-    rm -f "$vvp_file"
-    grep -m 5 -i error "$sim_build/build.log" | sed 's/^/  /'
-    result "$name" FAIL "Icarus build failed, see $sim_build/build.log"
-  elif [[ " $steps " != *" case "* ]]; then
-    echo "  $vvp_file built"
+      ! problem=$(icarus_build tb_gate_case_intra "$vvp_file" "$sim_build/build.log" "$top" \
+        "$netlist" "$repo/dv/gate/tb_gate_case_intra.sv"); then
+    result "$name" FAIL "not run: $problem"
   else
-    printf '#!/bin/sh\nexec vvp -n "%s" "$@"\n' "$vvp_file" > "$sim_build/top_intra/Vtb_enc_intra_top"
+    printf '#!/bin/sh\nulimit -v %s\nexec vvp -n "%s" "$@"\n' "$(($(cat "$vvp_file.kb") * 2))" \
+      "$vvp_file" > "$sim_build/top_intra/Vtb_enc_intra_top"
     chmod +x "$sim_build/top_intra/Vtb_enc_intra_top"
     KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=${KUL_GATE_TIMEOUT:-14400} \
       "$repo/scripts/run_case.sh" "$repo/$gate_case" "$sim_build" > "$out/case.log" 2>&1

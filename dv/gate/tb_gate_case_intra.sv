@@ -27,7 +27,7 @@ module tb_gate_case_intra;
   localparam [11:0] RegDoneInfo = 12'h098;
 
   reg clk = 1'b0;
-  reg rst_n = 1'b0;
+  reg rst_n = 1'b1;
   always #5 clk = ~clk;
 
   integer cycle = 0;
@@ -146,7 +146,9 @@ module tb_gate_case_intra;
     end
   endtask
 
-  // APB, with the request changed at the falling edge
+  // APB, with the request changed at the falling edge. Every output of the netlist is read
+  // one time unit after the falling edge, not at the rising edge, because its flops change
+  // in the same time step as the rising edge and the order against the testbench is free.
   reg [31:0] read_data;
   reg read_error;
 
@@ -163,16 +165,18 @@ module tb_gate_case_intra;
       @(negedge clk);
       penable = 1'b1;
       waits   = 0;
-      @(posedge clk);
+      #1;
       while (pready !== 1'b1 && waits < 1000) begin
         if (pready !== 1'b0) fail("PREADY unknown");
         waits = waits + 1;
-        @(posedge clk);
+        @(negedge clk);
+        #1;
       end
       if (waits >= 1000) fail("no PREADY");
       read_data  = prdata;
       read_error = pslverr;
       if (^prdata === 1'bx || pslverr === 1'bx) fail("unknown read data or PSLVERR");
+      @(posedge clk);
       @(negedge clk);
       psel = 1'b0;
       penable = 1'b0;
@@ -224,7 +228,7 @@ module tb_gate_case_intra;
   integer offset;
 
   initial begin
-    wait (rst_n === 1'b1);
+    wait (pushed > 0);
     for (pic = 0; pic < frames; pic = pic + 1) begin
       wait (pushed > pic);
       for (index = 0; index < height * 3 / 2; index = index + 1) begin
@@ -239,11 +243,13 @@ module tb_gate_case_intra;
           pix_user  = index == 0 && x == 0;
           pix_last  = x == width / 4 - 1;
           pix_valid = 1'b1;
-          @(posedge clk);
+          #1;
           while (pix_ready !== 1'b1) begin
             if (pix_ready !== 1'b0) fail("pixel TREADY unknown");
-            @(posedge clk);
+            @(negedge clk);
+            #1;
           end
+          @(posedge clk);
           @(negedge clk);
           pix_valid = 1'b0;
         end
@@ -256,20 +262,21 @@ module tb_gate_case_intra;
   reg [7:0] received[0:MaxBytes-1];
   integer received_count = 0;
   integer taken = 0;
+  integer lane;
 
-  always @(negedge clk) bs_ready <= rst_n && (cycle % 4 != 3);
-
-  always @(posedge clk) begin
+  always @(negedge clk) begin
+    bs_ready = rst_n && (cycle % 4 != 3);
+    #1;
     if (rst_n) begin
       if (bs_valid !== 1'b0 && bs_valid !== 1'b1) fail("bitstream TVALID unknown");
       if (bs_valid === 1'b1 && (^bs_keep === 1'bx || bs_last === 1'bx)) begin
         fail("bitstream TKEEP or TLAST unknown");
       end
       if (bs_valid === 1'b1 && bs_ready) begin
-        for (i = 0; i < 4; i = i + 1) begin
-          if (bs_keep[i]) begin
-            if (^bs_data[8*i+:8] === 1'bx) fail("bitstream byte unknown");
-            received[received_count] = bs_data[8*i+:8];
+        for (lane = 0; lane < 4; lane = lane + 1) begin
+          if (bs_keep[lane]) begin
+            if (^bs_data[8*lane+:8] === 1'bx) fail("bitstream byte unknown");
+            received[received_count] = bs_data[8*lane+:8];
             received_count = received_count + 1;
           end
         end
@@ -315,6 +322,9 @@ module tb_gate_case_intra;
   reg got;
 
   initial begin
+    // A falling edge of the reset, which starts the asynchronous reset of every flop
+    #2 rst_n = 1'b0;
+
     if (!$value$plusargs("case=%s", case_path)) case_path = "";
     if (!$value$plusargs("input=%s", input_path)) input_path = "";
     if (!$value$plusargs("outdir=%s", out_dir)) out_dir = ".";
@@ -350,7 +360,12 @@ module tb_gate_case_intra;
       collect_done(got);
       if (!got && !any) repeat (64) @(posedge clk);
     end
-    if (accounted < frames) fail("watchdog before the last record");
+    if (accounted < frames) begin
+      fail("watchdog before the last record");
+      read_reg(RegStatus);
+      $fdisplay(log_fd, "at the watchdog: %0d pictures pushed, %0d bytes received, STATUS %h",
+                pushed, received_count, read_data);
+    end
 
     // Final state
     repeat (20) @(posedge clk);
