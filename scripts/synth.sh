@@ -103,7 +103,7 @@ run_synth() {
   fi
 }
 
-# Part cache. A netlist is filed under the hash of the files that the unit's own tree
+# Part cache. A netlist is found by the hash of the files that the unit's own tree
 # reads, the flow configuration, the configuration name and the part list, so a part
 # without parameters is mapped once for every unit, top and configuration that holds it.
 cache=${KUL_PART_CACHE:-$out/part_cache}
@@ -126,6 +126,28 @@ cache_key() {
     yosys -V
     echo "unit $unit cfg ${cfg:-none} parts ${parts:-none}"
   ) | sha1sum | cut -c1-40
+}
+
+# A part without parts of its own is filed under the hash of the flow's own elaboration
+# with the source locations taken out, and the file hash points at that entry. Sources
+# that elaborate alike, such as a package that lost a function nobody calls, then share
+# one netlist instead of mapping the part again.
+design_key() {
+  local home rtlil
+  home=$(mktemp -d "$work/key.XXXXXX") || return 1
+  rtlil=$home/results/asap7/$unit/base/1_1_yosys_canonicalize.rtlil
+  flow "$home" "$rtlil" > "$home/flow.log" 2>&1 || return 1
+  (
+    grep -v '^ *attribute \\src ' "$rtlil"
+    cat "$repo/syn/config.mk" "$repo/syn/constraint.sdc" "$FLOW_HOME"/scripts/synth*.tcl
+    yosys -V
+    echo "unit $unit cfg ${cfg:-none}"
+  ) | sha1sum | cut -c1-40
+  rm -rf "$home"
+}
+
+complete() {
+  [ -f "$1/netlist.v" ] && [ -f "$1/checks" ]
 }
 
 # Parts of a unit, each through the cache. A part that another run is synthesizing is
@@ -152,8 +174,17 @@ synth_parts() {
 mkdir -p "$work"
 if [ "$layout" = netlist ]; then
   key=$(cache_key) || fail "could not list the sources of $unit, see $work/deps.log"
-  entry=$cache/$unit/$key
   mkdir -p "$cache/$unit"
+  if complete "$cache/$unit/$key"; then
+    echo "part $unit: netlist from the cache ($cache/$unit/$key)"
+    cp "$cache/$unit/$key/netlist.v" "$cache/$unit/$key/checks" "$work/"
+    exit 0
+  fi
+  entry_key=$key
+  if [ -z "$parts" ]; then
+    entry_key=$(design_key) || fail "could not elaborate $unit, see $work/key.*/flow.log"
+  fi
+  entry=$cache/$unit/$entry_key
   exec 9> "$entry.lock"
 
   # Exit code 75 tells the caller that another run holds this part
@@ -163,8 +194,9 @@ if [ "$layout" = netlist ]; then
     flock 9
   fi
   unset KUL_PART_NOWAIT
-  if [ -f "$entry/netlist.v" ] && [ -f "$entry/checks" ]; then
-    echo "part $unit: netlist from the cache ($entry)"
+  if complete "$entry"; then
+    echo "part $unit: netlist from the cache ($entry, elaborated alike)"
+    [ "$entry_key" = "$key" ] || ln -sfn "$entry_key" "$cache/$unit/$key"
     cp "$entry/netlist.v" "$entry/checks" "$work/"
     exit 0
   fi
@@ -217,6 +249,7 @@ if [ "$layout" = netlist ]; then
   cp "$work/netlist.v" "$work/checks" "$staging/"
   rm -rf "$entry"
   mv -T "$staging" "$entry" || fail "could not file the netlist in $entry"
+  [ "$entry_key" = "$key" ] || ln -sfn "$entry_key" "$cache/$unit/$key"
   echo "part $unit: netlist filed in $entry"
   exit 0
 fi
