@@ -10,7 +10,7 @@ LIMIT = 90.0
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 EXCLUSIONS = os.path.join(ROOT, "dv/cover/exclusions.tsv")
 KNOWN = os.path.join(ROOT, "dv/cover/known.tsv")
-COVER_LIST = os.path.join(ROOT, "dv/cover/cover.f")
+POINT_LIST = os.path.join(ROOT, "dv/cover/points.txt")
 
 # Line points that stand for one arm of a decision
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
@@ -62,12 +62,17 @@ def rtl_path(path):
 
 
 def read_points(data):
-    """Coverage points of a Verilator data file as (fields, count)"""
+    """Coverage points of a Verilator data file as (fields, count), and its unread lines"""
     points = []
+    unread = []
     with open(data, encoding="utf-8", errors="replace") as handle:
-        for line in handle:
-            match = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = re.match(r"C '(.*)' (\d+)$", line)
             if not match:
+                unread.append(f"{data}:{number}")
                 continue
             fields = {}
             for item in match.group(1).split("\x01"):
@@ -75,7 +80,7 @@ def read_points(data):
                     key, value = item.split("\x02", 1)
                     fields[key] = value
             points.append((fields, int(match.group(2))))
-    return points
+    return points, unread
 
 
 def read_tsv(path, columns):
@@ -101,10 +106,23 @@ def main():
         print("TEST coverage FAIL (no coverage data)")
         return 1
     out = sys.argv[1]
-    inputs = [path for path in sys.argv[2:] if os.path.isfile(path)]
+    inputs = sys.argv[2:]
     os.makedirs(out, exist_ok=True)
-    if not inputs:
-        print("TEST coverage FAIL (no coverage data)")
+
+    # Every data file named must hold points, so that a lost file never reads as zero
+    bad = []
+    for path in inputs:
+        try:
+            points, unread = read_points(path)
+        except OSError as error:
+            bad.append(f"{path} ({error.strerror})")
+            continue
+        if unread:
+            bad.append(f"{path} (unparsed line {unread[0]})")
+        elif not points:
+            bad.append(f"{path} (no points)")
+    if bad:
+        print(f"TEST coverage FAIL (unreadable data: {', '.join(bad)})")
         return 1
 
     # Merge with the standard tool, and keep lcov data and annotated sources for reading
@@ -143,17 +161,25 @@ def main():
             if row.startswith("SF:"):
                 source_file = rtl_path(row[3:].strip())
             elif row.startswith("DA:") and source_file:
-                number, count = row[3:].strip().split(",")[:2]
-                key = int(number)
-                lines[source_file][key] = max(lines[source_file].get(key, 0), int(count))
+                match = re.match(r"DA:(\d+),(\d+)", row)
+                if not match:
+                    print(f"TEST coverage FAIL (unparsed lcov line: {row.strip()})")
+                    return 1
+                key = int(match.group(1))
+                lines[source_file][key] = max(lines[source_file].get(key, 0), int(match.group(2)))
 
     arms = collections.defaultdict(int)
     covers = collections.defaultdict(int)
-    for fields, count in read_points(merged):
+    merged_points, unread = read_points(merged)
+    if unread or not merged_points:
+        print(f"TEST coverage FAIL (merged data unreadable at {unread[:1] or merged})")
+        return 1
+    for fields, count in merged_points:
         page = fields.get("page", "")
         path = rtl_path(fields.get("f", ""))
         if page.startswith("v_user/"):
-            module = page.split("/", 1)[1]
+            # A module specialized by its parameters carries a suffix (kul_cover_mb__I1)
+            module = re.sub(r"__.*$", "", page.split("/", 1)[1])
             hier = fields.get("h", "")
             for code, text in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
                 hier = hier.replace(code, text)
@@ -212,23 +238,33 @@ def main():
         print(f"{unit:<18} {line_hit:>6} / {line_total:<6}{percent(line_hit, line_total):>6.1f}"
               f" {arm_hit:>6} / {arm_total:<6}{percent(arm_hit, arm_total):>6.1f}")
 
-    # Cover points, every module of the cover list present
+    # Cover points against the plan's list, in its order
     known = {row[0]: row[1] for row in read_tsv(KNOWN, 2)}
-    with open(COVER_LIST, encoding="utf-8") as handle:
-        modules = [os.path.basename(row.strip())[:-3] for row in handle
-                   if row.strip() and "bind" not in row]
+    with open(POINT_LIST, encoding="utf-8") as handle:
+        plan = [row.strip() for row in handle if row.strip() and not row.startswith("#")]
+    counts = collections.defaultdict(int)
+    for (module, name), count in covers.items():
+        counts[f"{module.replace('kul_cover_', '')}.{name}"] += count
+    # Verilator gives package functions no points, so only packages may be missing
+    missing_files = sorted(path for path in absent_files if not path.endswith("_pkg.sv"))
     if absent_files:
         print(f"RTL files without coverage points: {', '.join(sorted(absent_files))}")
     print("cover points:")
     unhit = []
     known_unhit = []
-    for (module, name), count in sorted(covers.items()):
-        label = f"{module.replace('kul_cover_', '')}.{name}"
+    absent = []
+    for label in plan:
+        if label not in counts:
+            print(f"  {label:<48} {'-':>10}  NO DATA")
+            absent.append(label)
+            continue
+        count = counts[label]
         state = "hit" if count else ("not hit, known" if label in known else "NOT HIT")
         print(f"  {label:<48} {count:>10}  {state}")
         if not count:
             (known_unhit if label in known else unhit).append(label)
-    absent = [module for module in modules if not any(key[0] == module for key in covers)]
+    unlisted = sorted(set(counts) - set(plan))
+    stale_known = sorted(label for label in known if label not in plan or counts.get(label))
 
     failed = False
     # No RTL in the data is a failure, never 100%
@@ -239,17 +275,25 @@ def main():
     print(f"TEST coverage_branches {'PASS' if all_arms >= LIMIT else 'FAIL'} "
           f"({all_arms:.1f}% of {tally['all'][3]} RTL branches, limit {LIMIT:.0f}%)")
     failed |= all_lines < LIMIT or all_arms < LIMIT
+    if missing_files:
+        print(f"TEST coverage_files FAIL (no data for {', '.join(missing_files)})")
+        failed = True
     if stale:
         print(f"TEST coverage_exclusions FAIL (text not found at {', '.join(stale)})")
         failed = True
-    if absent or unhit:
-        reasons = ([f"no data from {', '.join(absent)}"] if absent else []) + \
-                  ([f"not hit: {', '.join(unhit)}"] if unhit else [])
-        print(f"TEST cover_points FAIL ({len(covers) - len(unhit) - len(known_unhit)} of "
-              f"{len(covers)} hit; {'; '.join(reasons)})")
+    hit = len(plan) - len(absent) - len(unhit) - len(known_unhit)
+    if absent or unhit or unlisted:
+        reasons = ([f"no data for {', '.join(absent)}"] if absent else []) + \
+                  ([f"not hit: {', '.join(unhit)}"] if unhit else []) + \
+                  ([f"not in the plan's list: {', '.join(unlisted)}"] if unlisted else [])
+        print(f"TEST cover_points FAIL ({hit} of {len(plan)} hit; {'; '.join(reasons)})")
         failed = True
     else:
-        print(f"TEST cover_points PASS ({len(covers) - len(known_unhit)} of {len(covers)} hit)")
+        print(f"TEST cover_points PASS ({hit} of {len(plan)} hit, "
+              f"{len(known_unhit)} known not hit)")
+    if stale_known:
+        print(f"NOTE dv/cover/known.tsv lists points that are hit or not in the plan: "
+              f"{', '.join(stale_known)}")
     for label in known_unhit:
         print(f"KNOWN cover_{label} FAIL ({known[label]})")
     return 1 if failed else 0

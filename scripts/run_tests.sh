@@ -47,10 +47,15 @@ if printf '%s\n' "${entries[@]}" | grep -qE ' (case|stages) ' && ! printf '%s\n'
   touch "$out/top.done"
 fi
 
-# Coverage of a passing entry only, so that a failing run does not count as reached
+# Coverage of a passing entry only, so that a failing run does not count as reached. A
+# passing entry without its data file leaves an empty one, which the report rejects.
 keep_coverage() {
-  if [ "$coverage" = 1 ] && [ -f "$1" ]; then
-    cp "$1" "$out/coverage/$2.dat"
+  if [ "$coverage" = 1 ]; then
+    if [ -f "$1" ]; then
+      cp "$1" "$out/coverage/$2.dat"
+    else
+      : > "$out/coverage/$2.dat"
+    fi
   fi
 }
 
@@ -118,6 +123,10 @@ run_entry() {
       else
         echo PASS > "$out/case_$name.status"
         keep_coverage "$build/cases/$name/rtl/coverage.dat" "case_$name"
+        # The first run of an abort on a restart writes its own data
+        if [ -f "$build/cases/$name/rtl/probe_coverage.dat" ]; then
+          keep_coverage "$build/cases/$name/rtl/probe_coverage.dat" "case_${name}_probe"
+        fi
       fi
       ;;
     coverage)
