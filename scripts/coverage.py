@@ -245,8 +245,11 @@ def main():
     counts = collections.defaultdict(int)
     for (module, name), count in covers.items():
         counts[f"{module.replace('kul_cover_', '')}.{name}"] += count
-    # Verilator gives package functions no points, so only packages may be missing
-    missing_files = sorted(path for path in absent_files if not path.endswith("_pkg.sv"))
+    # Files of only continuous assignments and instances carry no points, so the check is
+    # that every unit and both builds' testbenches are in the data
+    missing_units = [unit for unit in UNITS if not tally[unit][1]]
+    benches = {fields.get("h", "").split(".")[0] for fields, _count in merged_points}
+    missing_units += [bench for bench in ("tb_enc_top", "tb_enc_intra_top") if bench not in benches]
     if absent_files:
         print(f"RTL files without coverage points: {', '.join(sorted(absent_files))}")
     print("cover points:")
@@ -275,8 +278,8 @@ def main():
     print(f"TEST coverage_branches {'PASS' if all_arms >= LIMIT else 'FAIL'} "
           f"({all_arms:.1f}% of {tally['all'][3]} RTL branches, limit {LIMIT:.0f}%)")
     failed |= all_lines < LIMIT or all_arms < LIMIT
-    if missing_files:
-        print(f"TEST coverage_files FAIL (no data for {', '.join(missing_files)})")
+    if missing_units:
+        print(f"TEST coverage_units FAIL (no data from {', '.join(missing_units)})")
         failed = True
     if stale:
         print(f"TEST coverage_exclusions FAIL (text not found at {', '.join(stale)})")

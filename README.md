@@ -456,14 +456,12 @@ known issues).
 
 ## Known issues
 
-- Coverage is not yet part of `make ci`, and no line, branch or cover-point figure of the
-  whole test list has been measured: the whole list has not been run with `COVERAGE=1`,
-  so it is not yet known whether every testbench passes with the counters or what they
-  cost in CI time. The two top-level testbenches built with the counters had not
-  finished compiling after 40 minutes on the loaded machine, and CI without coverage
-  already takes about 100 minutes on two cores, so turning the counters on for the CI
-  test run needs its cost measured first. The `in_p_picture` cover points of Intra4x4 and Intra8x8 modes 1 to 8
-  stay in `dv/cover/known.tsv` until such a run counts them.
+- `make ci` now builds every testbench with the coverage counters and ends with the
+  coverage report, but no whole `make ci` has run that way yet, so its time with the
+  counters is an estimate from single builds and a sample of entries (see "Coverage"
+  under "Measured results"), and a case that fails only with the counters would first
+  show there. CI no longer runs an uninstrumented testbench, apart from the planted-fault
+  copies.
 - The instrumented `kul_ec` testbench used to fail `random_pictures` (231 cycles for the
   densest macroblock instead of 229). The cause was in `kul_ec_front`: the scan outputs
   drove some fields of the scanned block `scan` through port connections, and an
