@@ -446,14 +446,14 @@ module tb_kul_ec;
   endfunction
 
   // Expected field stream of a picture, markers in brackets
-  task automatic reference_picture();
+  task automatic reference_picture(int first = 0, int stop = -1);
     int skip_run;
     int total;
     bit open;
     expected = "";
     skip_run = 0;
     open = 0;
-    for (int addr = 0; addr < num_mbs; addr++) begin
+    for (int addr = first; addr < ((stop < 0) ? num_mbs : stop); addr++) begin
       mb_rec_t r;
       r = mbs[addr];
       for (int i = 0; i < 16; i++) ref_luma_tc[addr][i] = (r.mb_type == MbIPcm) ? 16 : 0;
@@ -587,9 +587,12 @@ module tb_kul_ec;
     end
   end
 
+  // After a stop kul_nal drops every field, so it is always ready until the next picture
+  bit drain_ready;
+
   always @(negedge clk) begin
     if (!rst_n) out_ready = 1'b0;
-    else out_ready = ($urandom_range(0, 99) >= ready_gap);
+    else out_ready = drain_ready || ($urandom_range(0, 99) >= ready_gap);
   end
 
   function automatic int count_markers(string s, string marker);
@@ -675,6 +678,149 @@ module tb_kul_ec;
       blocks[0].push_back(b);
     end
   endfunction
+
+  // A restart or a stop while macroblocks of the old epoch are still arriving. The old
+  // records go first, the epoch moves on after cut_record of them were taken, and the
+  // records of the new epoch follow. With a stop the remaining old blocks wait until the
+  // next picture has started, as they can at the top level. The next picture cannot start
+  // within a few cycles of a stop, because the stopped picture's bytes must be written
+  // first, so we give it at least 40.
+  mb_rec_t cut_mbs[$];
+  coef_blk_t cut_blocks[$][$];
+  string expected_old;
+  string observed_old;
+  int records_taken;
+  bit pause_at_cut;
+  bit cut_seen;
+  bit start_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && rec_valid && rec_ready) records_taken++;
+  end
+
+  task automatic send_record(mb_rec_t r);
+    @(negedge clk);
+    while ($urandom_range(0, 99) < valid_gap) begin
+      rec_valid = 1'b0;
+      @(negedge clk);
+    end
+    rec = r;
+    rec_valid = 1'b1;
+    while (!rec_ready) @(negedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic send_block(coef_blk_t b);
+    @(negedge clk);
+    while ($urandom_range(0, 99) < valid_gap) begin
+      blk_valid = 1'b0;
+      @(negedge clk);
+    end
+    blk = b;
+    blk_valid = 1'b1;
+    while (!blk_ready) @(negedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic run_epoch_cut(int cut_record, int first, bit old_p, bit new_p, bit stop,
+                               output bit pass);
+    int slice_markers;
+    int prefix;
+    observed = "";
+    observed_old = "";
+    records_taken = 0;
+    cut_seen = 1'b0;
+    start_seen = 1'b0;
+    p_picture = new_p;
+    reference_picture(first);
+    slice_markers = count_markers(expected, "[X]");
+    @(negedge clk);
+    pic.p_pic = old_p;
+    pic.width_mbs = 9'(width_mbs);
+    pic.height_mbs = 9'(height_mbs);
+    pic.num_mbs = 16'(num_mbs);
+    pic_start = 1'b1;
+    @(negedge clk);
+    pic_start = 1'b0;
+    fork
+      begin
+        foreach (cut_mbs[i]) begin
+          send_record(cut_mbs[i]);
+          if (pause_at_cut && i == cut_record) begin
+            @(negedge clk);
+            rec_valid = 1'b0;
+            wait (cut_seen);
+          end
+        end
+        @(negedge clk);
+        rec_valid = 1'b0;
+        wait (cut_seen && (!stop || start_seen));
+        for (int addr = first; addr < num_mbs; addr++) send_record(mbs[addr]);
+        @(negedge clk);
+        rec_valid = 1'b0;
+      end
+      begin
+        foreach (cut_blocks[i]) begin
+          foreach (cut_blocks[i][k]) begin
+            if (stop && cut_seen && !start_seen) begin
+              @(negedge clk);
+              blk_valid = 1'b0;
+              wait (start_seen);
+            end
+            send_block(cut_blocks[i][k]);
+          end
+        end
+        @(negedge clk);
+        blk_valid = 1'b0;
+        wait (cut_seen && (!stop || start_seen));
+        for (int addr = first; addr < num_mbs; addr++) begin
+          foreach (blocks[addr][k]) send_block(blocks[addr][k]);
+        end
+        @(negedge clk);
+        blk_valid = 1'b0;
+      end
+      begin
+        wait (records_taken > cut_record);
+        repeat ($urandom_range(0, 12)) @(negedge clk);
+        @(negedge clk);
+        epoch = epoch + epoch_t'(1);
+        cut_seen = 1'b1;
+        if (stop) begin
+          drain_ready = 1'b1;
+          repeat ($urandom_range(40, 100)) @(negedge clk);
+          drain_ready = 1'b0;
+          observed_old = observed;
+          observed = "";
+          pic.p_pic = new_p;
+          pic_start = 1'b1;
+          @(negedge clk);
+          pic_start = 1'b0;
+          start_seen = 1'b1;
+        end
+      end
+    join
+    while (count_markers(observed, "[X]") < slice_markers) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    // Without a picture start the old fields end where the new slice starts
+    if (!stop) begin
+      prefix = observed.len() - expected.len();
+      if (prefix >= 0) begin
+        observed_old = observed.substr(0, prefix - 1);
+        observed = observed.substr(prefix, observed.len() - 1);
+      end
+    end
+    pass = (observed == expected) && (observed_old.len() <= expected_old.len()) &&
+        (observed_old.len() == 0 || expected_old.substr(0, observed_old.len() - 1) == observed_old);
+    if (!pass) begin
+      $display("tb_kul_ec: epoch cut after record %0d, new epoch from %0d, stop %0d", cut_record,
+               first, stop);
+      $display("  old expected %s", expected_old);
+      $display("  old observed %s", observed_old);
+      $display("  new expected %s", expected);
+      $display("  new observed %s", observed);
+    end
+  endtask
 
   int failures;
 
@@ -923,6 +1069,63 @@ module tb_kul_ec;
              seen_intra_after_skip[1] > 0 && seen_intra_after_skip[2] > 0 &&
              seen_intra_after_skip[3] > 0);
     end
+
+    // A slice restart and a stop in the middle of a picture, at random points
+    for (int stop = 0; stop < 2; stop++) begin
+      bit all_pass;
+      all_pass = 1'b1;
+      valid_gap = 10;
+      ready_gap = 20;
+      for (int trial = 0; trial < 16; trial++) begin
+        int old_count;
+        int first;
+        int cut_record;
+        bit old_p;
+        new_picture($urandom_range(2, MaxWidth), $urandom_range(2, 4), 1'b1);
+        old_p = (trial % 4 != 3);
+        p_picture = old_p;
+        old_count = $urandom_range(3, num_mbs - 1);
+        cut_record = $urandom_range(1, old_count - 1);
+        first = stop ? 0 : $urandom_range(1, cut_record);
+        for (int addr = 0; addr < old_count; addr++) begin
+          mbs[addr] = random_mb(addr, 0, $urandom_range(10, 40));
+          mbs[addr].token.epoch = epoch;
+          add_blocks(addr, $urandom_range(5, 80), $urandom_range(0, 2));
+        end
+
+        // A skipped macroblock whose end is held back when the epoch moves on, with the
+        // next record only after it
+        pause_at_cut = (trial % 4 == 1) && old_p;
+        if (pause_at_cut) begin
+          mbs[cut_record].mb_type = MbPSkip;
+          mbs[cut_record].cbp = '0;
+          mbs[cut_record].transform_8x8 = 1'b0;
+          blocks[cut_record] = {};
+        end
+        reference_picture(0, old_count);
+        expected_old = expected;
+        cut_mbs = {};
+        cut_blocks = {};
+        for (int addr = 0; addr < old_count; addr++) begin
+          cut_mbs.push_back(mbs[addr]);
+          cut_blocks.push_back(blocks[addr]);
+        end
+        p_picture = stop ? (trial % 2 == 1) : old_p;
+        for (int addr = first; addr < num_mbs; addr++) begin
+          mbs[addr] = random_mb(addr, first, $urandom_range(10, 40));
+          mbs[addr].token.epoch = epoch + epoch_t'(1);
+          add_blocks(addr, $urandom_range(5, 80), $urandom_range(0, 2));
+        end
+        run_epoch_cut(cut_record, first, old_p, p_picture, stop[0], pass);
+        all_pass &= pass;
+      end
+      valid_gap = 0;
+      ready_gap = 0;
+      report(stop ? "stop_mid_picture" : "restart_mid_picture", all_pass);
+    end
+    cut_mbs = {};
+    cut_blocks = {};
+    pause_at_cut = 1'b0;
 
     report("model_agreement", model_blocks > 0 && model_mismatches == 0);
     $display("tb_kul_ec: %0d blocks checked against the C model", model_blocks);

@@ -80,6 +80,7 @@ module tb_kul_ime;
 
   // Search range limits reached by an expected vector (left, right, top, bottom)
   bit limit_seen[4];
+  int split_seen;
 
   // Model state: search results of the current picture
   int exp_part[MaxMbs];
@@ -455,6 +456,7 @@ module tb_kul_ime;
     if (p_picture) begin
       model_search(addr, part, mvx, mvy, cost);
       exp_part[addr] = part;
+      if (part == int'(Part8x16)) split_seen++;
       for (int i = 0; i < 4; i++) begin
         if (mvx[i] == -256) limit_seen[0] = 1;
         if (mvx[i] == 252) limit_seen[1] = 1;
@@ -522,6 +524,7 @@ module tb_kul_ime;
   localparam int ContentRandom = 0;
   localparam int ContentFlat = 1;
   localparam int ContentEdge = 2;
+  localparam int ContentSplit = 3;
 
   function automatic void fill_reference(int content);
     for (int y = 0; y < height_mbs * 16; y++) begin
@@ -541,6 +544,8 @@ module tb_kul_ime;
       int y0 = (m / width_mbs) * 16;
       int vx;
       int vy;
+      int right_vx;
+      int right_vy;
       int noise;
       case (content)
         ContentEdge: begin
@@ -551,16 +556,31 @@ module tb_kul_ime;
           else if ($urandom_range(1)) vy = $urandom_range(63) - 32;
           noise = 0;
         end
+        ContentSplit: begin
+          vx = $urandom_range(80) - 40;
+          vy = $urandom_range(40) - 20;
+          noise = 0;
+        end
         default: begin
           vx = $urandom_range(140) - 70;
           vy = $urandom_range(76) - 38;
           noise = $urandom_range(6);
         end
       endcase
+
+      // The right half moves apart from the left one
+      right_vx = vx;
+      right_vy = vy;
+      if (content == ContentSplit) begin
+        right_vx = vx + 5 + $urandom_range(15);
+        right_vy = vy - 3 - $urandom_range(8);
+      end
       for (int i = 0; i < 16; i++) begin
         for (int j = 0; j < 16; j++) begin
           int v;
           if (content == ContentFlat) v = 100;
+          else if (content == ContentSplit && j >= 8)
+            v = ref_at(x0 + j + right_vx, y0 + i + right_vy);
           else v = ref_at(x0 + j + vx, y0 + i + vy) + $urandom_range(2 * noise) - noise;
           src_pix[y0+i][x0+j] = 8'(clampi(0, 255, v));
         end
@@ -728,6 +748,17 @@ module tb_kul_ime;
     // Narrow pictures
     run_picture("ime_width_one", 1, 3, 1, ContentRandom, 20, 30, one_slice, 50);
     run_picture("ime_width_two", 2, 3, 1, ContentFlat, 40, 51, one_slice, 100);
+
+    // Halves that move apart, so the 8x16 partition wins
+    split_seen = 0;
+    run_picture("ime_split_halves", 4, 3, 1, ContentSplit, 0, 10, one_slice, 20);
+    $display("INFO macroblocks coded as 8x16: %0d", split_seen);
+    if (split_seen > 0) begin
+      $display("TEST ime_split_8x16_chosen PASS");
+    end else begin
+      $display("TEST ime_split_8x16_chosen FAIL");
+      errors++;
+    end
 
     $display("INFO predictors with an intra C beside an inter D: %0d", intra_c_seen);
     if (intra_c_seen > 0) begin
