@@ -175,8 +175,8 @@ module kul_rec_seq
         end
 
         StTsize: begin
-          count_q <= count_q + 5'd1;
-          if (count_q == 5'd3) begin
+          count_q <= (count_q[3:2] == 2'd3) ? {3'd0, count_q[1:0] + 2'd1} : count_q + 5'd4;
+          if (count_q == 5'd15) begin
             state_q <= StTsizeWait;
           end
         end

@@ -1,6 +1,7 @@
-// Transform size choice of inter macroblocks. One 8x8 luma residual block a cycle goes
-// through the 8x8 and 4x4 Hadamards, and after the four blocks the 8x8 transform is
-// chosen when the summed SA8D is below the summed SATD4.
+// Transform size choice of inter macroblocks. Each 8x8 luma residual block is held at the
+// input for four cycles, and each cycle we transform two of its columns through the 8x8
+// and the 4x4 Hadamards and add up their magnitudes. After the four blocks the 8x8
+// transform is chosen when the summed SA8D is below the summed SATD4.
 module kul_rec_tsize
   import kul_pkg::*;
   import kul_rec_pkg::*;
@@ -15,8 +16,10 @@ module kul_rec_tsize
 );
 
   localparam int unsigned SumWidth = 24;
+  localparam int unsigned Blocks = 4;
 
   typedef logic signed [15:0] had_t;
+  typedef logic [1:0] step_t;
 
   // Sylvester-ordered 8-point Hadamard
   function automatic logic [7:0][15:0] had8_1d(input logic [7:0][15:0] x);
@@ -52,39 +55,64 @@ module kul_rec_tsize
     return y;
   endfunction
 
+  function automatic had_t add_sub(input had_t a, input had_t b, input logic subtract);
+    return subtract ? a - b : a + b;
+  endfunction
+
   function automatic logic [15:0] magnitude(input logic [15:0] v);
     return v[15] ? -v : v;
   endfunction
 
-  // Stage 1: rows
+  // Stage 1: two columns of each row's transforms
+  // Step s takes columns 2s and 2s + 1. Their Sylvester rows differ only in the sign of
+  // the odd inputs, so each row needs one signed even sum and one odd sum. The two 4x4
+  // columns of a step lie in one half of the block and use the same trick on four inputs.
+  step_t step_q;
   logic s1_valid_q;
-  logic [63:0][15:0] s1_row8_q;
-  logic [63:0][15:0] s1_row4_q;
+  step_t s1_step_q;
+  logic [7:0][1:0][15:0] s1_col8_q;
+  logic [7:0][1:0][15:0] s1_col4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      step_q <= '0;
       s1_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= in_valid_i;
+      if (start_i) begin
+        step_q <= '0;
+      end else if (in_valid_i) begin
+        step_q <= step_q + step_t'(1);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
+      s1_step_q <= step_q;
       for (int r = 0; r < 8; r++) begin
-        logic [7:0][15:0] line;
-        for (int c = 0; c < 8; c++) line[c] = 16'(in_res_i[8*r+c]);
-        s1_row8_q[8*r+:8]   <= had8_1d(line);
-        s1_row4_q[8*r+:4]   <= had4_line(line[3:0]);
-        s1_row4_q[8*r+4+:4] <= had4_line(line[7:4]);
+        had_t [7:0] x;
+        had_t even, odd;
+        had_t [3:0] half;
+        for (int c = 0; c < 8; c++) x[c] = had_t'(in_res_i[8*r+c]);
+
+        even = add_sub(add_sub(x[0], x[2], step_q[0]), add_sub(x[4], x[6], step_q[0]), step_q[1]);
+        odd  = add_sub(add_sub(x[1], x[3], step_q[0]), add_sub(x[5], x[7], step_q[0]), step_q[1]);
+        s1_col8_q[r][0] <= even + odd;
+        s1_col8_q[r][1] <= even - odd;
+
+        half = step_q[1] ? x[7:4] : x[3:0];
+        s1_col4_q[r][0] <= add_sub(half[0] + half[1], half[2] + half[3], step_q[0]);
+        s1_col4_q[r][1] <= add_sub(half[0] - half[1], half[2] - half[3], step_q[0]);
       end
     end
   end
 
-  // Stage 2: columns and magnitudes
+  // Stage 2: column transforms and magnitudes
   logic s2_valid_q;
-  logic [63:0][15:0] s2_abs8_q;
-  logic [63:0][15:0] s2_abs4_q;
+  step_t s2_step_q;
+  logic [1:0][7:0][15:0] s2_abs8_q;
+  logic [1:0][7:0][15:0] s2_abs4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,27 +124,29 @@ module kul_rec_tsize
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      for (int c = 0; c < 8; c++) begin
+      s2_step_q <= s1_step_q;
+      for (int j = 0; j < 2; j++) begin
         logic [7:0][15:0] column8;
         logic [3:0][15:0] upper;
         logic [3:0][15:0] lower;
-        for (int r = 0; r < 8; r++) column8[r] = s1_row8_q[8*r+c];
+        for (int r = 0; r < 8; r++) column8[r] = s1_col8_q[r][j];
         column8 = had8_1d(column8);
-        upper   = had4_line({s1_row4_q[24+c], s1_row4_q[16+c], s1_row4_q[8+c], s1_row4_q[c]});
-        lower   = had4_line({s1_row4_q[56+c], s1_row4_q[48+c], s1_row4_q[40+c], s1_row4_q[32+c]});
-        for (int r = 0; r < 8; r++) s2_abs8_q[8*r+c] <= magnitude(column8[r]);
+        upper   = had4_line({s1_col4_q[3][j], s1_col4_q[2][j], s1_col4_q[1][j], s1_col4_q[0][j]});
+        lower   = had4_line({s1_col4_q[7][j], s1_col4_q[6][j], s1_col4_q[5][j], s1_col4_q[4][j]});
+        for (int r = 0; r < 8; r++) s2_abs8_q[j][r] <= magnitude(column8[r]);
         for (int r = 0; r < 4; r++) begin
-          s2_abs4_q[8*r+c] <= magnitude(upper[r]);
-          s2_abs4_q[8*(r+4)+c] <= magnitude(lower[r]);
+          s2_abs4_q[j][r]   <= magnitude(upper[r]);
+          s2_abs4_q[j][r+4] <= magnitude(lower[r]);
         end
       end
     end
   end
 
-  // Stage 3: block sums, SATD4 per 4x4 quadrant
+  // Stage 3: sums of the step, the 4x4 ones per quadrant
   logic s3_valid_q;
-  logic [SumWidth-1:0] s3_sa8d_q;
-  logic [SumWidth-1:0] s3_satd_q;
+  step_t s3_step_q;
+  logic [SumWidth-1:0] s3_sum8_q;
+  logic [1:0][SumWidth-1:0] s3_sum4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,15 +159,45 @@ module kul_rec_tsize
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
       logic [SumWidth-1:0] sum8;
-      logic [3:0][SumWidth-1:0] sum4;
+      logic [1:0][SumWidth-1:0] sum4;
       sum8 = '0;
       sum4 = '0;
-      for (int i = 0; i < 64; i++) begin
-        sum8 = sum8 + SumWidth'(s2_abs8_q[i]);
-        sum4[2*((i/8)/4)+(i%8)/4] = sum4[2*((i/8)/4)+(i%8)/4] + SumWidth'(s2_abs4_q[i]);
+      for (int j = 0; j < 2; j++) begin
+        for (int r = 0; r < 8; r++) begin
+          sum8 = sum8 + SumWidth'(s2_abs8_q[j][r]);
+          sum4[r/4] = sum4[r/4] + SumWidth'(s2_abs4_q[j][r]);
+        end
       end
-      s3_sa8d_q <= (sum8 + SumWidth'(2)) >> 2;
-      s3_satd_q <= (sum4[0] >> 1) + (sum4[1] >> 1) + (sum4[2] >> 1) + (sum4[3] >> 1);
+      s3_step_q <= s2_step_q;
+      s3_sum8_q <= sum8;
+      s3_sum4_q <= sum4;
+    end
+  end
+
+  // Stage 4: block and quadrant sums
+  // A quadrant is complete after two steps and a block after four. The rounding of each
+  // is applied to its own sum, as the reference defines SA8D and SATD4 per block.
+  logic [SumWidth-1:0] block8_q;
+  logic [1:0][SumWidth-1:0] quadrant_q;
+  logic block_end_q;
+  logic quadrant_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_end_q <= 1'b0;
+      quadrant_end_q <= 1'b0;
+    end else begin
+      block_end_q <= s3_valid_q && (s3_step_q == 2'd3);
+      quadrant_end_q <= s3_valid_q && s3_step_q[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid_q) begin
+      block8_q <= (s3_step_q == 2'd0) ? s3_sum8_q : block8_q + s3_sum8_q;
+      for (int h = 0; h < 2; h++) begin
+        quadrant_q[h] <= s3_step_q[0] ? quadrant_q[h] + s3_sum4_q[h] : s3_sum4_q[h];
+      end
     end
   end
 
@@ -145,27 +205,34 @@ module kul_rec_tsize
   logic [SumWidth-1:0] total8_q;
   logic [SumWidth-1:0] total4_q;
   logic [2:0] count_q;
+  logic finish_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       total8_q <= '0;
       total4_q <= '0;
       count_q <= '0;
+      finish_q <= 1'b0;
       done_o <= 1'b0;
       use_8x8_o <= 1'b0;
     end else begin
-      done_o <= 1'b0;
+      done_o   <= finish_q;
+      finish_q <= 1'b0;
+      if (finish_q) begin
+        use_8x8_o <= total8_q < total4_q;
+      end
       if (start_i) begin
         total8_q <= '0;
         total4_q <= '0;
         count_q  <= '0;
-      end else if (s3_valid_q) begin
-        total8_q <= total8_q + s3_sa8d_q;
-        total4_q <= total4_q + s3_satd_q;
-        count_q  <= count_q + 3'd1;
-        if (count_q == 3'd3) begin
-          done_o <= 1'b1;
-          use_8x8_o <= (total8_q + s3_sa8d_q) < (total4_q + s3_satd_q);
+      end else begin
+        if (block_end_q) begin
+          total8_q <= total8_q + ((block8_q + SumWidth'(2)) >> 2);
+          count_q  <= count_q + 3'd1;
+          finish_q <= (count_q == 3'(Blocks - 1));
+        end
+        if (quadrant_end_q) begin
+          total4_q <= total4_q + (quadrant_q[0] >> 1) + (quadrant_q[1] >> 1);
         end
       end
     end
@@ -173,8 +240,14 @@ module kul_rec_tsize
 
 `ifndef SYNTHESIS
   four_blocks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> (count_q < 3'd4))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_end_q |-> (count_q < 3'(Blocks)))
   else $error("kul_rec_tsize: more than four blocks");
+  block_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && (step_q != 2'd0) |-> $stable(
+      in_res_i
+  ))
+  else $error("kul_rec_tsize: block changed within its four steps");
 `endif
 
 endmodule

@@ -1,8 +1,9 @@
-// Residual transform engine of kul_rec. A 4x4 block enters every cycle, an 8x8 block
-// every four, and each runs forward transform, dead-zone quantization, dequantization
-// and the inverse transform of 8.5. The 8x8 quantizer reuses the sixteen lanes over four
-// cycles, one interleaved 4x4 block of the 8x8 scan per cycle. Levels leave in scan
-// order, residuals leave as (x + 32) >> 6 for the caller to add to its prediction.
+// Residual transform engine of kul_rec. A 4x4 block enters every cycle and passes forward
+// transform, dead-zone quantization, dequantization and the inverse transform of 8.5 in
+// seven stages. An 8x8 block runs its four one-dimensional passes on two shared forward and
+// two shared inverse 8-point lines, two rows or columns a cycle, and holds the sixteen
+// quantizer lanes for four cycles, one interleaved 4x4 block of the 8x8 scan per cycle.
+// Levels leave in scan order, residuals leave as (x + 32) >> 6 for the caller to add.
 module kul_rec_xform
   import kul_pkg::*;
   import kul_rec_pkg::*;
@@ -27,18 +28,30 @@ module kul_rec_xform
 );
 
   localparam int unsigned Lanes = 16;
+  localparam int unsigned FoldLines = 2;
+  localparam int unsigned FoldSteps = 8 / FoldLines;
+  localparam int unsigned StepWidth = $clog2(2 * FoldSteps);
+  localparam logic [StepWidth-1:0] LastStep = StepWidth'(2 * FoldSteps - 1);
+  localparam logic [StepWidth-1:0] InverseFreeStep = StepWidth'(FoldSteps - 1);
 
-  // Stage 1: issue
+  typedef logic [StepWidth-1:0] step_t;
+
+  // Stage 1: issue, and the residuals of an 8x8 block for its row pass
   logic s1_valid_q;
   xform_op_t s1_op_q;
   res_t [63:0] s1_res_q;
 
-  // Stage 2: rows of the forward transform
+  // 8x8 forward passes: rows of s1 into row_q, then columns of row_q into s3
+  logic fwd8_active_q;
+  step_t fwd8_step_q;
+  logic [63:0][CoefWidth-1:0] row_q;
+
+  // Stage 2: 4x4 forward transform
   logic s2_valid_q;
   xform_op_t s2_op_q;
-  logic [63:0][CoefWidth-1:0] s2_coef_q;
+  logic [15:0][CoefWidth-1:0] s2_coef_q;
 
-  // Stage 3: columns, then the quantizer reads quarters
+  // Stage 3: the quantizer reads quarters
   logic s3_valid_q;
   xform_op_t s3_op_q;
   logic [63:0][CoefWidth-1:0] s3_coef_q;
@@ -55,7 +68,11 @@ module kul_rec_xform
   xform_op_t s5_op_q;
   logic [63:0][DeqWidth-1:0] s5_deq_q;
 
-  // Stages 6 and 7: inverse rows and columns
+  // 8x8 inverse passes: rows of s5 into s6, then columns of s6 into s7
+  logic inv8_active_q;
+  step_t inv8_step_q;
+
+  // Stages 6 and 7: 4x4 inverse rows, then columns and rounding
   logic s6_valid_q;
   xform_op_t s6_op_q;
   logic [63:0][DeqWidth-1:0] s6_deq_q;
@@ -63,43 +80,100 @@ module kul_rec_xform
   xform_op_t s7_op_q;
   resid_t [63:0] s7_resid_q;
 
-  logic block8_in_flight;
+  logic issue;
+  logic issue8;
+  logic fwd8_row_pass;
+  logic fwd8_col_pass;
+  logic fwd8_last;
+  logic [1:0] fwd8_pair;
+  logic inv8_row_pass;
+  logic inv8_col_pass;
+  logic inv8_last;
+  logic [1:0] inv8_pair;
+  logic s3_block8;
+  logic s4_block8;
   logic s3_block8_last;
   logic s4_take;
-
-  // An 8x8 block holds the quantizer for four cycles, so nothing may follow it closely
-  assign block8_in_flight = (s1_valid_q && s1_op_q.kind == OpBlock8) ||
-                            (s2_valid_q && s2_op_q.kind == OpBlock8) ||
-                            (s3_valid_q && s3_op_q.kind == OpBlock8);
-  assign in_ready_o = !block8_in_flight;
-  assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q || s5_valid_q ||
-                  s6_valid_q || s7_valid_q;
-
-  assign s3_block8_last = (s3_op_q.kind != OpBlock8) || (quarter_q == 2'd3);
-  assign s4_take = s3_valid_q && (s3_op_q.kind != OpDc4);
+  logic inv8_start;
 
   // Issue
+  // One 8x8 block is in flight at a time. Any block may follow it once its inverse row
+  // pass has read s5 for the last time, because the follower reaches s5, s6 and s7 only
+  // after the column pass has left each of them.
+  assign s3_block8 = s3_valid_q && (s3_op_q.kind == OpBlock8);
+  assign s4_block8 = s4_valid_q && (s4_op_q.kind == OpBlock8);
+  assign in_ready_o = !fwd8_active_q && !s3_block8 && !s4_block8 &&
+                      !(inv8_active_q && (inv8_step_q < InverseFreeStep));
+  assign issue = in_valid_i && in_ready_o;
+  assign issue8 = issue && (in_op_i.kind == OpBlock8);
+  assign busy_o = s1_valid_q || fwd8_active_q || s2_valid_q || s3_valid_q || s4_valid_q ||
+                  s5_valid_q || inv8_active_q || s6_valid_q || s7_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= in_valid_i && in_ready_o;
+      s1_valid_q <= issue && !issue8;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_valid_i && in_ready_o) begin
+    if (issue) begin
       s1_op_q  <= in_op_i;
       s1_res_q <= in_res_i;
     end
   end
 
-  // Forward rows
-  logic [63:0][CoefWidth-1:0] s1_wide;
+  // 8x8 forward pass control
+  assign fwd8_row_pass = fwd8_active_q && !fwd8_step_q[StepWidth-1];
+  assign fwd8_col_pass = fwd8_active_q && fwd8_step_q[StepWidth-1];
+  assign fwd8_last = fwd8_active_q && (fwd8_step_q == LastStep);
+  assign fwd8_pair = fwd8_step_q[1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd8_active_q <= 1'b0;
+      fwd8_step_q   <= '0;
+    end else begin
+      if (issue8) begin
+        fwd8_active_q <= 1'b1;
+        fwd8_step_q   <= '0;
+      end else if (fwd8_active_q) begin
+        fwd8_step_q <= fwd8_step_q + step_t'(1);
+        if (fwd8_last) fwd8_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // Shared forward lines
+  logic [FoldLines-1:0][7:0][CoefWidth-1:0] fwd8_in;
+  logic [FoldLines-1:0][7:0][CoefWidth-1:0] fwd8_out;
+
+  always_comb begin
+    for (int j = 0; j < FoldLines; j++) begin
+      for (int i = 0; i < 8; i++) begin
+        if (fwd8_col_pass) begin
+          fwd8_in[j][i] = row_q[8*i+FoldLines*int'(fwd8_pair)+j];
+        end else begin
+          fwd8_in[j][i] = CoefWidth'(s1_res_q[8*(FoldLines*int'(fwd8_pair)+j)+i]);
+        end
+      end
+      fwd8_out[j] = fwd8_1d(fwd8_in[j]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fwd8_row_pass) begin
+      for (int r = 0; r < 8; r++) begin
+        if (r / FoldLines == int'(fwd8_pair)) row_q[8*r+:8] <= fwd8_out[r%FoldLines];
+      end
+    end
+  end
+
+  // 4x4 forward transform
   logic [15:0][CoefWidth-1:0] s1_wide4;
 
   always_comb begin
-    for (int i = 0; i < 64; i++) s1_wide[i] = CoefWidth'(s1_res_q[i]);
     for (int i = 0; i < 16; i++) s1_wide4[i] = CoefWidth'(s1_res_q[i]);
   end
 
@@ -113,17 +187,15 @@ module kul_rec_xform
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_op_q <= s1_op_q;
-      if (s1_op_q.kind == OpBlock8) begin
-        s2_coef_q <= fwd8_rows(s1_wide);
-      end else begin
-        s2_coef_q <= '0;
-        s2_coef_q[15:0] <= fwd4_2d(s1_wide4);
-      end
+      s2_op_q   <= s1_op_q;
+      s2_coef_q <= fwd4_2d(s1_wide4);
     end
   end
 
-  // Forward columns
+  // Quantizer input: a 4x4 block from s2, or the column pass of an 8x8 block
+  assign s3_block8_last = (s3_op_q.kind != OpBlock8) || (quarter_q == 2'd3);
+  assign s4_take = s3_valid_q && (s3_op_q.kind != OpDc4);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
@@ -132,16 +204,26 @@ module kul_rec_xform
       if (s3_valid_q && !s3_block8_last) begin
         quarter_q <= quarter_q + 2'd1;
       end else begin
-        s3_valid_q <= s2_valid_q;
+        s3_valid_q <= s2_valid_q || fwd8_last;
         quarter_q  <= '0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s2_valid_q && (!s3_valid_q || s3_block8_last)) begin
-      s3_op_q   <= s2_op_q;
-      s3_coef_q <= (s2_op_q.kind == OpBlock8) ? fwd8_cols(s2_coef_q) : s2_coef_q;
+    if (s2_valid_q) begin
+      s3_op_q <= s2_op_q;
+      s3_coef_q[15:0] <= s2_coef_q;
+    end
+    if (fwd8_last) begin
+      s3_op_q <= s1_op_q;
+    end
+    if (fwd8_col_pass) begin
+      for (int c = 0; c < 8; c++) begin
+        if (c / FoldLines == int'(fwd8_pair)) begin
+          for (int r = 0; r < 8; r++) s3_coef_q[8*r+c] <= fwd8_out[c%FoldLines][r];
+        end
+      end
     end
   end
 
@@ -210,7 +292,6 @@ module kul_rec_xform
 
   // Dequantizer lanes
   deq_t [Lanes-1:0] lane_deq;
-  logic s5_done;
 
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
@@ -242,13 +323,13 @@ module kul_rec_xform
     end
   end
 
-  assign s5_done = s4_valid_q && ((s4_op_q.kind != OpBlock8) || (s4_quarter_q == 2'd3));
+  assign inv8_start = s4_block8 && (s4_quarter_q == 2'd3);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s5_valid_q <= 1'b0;
     end else begin
-      s5_valid_q <= s5_done;
+      s5_valid_q <= s4_valid_q && !s4_block8;
     end
   end
 
@@ -265,6 +346,44 @@ module kul_rec_xform
     end
   end
 
+  // 8x8 inverse pass control
+  assign inv8_row_pass = inv8_active_q && !inv8_step_q[StepWidth-1];
+  assign inv8_col_pass = inv8_active_q && inv8_step_q[StepWidth-1];
+  assign inv8_last = inv8_active_q && (inv8_step_q == LastStep);
+  assign inv8_pair = inv8_step_q[1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv8_active_q <= 1'b0;
+      inv8_step_q   <= '0;
+    end else begin
+      if (inv8_start) begin
+        inv8_active_q <= 1'b1;
+        inv8_step_q   <= '0;
+      end else if (inv8_active_q) begin
+        inv8_step_q <= inv8_step_q + step_t'(1);
+        if (inv8_last) inv8_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // Shared inverse lines
+  logic [FoldLines-1:0][7:0][DeqWidth-1:0] inv8_in;
+  logic [FoldLines-1:0][7:0][DeqWidth-1:0] inv8_out;
+
+  always_comb begin
+    for (int j = 0; j < FoldLines; j++) begin
+      for (int i = 0; i < 8; i++) begin
+        if (inv8_col_pass) begin
+          inv8_in[j][i] = s6_deq_q[8*i+FoldLines*int'(inv8_pair)+j];
+        end else begin
+          inv8_in[j][i] = s5_deq_q[8*(FoldLines*int'(inv8_pair)+j)+i];
+        end
+      end
+      inv8_out[j] = inv8_1d(inv8_in[j]);
+    end
+  end
+
   // Inverse rows
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,30 +396,32 @@ module kul_rec_xform
   always_ff @(posedge clk_i) begin
     if (s5_valid_q) begin
       s6_op_q <= s5_op_q;
-      if (s5_op_q.kind == OpBlock8) begin
-        s6_deq_q <= inv8_rows(s5_deq_q);
-      end else begin
-        s6_deq_q <= s5_deq_q;
-        for (int r = 0; r < 4; r++) s6_deq_q[4*r+:4] <= inv4_1d(s5_deq_q[4*r+:4]);
+      for (int r = 0; r < 4; r++) s6_deq_q[4*r+:4] <= inv4_1d(s5_deq_q[4*r+:4]);
+    end
+    if (inv8_row_pass) begin
+      for (int r = 0; r < 8; r++) begin
+        if (r / FoldLines == int'(inv8_pair)) s6_deq_q[8*r+:8] <= inv8_out[r%FoldLines];
       end
     end
   end
 
-  // Inverse columns and the final rounding
-  logic [63:0][DeqWidth-1:0] s6_cols;
-
-  logic [ 3:0][DeqWidth-1:0] s6_line;
+  // Inverse columns and the final rounding, sixteen values a cycle
+  logic [15:0][DeqWidth-1:0] col_value;
+  resid_t [15:0] col_resid;
 
   always_comb begin
-    s6_cols = '0;
-    s6_line = '0;
-    if (s6_op_q.kind == OpBlock8) begin
-      s6_cols = inv8_cols(s6_deq_q);
-    end else begin
-      for (int c = 0; c < 4; c++) begin
-        s6_line = inv4_1d({s6_deq_q[12+c], s6_deq_q[8+c], s6_deq_q[4+c], s6_deq_q[c]});
-        for (int r = 0; r < 4; r++) s6_cols[4*r+c] = s6_line[r];
+    logic [3:0][DeqWidth-1:0] line;
+    for (int c = 0; c < 4; c++) begin
+      line = inv4_1d({s6_deq_q[12+c], s6_deq_q[8+c], s6_deq_q[4+c], s6_deq_q[c]});
+      for (int r = 0; r < 4; r++) col_value[4*r+c] = line[r];
+    end
+    if (inv8_col_pass) begin
+      for (int j = 0; j < FoldLines; j++) begin
+        for (int r = 0; r < 8; r++) col_value[8*j+r] = inv8_out[j][r];
       end
+    end
+    for (int i = 0; i < 16; i++) begin
+      col_resid[i] = resid_t'((deq_t'(col_value[i]) + deq_t'(32)) >>> 6);
     end
   end
 
@@ -308,15 +429,23 @@ module kul_rec_xform
     if (!rst_ni) begin
       s7_valid_q <= 1'b0;
     end else begin
-      s7_valid_q <= s6_valid_q;
+      s7_valid_q <= s6_valid_q || inv8_last;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s6_valid_q) begin
       s7_op_q <= s6_op_q;
-      for (int i = 0; i < 64; i++) begin
-        s7_resid_q[i] <= resid_t'((deq_t'(s6_cols[i]) + deq_t'(32)) >>> 6);
+      s7_resid_q[15:0] <= col_resid;
+    end
+    if (inv8_last) begin
+      s7_op_q <= s5_op_q;
+    end
+    if (inv8_col_pass) begin
+      for (int c = 0; c < 8; c++) begin
+        if (c / FoldLines == int'(inv8_pair)) begin
+          for (int r = 0; r < 8; r++) s7_resid_q[8*r+c] <= col_resid[8*(c%FoldLines)+r];
+        end
       end
     end
   end
@@ -328,11 +457,28 @@ module kul_rec_xform
 `ifndef SYNTHESIS
   issue_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_ready_o)
-  else $error("kul_rec_xform: issue while an 8x8 block holds the quantizer");
+  else $error("kul_rec_xform: issue while an 8x8 block holds the engine");
   quarter_only_8x8 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && (s3_op_q.kind != OpBlock8) |-> (quarter_q == 2'd0))
   else $error("kul_rec_xform: quarter count on a 4x4 block");
+  one_quantizer_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(s2_valid_q && (fwd8_last || (s3_valid_q && !s3_block8_last))))
+  else $error("kul_rec_xform: two blocks for the quantizer");
+  inverse_lines_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(inv8_start && inv8_active_q && !inv8_last))
+  else $error("kul_rec_xform: 8x8 inverse pass restarted");
+  inverse_rows_own_s5 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(s4_valid_q && inv8_row_pass))
+  else $error("kul_rec_xform: dequantizer writes s5 during the 8x8 row pass");
+  inverse_own_s6 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(s5_valid_q && inv8_active_q))
+  else $error("kul_rec_xform: 4x4 inverse rows during an 8x8 inverse pass");
+  one_residual_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(s6_valid_q && inv8_col_pass))
+  else $error("kul_rec_xform: 4x4 and 8x8 residuals in one cycle");
 `endif
 
 endmodule
