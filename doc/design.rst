@@ -350,11 +350,77 @@ drain, starts the DC unit, and takes 8 cycles each to quantize and to scale the 
 DC coefficients, plus a cycle each to register the forward and the inverse Hadamard
 (so that neither adder tree lies in front of the quantizer or the scaling lane) and a
 cycle for the done pulse. The next macroblock can be taken in the cycle in which the final record is published.
-An Intra8x8 macroblock needs 52 cycles for its luma blocks and an Intra16x16 macroblock
-88, and an inter macroblock less than either. The bound assumes that the next
-macroblock's inputs and a free output buffer slot are waiting. The unit testbench
-(``make unit U=kul_rec``) measures the same interval on every macroblock of its runs,
-I and P pictures with intra candidates, and reports 256 cycles at most.
+An Intra8x8 macroblock needs 100 cycles for its luma blocks (predict, store and issue,
+then 22 cycles in the engine for each 8x8 block) and an Intra16x16 macroblock 88. An
+inter macroblock spends 16 cycles feeding the transform size check and waits 6 more for
+its result. Its luma blocks then take 16 cycles as 4x4 blocks, or 68 cycles as 8x8
+blocks until the chroma DC pass may start. These luma figures are counted from the RTL,
+and every one of them leaves the macroblock below the Intra4x4 bound. The bound assumes
+that the next macroblock's inputs and a free output buffer slot are waiting. The unit
+testbench (``make unit U=kul_rec``) measures the same interval on every macroblock of its
+runs, I and P pictures with intra candidates, and reports 256 cycles at most.
+
+Transform engines
+~~~~~~~~~~~~~~~~~
+
+``kul_rec_xform`` takes a 4x4 block every cycle, because the Intra16x16, inter 4x4 and
+chroma passes issue one block a cycle without waiting. Its 4x4 transforms and its 16
+quantizer and 16 dequantizer lanes are therefore sized for a 4x4 block a cycle. An 8x8
+block comes far less often (four per macroblock at most), so its four one-dimensional
+passes share two forward and two inverse 8-point lines and take two rows or columns a
+cycle. An 8x8 block moves through the engine as follows, counted from its issue cycle:
+
+=======  ==================================================================
+Cycles   Work
+=======  ==================================================================
+1-4      Forward rows of the issued residuals into ``row_q``
+5-8      Forward columns of ``row_q`` into the quantizer register
+9-12     Quantizer, one interleaved 4x4 block of the 8x8 scan a cycle
+10-13    Levels out, dequantized coefficients into ``s5_deq_q``
+14-17    Inverse rows of ``s5_deq_q`` into ``s6_deq_q``
+18-21    Inverse columns of ``s6_deq_q``, rounded into the residual register
+22       Residuals valid
+=======  ==================================================================
+
+Only one 8x8 block is in the engine at a time. ``in_ready_o`` is low from the issue of an
+8x8 block until its inverse row pass takes its last pair of rows (cycle 17). A block
+issued in that cycle reaches ``s5_deq_q``, ``s6_deq_q`` and the residual register just
+after the 8x8 block has left each of them, so levels and residuals stay in issue order.
+The ready does not depend on the kind of the waiting block, which lets an issuer test
+it before choosing what to issue. Two 8x8 blocks can follow each other every 17 cycles.
+
+``kul_rec_tsize`` sees each 8x8 luma residual block for four cycles, which
+``kul_rec_seq`` gives it by counting the block index in ``count_q[1:0]`` and the step in
+``count_q[3:2]``. Each step transforms columns ``2s`` and ``2s + 1``. Their rows of the
+Sylvester matrix differ only in the sign of the odd inputs, so each row of the block
+needs one signed sum of its even inputs and one of its odd inputs. The two 4x4 columns
+of a step lie in one half of the block and are found the same way from four inputs. The
+magnitudes of a step are summed per 8x8 block and per 4x4 quadrant, and the rounding of
+``SA8D`` and ``SATD4`` is applied to each block's and each quadrant's own sum. The
+decision is ready 21 cycles after the first step.
+
+The arithmetic of each engine, against what the schedule uses:
+
+=============================  ===========================  ======================================
+Operator                       Held                         Used
+=============================  ===========================  ======================================
+4x4 forward, 4-point lines     8                            8 every cycle of a pass
+Quantizer lanes (20x15 bits)   16                           16 every cycle of a pass
+Dequantizer lanes (16x6 bits)  16                           16 every cycle of a pass
+4x4 inverse, 4-point lines     8                            8 every cycle of a pass
+8x8 forward, 8-point lines     2                            2 in 8 of every 17 cycles
+8x8 inverse, 8-point lines     2                            2 in 8 of every 17 cycles
+Residual rounding adders       16                           16 for a 4x4 block or 8x8 column pair
+Size check, 8-point Hadamards  2 (and 8 row sums)           every step, 16 steps a macroblock
+Size check, 4-point Hadamards  4 (and 8 row sums)           every step, 16 steps a macroblock
+Size check, magnitude adders   32 magnitudes, 3 sum trees   every step, 16 steps a macroblock
+=============================  ===========================  ======================================
+
+The quantizer and dequantizer lanes are left at 16. Eight lanes would take two cycles
+for every 4x4 block, which adds 32 cycles to an Intra4x4 macroblock (288 of the 330) and
+48 to an Intra16x16 macroblock. It would also need every pass of ``kul_rec_issue`` and
+``kul_rec_seq`` to wait on ``in_ready_o``, which the luma DC and AC passes and the chroma
+AC pass do not do.
 
 Budgets
 -------

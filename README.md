@@ -337,13 +337,18 @@ at 256 cycles. `kul_rec_nbr` misses at an input port (see the known issues).
 cells, 19,008 um^2). None of these parts holds a RAM macro.
 
 The arithmetic of the large units was compared with its schedule by reading the RTL and
-the budgets of `doc/design.rst`, not from a netlist count. `kul_rec_tsize` works on an
-8x8 block a cycle and is used four cycles in an inter macroblock, and the 8x8 transform
-stages of `kul_rec_xform` take a new block at most every fourth cycle, so both could be
-folded. The 16 quantizer and 16 dequantizer lanes of `kul_rec_xform` could fold to 8 for
-an estimated 32 to 40 cycles more (about 294 of the 330-cycle budget). The two SATD
-engines of `kul_ipe`, the two lanes of `kul_fme` and the 32 lanes of `kul_ime` are
-matched to their schedules. Nothing has been folded.
+the budgets of `doc/design.rst`, not from a netlist count. `kul_rec_xform` held sixteen
+forward and sixteen inverse 8-point lines and 64 rounding adders for an 8x8 block that
+could enter at most every sixth cycle, and `kul_rec_tsize` transformed a whole 8x8 block
+a cycle for four cycles a macroblock. Both are folded. The 8x8 passes of
+`kul_rec_xform` share two forward and two inverse lines and 16 rounding adders, and
+`kul_rec_tsize` takes two columns a cycle over 16 cycles (see "Transform engines" in
+`doc/design.rst`). The Intra4x4 bound stays at 256 cycles, measured by
+`make unit U=kul_rec`. The 16 quantizer and 16 dequantizer lanes of `kul_rec_xform` are
+not folded, because the passes issue a 4x4 block every cycle without waiting for the
+engine. Eight lanes would add 32 cycles to an Intra4x4 macroblock (288 of the 330) and
+would need the issuer to wait. The two SATD engines of `kul_ipe`, the two lanes of
+`kul_fme` and the 32 lanes of `kul_ime` are matched to their schedules.
 
 The cells by submodule, from the linked netlist:
 
@@ -500,7 +505,9 @@ known issues).
   have not been synthesized and timed, so their timing at 384 MHz is not measured as a
   whole. Timed alone, every submodule of `kul_rec` that finished meets timing except
   `kul_rec_nbr` (below). `kul_rec_pix` and `kul_rec_result` were not timed. The
-  arithmetic was compared with the schedule by reading only, and nothing was folded.
+  arithmetic was compared with the schedule by reading only. The 8x8 passes of
+  `kul_rec_xform` and `kul_rec_tsize` are folded, and the 16 quantizer and dequantizer
+  lanes are not (see "Synthesis").
   Only `kul_mb_ctrl` has been laid out (`make pnr`), and no other unit nor either top
   has a layout.
 - `kul_rec_nbr` timed alone misses by 138.3 ps (320.7 ps after buffering) from its input
