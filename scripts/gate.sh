@@ -20,9 +20,10 @@ declare -A cfg=([kul_enc_intra_top]=IntraSmallCfg [kul_enc_top]=EncSmallCfg)
 tops=${KUL_GATE_TOPS:-kul_enc_intra_top kul_enc_top}
 
 # With one configuration for the whole netlist, units that take only Cfg can be parts too,
-# which keeps every Yosys run of the intra-only build small
+# which keeps every Yosys run of the intra-only build small. kul_rec comes last, so that
+# the others are mapped while its own parts may still be mapping in another run.
 declare -A parts=(
-  [kul_enc_intra_top]="kul_rec kul_ipe kul_ec kul_rc kul_mb_ctrl kul_stream_pass"
+  [kul_enc_intra_top]="kul_ipe kul_ec kul_rc kul_mb_ctrl kul_stream_pass kul_rec"
   [kul_enc_top]="kul_ime kul_fme kul_rec kul_ipe kul_ec kul_rc kul_mb_ctrl"
 )
 gate_case=${KUL_GATE_CASE:-dv/tests/cases/intra_gate.case}
