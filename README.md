@@ -626,7 +626,8 @@ known issues).
   three proofs and the mutant proofs were added. A quiet two-core run of the final commit
   has not been made. The largest entries of the six-core run are the top-level build (716
   CPU-seconds), the `kul_rec` unit testbench (311), the mutants M30, M28 and M02 (291,
-  265 and 253) and `p720_fixed_qp` (240). The mutants take 3,212 CPU-seconds in all.- The `kul_ec` unit test `stop_mid_picture` starts the next picture 40 to 100 cycles after
+  265 and 253) and `p720_fixed_qp` (240). The mutants take 3,212 CPU-seconds in all.
+- The `kul_ec` unit test `stop_mid_picture` starts the next picture 40 to 100 cycles after
   the stop, with the output always ready in between, as `kul_nal` is after a stop. A first
   version of it started the picture 1 to 8 cycles after the stop with the output still
   held back, and then `kul_ec` sent fields of the stopped epoch (a `FieldMbEnd` of a
