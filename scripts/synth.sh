@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesis and slow-corner timing on ASAP7: synth.sh OUTDIR [UNIT [pnr|sta|netlist]], or U=UNIT
+# Synthesis and slow-corner timing on ASAP7: synth.sh OUTDIR [UNIT [pnr|report|sta|netlist]], or U=UNIT
 set -u -o pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -202,7 +202,7 @@ if [ "$layout" = netlist ]; then
   fi
 fi
 
-if [ "$layout" = sta ]; then
+if [ "$layout" = sta ] || [ "$layout" = report ]; then
   [ -f "$results/1_synth.odb" ] || fail "no earlier synthesis to time"
 elif [ -z "$parts" ]; then
   rm -f "$work/netlist.v"
@@ -227,7 +227,7 @@ else
 fi
 
 # What the front end and the checks said, summed over the unit and its parts
-if [ "$layout" != sta ]; then
+if [ "$layout" != sta ] && [ "$layout" != report ]; then
   home=$work
   [ -z "$parts" ] || home=$work/shell
   logs=$home/logs/asap7/$unit/base
@@ -303,13 +303,15 @@ read -r warnings problems latches < "$work/checks"
 echo "yosys warnings $warnings, check problems $problems, latches $latches"
 echo "reports in $work/reports/asap7/$unit/base"
 
-[ "$layout" = pnr ] || exit 0
+[ "$layout" = pnr ] || [ "$layout" = report ] || exit 0
 
-# Floorplan to detailed route, then timing on the extracted parasitics
-if ! flow "$work" finish > "$work/pnr.log" 2>&1; then
+# Floorplan to detailed route, then timing on the extracted parasitics. With "report"
+# the last layout is read again.
+if [ "$layout" = pnr ] && ! flow "$work" finish > "$work/pnr.log" 2>&1; then
   grep -E '\[ERROR' "$work/pnr.log" | head -20
   fail "place and route failed, see $work/pnr.log"
 fi
+[ -f "$results/6_final.odb" ] || fail "no routed design in $results"
 if ! KUL_SUMMARY="$summary" flow "$work" run RUN_SCRIPT="$repo/syn/sta_route.tcl" \
     RUN_LOG_NAME_STEM=6_3_sta > "$work/sta_route.log" 2>&1; then
   tail -20 "$work/sta_route.log"
@@ -320,9 +322,41 @@ import json, sys
 metrics = json.load(open(sys.argv[1]))
 print(next(v for k, v in metrics.items() if k.endswith("route__drc_errors")))
 ' "$work/logs/asap7/$unit/base/5_2_route.json" 2>/dev/null)
-[[ "$drc" =~ $number ]] || fail "could not parse the router DRC count"
-for key in setup_slack_wc hold_slack_wc setup_slack_bc hold_slack_bc; do
+[[ "$drc" =~ ^[0-9]+$ ]] || fail "could not parse the router DRC count"
+slacks=""
+for key in setup_slack_wc setup_slack_bc hold_slack_wc hold_slack_bc; do
   [[ "$(field routed_$key)" =~ $number ]] || fail "could not parse routed $key"
   echo "routed ${key//_/ } $(field routed_$key) ps"
+  slacks="$slacks $(field routed_$key)"
 done
+for key in instances area; do
+  [[ "$(field routed_$key)" =~ $number ]] || fail "could not parse routed $key"
+done
+routed=$(field routed_all_nets)
+[ "$routed" = yes ] || [ "$routed" = no ] || fail "could not parse routed all_nets"
+echo "routed instances without fill $(field routed_instances)"
+echo "routed cell area without fill $(field routed_area) um^2"
+echo "every net routed: $routed"
 echo "router DRC violations $drc"
+
+# Row of the README layout table
+commit=$(git -C "$repo" describe --always --dirty --abbrev=7 2>/dev/null) || commit="no commit"
+group() {
+  sed ':a;s/\B[0-9]\{3\}\>/,&/;ta'
+}
+read -r setup_wc setup_bc hold_wc hold_bc <<< "$slacks"
+printf '| `%s` | %s | %s | %+.1f / %+.1f | %+.1f / %+.1f | %s | %s |\n' "$unit" \
+  "$(field routed_instances | group)" "$(printf '%.0f' "$(field routed_area)" | group)" \
+  "$setup_wc" "$setup_bc" "$hold_wc" "$hold_bc" "$drc" "$commit"
+
+# Sign-off: every net routed, no router DRC violation, no negative slack
+misses=""
+[ "$routed" = yes ] || misses="$misses, unrouted nets"
+[ "$drc" -eq 0 ] || misses="$misses, $drc router DRC violations"
+for slack in $slacks; do
+  case "$slack" in
+    -*) misses="$misses, negative slack" && break ;;
+  esac
+done
+[ -z "$misses" ] || fail "layout misses sign-off:${misses#,}"
+echo "layout of $unit meets sign-off"

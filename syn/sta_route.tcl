@@ -20,4 +20,22 @@ foreach scene {WC BC} {
       > $::env(REPORTS_DIR)/route_${check}_[string tolower $scene].rpt
   }
 }
+
+# Instances and cell area without the filler cells
+set block [ord::get_db_block]
+set fillers [split $::env(FILL_CELLS)]
+set dbu [$block getDbUnitsPerMicron]
+set instances 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [lsearch -exact $fillers [$master getName]] >= 0 } {
+    continue
+  }
+  incr instances
+  set area [expr { $area + double([$master getWidth]) * [$master getHeight] }]
+}
+puts $summary "routed_instances $instances"
+puts $summary [format "routed_area %.1f" [expr { $area / $dbu / $dbu }]]
+puts $summary "routed_all_nets [expr { [design_is_routed] ? {yes} : {no} }]"
 close $summary

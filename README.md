@@ -442,22 +442,44 @@ not synthesized (see the known issues).
 ### Layout
 
 `make pnr U=<block>` takes a block through the stock OpenROAD flow on ASAP7 from the
-same `syn/config.mk` and `syn/constraint.sdc` (minimum and maximum delays on every input
-and output port), and `scripts/synth.sh` reads the routed timing at both corners and the
-router's DRC count from the flow's reports. One block has been laid out so far, whole, at
-the shipped configuration.
+same `syn/config.mk` and `syn/constraint.sdc`. Every input and output port has separate
+minimum and maximum delays (inputs 10% and 30% of the period, outputs 0 and 30%), and the
+reset input is a false path because `kul_reset_sync` retimes its release. After detailed
+routing, `syn/sta_route.tcl` times the routed design at both corners from the extracted
+parasitics and counts the instances and the cell area without filler cells. The area
+includes the RAM macros and matches the design area the flow reports. `scripts/synth.sh`
+then prints these figures with the router's DRC count as one row of the table below. It
+fails when a report is missing or cannot be parsed, when a net is left unrouted, when the
+router leaves a DRC violation or when any slack is negative. `scripts/synth.sh OUTDIR
+<block> report` reads a finished layout again without rerunning the flow.
+
+We lay out a block whole at the shipped configuration, with three threads, one at a time
+or two together while their cells stay under 40,000.
 
 | Block | Instances (no fill) | Area (um^2) | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Router DRC violations | Commit |
 | --- | --- | --- | --- | --- | --- | --- |
 | `kul_mb_ctrl` | 14,236 | 1,708 | +803.9 / +991.7 | +82.7 / +37.9 | 0 | 37bc0e1 |
+| `kul_stream_pass` | 3,675 | 1,107 | +1168.8 / +1512.6 | +104.9 / +13.7 | 0 | 074ea38 |
 
-The run took about two and a half hours with two threads on a shared machine. A layout
-of `kul_rc` (24,831 cells after synthesis, commit 81e325c) reached detailed routing, but
-the process was stopped by the host's out-of-memory handler after about 100 minutes,
-with the machine full of other work, so it has no figures. A layout of `kul_regs` (16,253
-cells, the same commit) was still in detailed routing, with 3,710 violations left after
-the first iteration, when these figures were taken. No other unit and neither top has been laid out (see the
-known issues).
+Both layouts meet the sign-off rule: every net routed, no router DRC violation and no
+negative slack at either corner at 2604 ps. The `kul_stream_pass` row was measured by
+`make pnr U=kul_stream_pass` on 074ea38, and its instance and area columns were read
+from the same layout with the `report` step of the current script. Its area holds three
+fakeregfile_64x64 macros (702 um^2), and its fast-corner hold slack (+13.7 ps) is the
+thinnest margin of the table. The run took 1 hour 43 minutes beside a layout of
+`kul_regs` on a machine at a load average of 32 to 38, 83 minutes of it in detailed
+routing, which had 0.4 of a core on average (680 violations after the first iteration,
+0 after the fourth).
+
+These blocks have no layout yet:
+
+| Block | Cells after synthesis | Reason |
+| --- | --- | --- |
+| `kul_regs` | 16,253 | The layout of 074ea38 was in the first iteration of detailed routing when these figures were taken (clock slack +180.2 ps after global routing) |
+| `kul_nal_stream`, `kul_fetch`, `kul_ec` | 8,462, 16,406, 24,840 | Time |
+| `kul_rc` | 24,831 | An earlier layout (81e325c) was stopped in detailed routing by the host's out-of-memory handler, and no second attempt has been made |
+| `kul_stream_in`, `kul_dma`, `kul_nal`, `kul_refwin` | 33,431 (192 macros), 38,139, 41,823, 54,807 (80 macros) | Time |
+| `kul_dbf`, `kul_ipe`, `kul_ime`, `kul_fme`, `kul_rec`, both tops | 64,704 and more | Above 60,000 cells, so they need reduced sizes or a layout by submodule, which has not been set up |
 
 ## Known issues
 
@@ -508,8 +530,8 @@ known issues).
   arithmetic was compared with the schedule by reading only. The 8x8 passes of
   `kul_rec_xform` and `kul_rec_tsize` are folded, and the 16 quantizer and dequantizer
   lanes are not (see "Synthesis").
-  Only `kul_mb_ctrl` has been laid out (`make pnr`), and no other unit nor either top
-  has a layout.
+  Only `kul_mb_ctrl` and `kul_stream_pass` have been laid out (`make pnr`), and no other
+  unit nor either top has a layout (see "Layout").
 - `kul_rec_nbr` timed alone misses by 138.3 ps (320.7 ps after buffering) from its input
   `block8_i` into the Intra8x8 predictor, with the 30% port delay on that input. Its
   internal paths have +886.3 ps. In the linked netlist `kul_rec_seq` drives that input,
