@@ -214,6 +214,30 @@ def main():
         handle.write("\n".join(sorted(set(missed_lines))) + "\n")
         handle.write("\n".join(sorted(set(missed_arms))) + "\n")
 
+    # Per file, with the line numbers that no test reaches
+    per_file = collections.defaultdict(lambda: [0, 0, 0, 0, set(), set()])
+    for path, counts in lines.items():
+        for number, count in counts.items():
+            if (path, number) not in excluded:
+                per_file[path][0] += count > 0
+                per_file[path][1] += 1
+                if not count:
+                    per_file[path][4].add(number)
+    for (path, number, _column, _kind), count in arms.items():
+        if (path, number) not in excluded:
+            per_file[path][2] += count > 0
+            per_file[path][3] += 1
+            if not count:
+                per_file[path][5].add(number)
+    with open(os.path.join(out, "files.txt"), "w", encoding="utf-8") as handle:
+        for path in sorted(per_file):
+            line_hit, line_total, arm_hit, arm_total, line_set, arm_set = per_file[path]
+            handle.write(f"{path}\tlines {line_hit}/{line_total} "
+                         f"{percent(line_hit, line_total):.1f}%\tbranches {arm_hit}/{arm_total} "
+                         f"{percent(arm_hit, arm_total):.1f}%\tmissed lines "
+                         f"{','.join(map(str, sorted(line_set))) or '-'}\tmissed branch lines "
+                         f"{','.join(map(str, sorted(arm_set))) or '-'}\n")
+
     # Each build over the files of its list, counted from every test. A file of a list
     # without a single point in the data is named, so that it cannot drop out unseen.
     absent_files = set()

@@ -189,78 +189,129 @@ model runs.
 
 ### Coverage
 
-The figures below come from one run of the unit testbenches alone, built with `COVERAGE=1`
-(`KUL_COVERAGE=1 scripts/run_tests.sh` on the unit entries of the test list) and merged by
-`scripts/coverage.py`, the report behind `make coverage`, at the commit that fixed the
-instrumented `kul_ec` build (see "Known issues"). All 16 other unit testbenches passed
-with the counters. The instrumented `kul_rec` testbench was stopped by the one-hour limit
-of its entry, build included, on the loaded machine, so `kul_rec` has no figure. No
-top-level case has been run instrumented, so there is no figure of either build, and the
-whole-RTL figure of this run, 5,289 of 5,360 lines (98.7%) and 2,112 of 2,200 branches
-(96.0%), leaves out `kul_rec`, both tops and the files that only the tops use. The target
-is 90% of lines and of branches.
+`make ci` is the coverage run. `scripts/ci.sh` builds every unit testbench and both
+top-level testbenches once with Verilator's line and user coverage (`COVERAGE=1`, with
+per-instance counters), every entry that passes leaves its data file, and the last entry,
+`coverage`, merges them and prints the report of `make coverage`. The report gives lines
+and branches for the whole RTL, per unit and per build, and the count of every cover point
+of the verification plan, whose names are listed in `dv/cover/points.txt`. The entry fails
+in any of these cases:
 
-| Unit | Lines | Branches | Cover points these runs reach but do not hit |
+- less than 90% of the lines or of the branches of the whole RTL are reached
+- a cover point of the plan is not hit, or has no point in the data
+- a data file is missing or empty, or holds a line that cannot be read
+- a unit, or the testbench of either build, left no data
+- the text of an exclusion no longer stands on its line
+
+The planted-fault copies are built without the counters. `coverage/files.txt` in the
+build folder lists every file with its unreached line numbers. Verilator gives no points
+to functions declared in packages or to files that hold only instances and continuous
+assignments (`kul_enc_top`, `kul_dma_bursts` and `kul_nal_check`, for example), so those
+lines are outside the figures. It also shows 0 for a `case` arm of a function that ends
+in `return`, even when the arm runs (`slot_code` in `kul_ec_block`, `pick_tc0` in
+`kul_dbf_chain` and `strength` in `kul_dbf_params`), so such arms read as missed branches.
+
+No whole `make ci` has run with the counters yet. The figures below are the report of
+`make coverage` (`scripts/coverage.py`, as the `coverage` entry of `make ci` runs it) at
+commit 083abb6, over testbenches built with the counters from 074ea38 and run on their
+own on this machine: the unit testbenches through `scripts/run_tests.sh` and the cases
+through `scripts/run_case.sh`. The data comes from twelve unit testbenches (all but `kul_rec`, `kul_dbf`, `kul_stream_in`, `kul_nal_stream` and `kul_fifo`, whose runs had not ended), from every
+intra-only case of `make ci` and from these frame encoder cases: `hd_1080_i`, `slice_done_cif`, `slice_cif_640`, `p_intra_cut`, `crop_170x134`, `abort_mid`, `slice_640`, `ring_small`, `abort_ring_full`, `axi_error_decerr`, `stream_error_decerr`, `error_then_abort`, `slice_restart_rows`, `slice_skip_runs`, `pan_p`, `pcm_noise`, `qp_sweep_qp0`, `qp_sweep_qp51`, `abort_restart`, `width1`, `width2` and `width3`. All of them
+passed with the counters, apart from the four known failures of the intra-only latency,
+which were the same as without the counters (for example 7,126 cycles for
+`intra_latency_w2_sink2`) and do not count. The other cases of `make ci` were not run with
+the counters. The target is 90% of lines and of branches of the whole RTL.
+
+| Unit | Lines | Branches |
+| --- | --- | --- |
+| `kul_fifo`, the RAM wrappers and `kul_reset_sync` | 85 of 85 (100.0%) | 43 of 43 (100.0%) |
+| `kul_dbf` | 525 of 530 (99.1%) | 193 of 207 (93.2%) |
+| `kul_dma` | 117 of 117 (100.0%) | 64 of 64 (100.0%) |
+| `kul_ec` (with the CAVLC scan and length stage) | 583 of 595 (98.0%) | 220 of 229 (96.1%) |
+| `kul_fetch` | 306 of 308 (99.4%) | 120 of 121 (99.2%) |
+| `kul_fme` | 668 of 673 (99.3%) | 212 of 219 (96.8%) |
+| `kul_ime` (with its search lanes) | 311 of 311 (100.0%) | 88 of 88 (100.0%) |
+| `kul_ipe` | 492 of 493 (99.8%) | 165 of 167 (98.8%) |
+| `kul_mb_ctrl` (with `kul_mb_slice`) | 281 of 282 (99.6%) | 138 of 140 (98.6%) |
+| `kul_nal` (with its stream writer) | 740 of 740 (100.0%) | 400 of 411 (97.3%) |
+| `kul_rc` | 452 of 462 (97.8%) | 166 of 176 (94.3%) |
+| `kul_rec` | 1,741 of 1,778 (97.9%) | 679 of 732 (92.8%) |
+| `kul_refwin` | 273 of 277 (98.6%) | 93 of 97 (95.9%) |
+| `kul_regs` | 324 of 324 (100.0%) | 160 of 160 (100.0%) |
+| `kul_stream_in` (with `kul_stream_pass`) | 172 of 172 (100.0%) | 79 of 80 (98.8%) |
+| Intra-only build (`rtl/kul_enc_intra.f`) | 4,870 of 4,931 (98.8%) | 2,050 of 2,138 (95.9%) |
+| Frame encoder build (`rtl/kul_enc.f`) | 6,898 of 6,975 (98.9%) | 2,741 of 2,854 (96.0%) |
+| Whole RTL | 7,070 of 7,147 (98.9%) | 2,820 of 2,934 (96.1%) |
+
+Every one of the 105 cover points of the plan is hit in these runs, so
+`dv/cover/known.tsv` is empty. The table groups the points as the verification plan
+lists them, with the lowest count of the group.
+
+| Cover point | Points | Hit | Fewest hits |
 | --- | --- | --- | --- |
-| `kul_regs` | 324 of 324 (100%) | 160 of 160 (100%) | `regs.abort_while_stopping` |
-| `kul_mb_ctrl` (with `kul_mb_slice`) | 281 of 284 (98.9%) | 138 of 142 (97.2%) | |
-| `kul_rc` | 451 of 462 (97.6%) | 165 of 176 (93.8%) | |
-| `kul_dma` | 117 of 117 (100%) | 64 of 64 (100%) | `dma.read_decerr`, `dma.write_decerr` |
-| `kul_fetch` | 306 of 312 (98.1%) | 120 of 125 (96.0%) | |
-| `kul_refwin` | 273 of 277 (98.6%) | 93 of 97 (95.9%) | |
-| `kul_ime` (with its search lanes) | 308 of 311 (99.0%) | 87 of 88 (98.9%) | |
-| `kul_fme` | 668 of 673 (99.3%) | 212 of 219 (96.8%) | |
-| `kul_ipe` | 492 of 493 (99.8%) | 165 of 167 (98.8%) | |
-| `kul_ec` (with the CAVLC scan and length stage) | 575 of 595 (96.6%) | 215 of 229 (93.9%) | Intra4x4 and Intra8x8 modes 1 to 8, in I and in P pictures |
-| `kul_nal` (with its stream writer) | 727 of 740 (98.2%) | 384 of 411 (93.4%) | `nal.hd_1080_cropped` |
-| `kul_dbf` (with the `kul_dbf_stop` testbench) | 525 of 530 (99.1%) | 195 of 207 (94.2%) | |
-| `kul_stream_in` | 162 of 162 (100%) | 73 of 74 (98.6%) | |
-| `kul_fifo` and the RAM wrappers | 80 of 80 (100%) | 41 of 41 (100%) | |
-| `kul_rec` | not measured | not measured | |
+| `cavlc.sixteen_coefficients` | 1 | 1 | 4,430 |
+| `cavlc.level_prefix_14_suffix_0` | 1 | 1 | 3,166 |
+| `cavlc.level_prefix_15_suffix_0` | 1 | 1 | 4,636 |
+| `cavlc.first_level_ones_N` | 3 | 3 | 4,472 |
+| `cavlc.nc_* (five coeff_token tables)` | 5 | 5 | 14,827 |
+| `mb.nbr_X_picture_edge` | 4 | 4 | 1,150 |
+| `mb.g_slice.nbr_X_slice_edge` | 4 | 4 | 217 |
+| `mb.g_row_slice.nbr_X_row_slice` | 4 | 4 | 373 |
+| `mb.g_intra4x4[M].in_i_picture` | 9 | 9 | 689 |
+| `mb.g_intra4x4[M].in_p_picture` | 9 | 9 | 139 |
+| `mb.g_intra8x8[M].in_i_picture` | 9 | 9 | 11 |
+| `mb.g_intra8x8[M].in_p_picture` | 9 | 9 | 6 |
+| `mb.g_intra16x16[M].in_i_picture` | 4 | 4 | 206 |
+| `mb.g_intra16x16[M].in_p_picture` | 4 | 4 | 21 |
+| `mb.g_chroma[M].in_i_picture` | 4 | 4 | 373 |
+| `mb.g_chroma[M].in_p_picture` | 4 | 4 | 186 |
+| `mb.p_16x16, p_16x8, p_8x16, p_8x8` | 4 | 4 | 183 |
+| `mb.p_skip` | 1 | 1 | 2,376 |
+| `mb.i_pcm_in_i_picture` | 1 | 1 | 92 |
+| `mb.i_pcm_in_p_picture` | 1 | 1 | 35 |
+| `mb.qp_0` | 1 | 1 | 397 |
+| `mb.qp_51` | 1 | 1 | 578 |
+| `mb.skip_run_picture_end` | 1 | 1 | 28 |
+| `mb.skip_run_slice_end` | 1 | 1 | 75 |
+| `nal.skip_run_restart` | 1 | 1 | 14 |
+| `nal.hd_1080_cropped` | 1 | 1 | 1 |
+| `ring.ring_full` | 1 | 1 | 9,237 |
+| `ring.ring_full_after_stop` | 1 | 1 | 2 |
+| `regs.abort_while_busy, _idle, _stopping` | 3 | 3 | 1 |
+| `regs.error_stop` | 1 | 1 | 4 |
+| `regs.irq_* (seven IRQ_STATUS events)` | 7 | 7 | 1 |
+| `dma.read_slverr, read_decerr, write_slverr, write_decerr` | 4 | 4 | 3 |
 
-Besides `kul_rec` and the tops, no unit testbench reaches `kul_mv_rowstore`,
-`kul_dma_bursts`, `kul_nal_check` or `kul_stream_pass`, which the report names as files
-without points.
+The counters make the testbenches somewhat dearer to build and much slower to run. The
+figures below are CPU-seconds on this eight-core machine at a load average of 30 to 40,
+one build or run each, so the load inflates them and only the ratios carry over.
 
-Four top-level cases were written for the points in the last column that the unit runs
-cannot reach: `axi_error_decerr` and `stream_error_decerr` (a DECERR response on a source
-read and on the bitstream writes), `error_then_abort` (CTRL.ABORT while an error still
-stops the picture, after which both DMA_ERROR and ABORTED must be set) and `hd_1080_i`
-(one 1920x1080 I picture, 274 CPU-seconds). Each passed when run alone with
-`scripts/run_case.sh`, not yet in a whole `make test`, and the testbench checks the
-response code it sees. They have not been run instrumented, so the hits are not yet
-counted.
+| Step | Without counters | With counters | Ratio |
+| --- | --- | --- | --- |
+| `make top` | 956 | 1,494 | 1.6 |
+| `make top_intra` | 273 | 340 | 1.25 |
+| `make unit U=kul_dma`, build only | 33 | 56 | 1.7 |
+| `make unit U=kul_ec`, build only | 195 | 177 | 0.9 |
+| The 23 passing intra-only cases of `make ci`, simulation only | 27 | 76 | 2.8 |
+| The 27 intra-only case entries, model, decoder and checks included | 62 | 119 | 1.9 |
+| `crop_170x134`, `p_intra_cut` and `slice_640`, simulation only | 47 | 133 | 2.8 |
+| `slice_done_cif`, simulation only | 46 | 176 | 3.8 |
 
-The `kul_ime` row leaves out three `default` arms of two-bit enumerations with four values,
-the rows of `dv/cover/exclusions.tsv`. Its one missed line group is the 8x16 arm of the
-mode result (`kul_ime.sv`, the motion vectors of `Part8x16`), which the unit run never
-picks.
+The unit builds scatter both ways on the loaded host, so they cost about the same with
+the counters. We keep `--coverage-per-instance`. Without it the `kul_ec` build took 154
+CPU-seconds, inside that scatter, but Verilator merges the points of every pass of a
+generate loop into one, so the `g_intra4x4[M]` family and the other per-mode points could
+no longer be told apart.
 
-The `kul_ec` run hits all eleven CAVLC points (sixteen coefficients, level_prefix 14 and
-15 at suffixLength 0, the first level after 0, 1 and 2 trailing ones, and the five
-coeff_token tables), every neighbour point of the frame encoder, every partition, P_Skip,
-I_PCM in I and P pictures, QP 0 and 51, both skip-run ends of `kul_ec`, and every
-Intra16x16 and chroma mode and Intra4x4 and Intra8x8 mode 0 in I and in P pictures. No
-record of that testbench carries the other Intra4x4 and Intra8x8 modes. The row-slice
-points of the intra-only build were not counted, because no run of that build was
-instrumented.
-
-Verilator gives no count to a `case` arm of a function that ends in `return`, even when
-the arm runs (`slot_code` in `kul_ec_block`, whose arms run for every chunk, shows 0), so
-such arms read as missed branches and lower the branch figure. In the `kul_dbf` runs, at
-least 6 of its 12 missed branches are of this kind: the arms of bS 1 to 3 in `pick_tc0`
-(`kul_dbf_chain`) and the three early returns of `strength` (`kul_dbf_params`), which
-every intra edge and every edge of bS 1 to 3 runs. The `then` arms of `clip1` in the two
-filters may be of the same kind. Lines in functions declared in packages have no points at
-all.
-
-The counters cost 51% more CPU time in the `kul_ec` testbench run (11.6 against 7.7
-seconds, one run each on a loaded machine), not counting the build. The 16 unit entries
-that finished took 1,093 CPU-seconds, builds included, against 1,070 for the same entries
-of the last two-core CI run, on differently loaded machines, and the instrumented
-`kul_rec` entry used 583 CPU-seconds before its limit against 404 for the whole
-uninstrumented one. The cost of the counters in a full CI run, whose largest entries are
-the two top-level builds and the 720p cases, is not yet known.
+From these ratios and the entry times of an uninstrumented `make ci` on the same machine
+(864 CPU-seconds for the top-level builds and the model, 1,869 for the unit entries and
+2,770 for the cases), a `make ci` with the counters should take about 1.6 to 1.7 times the
+CPU time without them. The planted-fault copies add a little, because their unit builds
+no longer find the unchanged objects of the unit testbench in the compiler cache. On an
+otherwise idle machine this is about 12,000 CPU-seconds against about 7,400, or about 26
+to 32 minutes on eight cores, where the instrumented top-level build followed by
+`p720_fixed_qp` is the longest path, and about 100 to 115 minutes on two cores. These are
+estimates, since the whole run has not been timed with the counters.
 
 ### Synthesis
 
@@ -498,11 +549,13 @@ These blocks have no layout yet:
   total_zeros was sent or left out wrongly. No warning was printed. The uninstrumented
   build happened to order them correctly. The `always_comb` now writes every field from
   separate scan outputs, and the testbench passes with and without the counters (229
-  cycles, 4,147 blocks against the model in both). No top-level case has been run since
-  this change, with or without the counters. Lines in functions declared in
-  packages get no coverage points from Verilator, so those files are outside the figures.
-- Coverage has been measured on the unit testbenches only, without `kul_rec` (see "Coverage" under
-  "Measured results").
+  cycles, 4,147 blocks against the model in both). Because `make ci` now runs only the
+  instrumented testbenches, an ordering fault of this kind that shows only without the
+  counters would go unseen there.
+- `make ci` with the coverage counters is estimated at about 100 to 115 minutes on two
+  cores, over the 100-minute aim, and at 26 to 32 minutes on eight cores, at the 30-minute
+  aim (see "Coverage" under "Measured results"). The counters slow the top-level
+  simulations about threefold.
 - The 3840x2160 model runs (`model uhd`) were made one or two at a time with
   `dv/model/selfcheck.sh`, not in one `make regress`: both contents at 20 Mbit/s and
   the pan at 100 and 1 Mbit/s with the model of 81e325c, the cut at 100 and 1 Mbit/s
