@@ -380,12 +380,14 @@ at 256 cycles. `kul_rec_nbr` misses at an input port (see the known issues).
 | `kul_rec_dc` | 23,992 | 3,241 | +401.1 | +144.3 | `index_q[1]` to `luma_level_o[111]` | 435ba0e |
 | `kul_rec_nbr` | 32,258 | 3,884 | -138.3 | -320.7 | `block8_i` to `u_ipred8.pred_o` (internal paths +886.3) | 1601d7f |
 | `kul_rec_in` | 24,687 | 4,017 | +963.0 | +939.3 | `fme_result_i[59]` to `md_o` | 1601d7f |
-| `kul_rec_mvp` | 3,072 | 347 | +812.7 | +729.3 | `up_q2_i[3]` to `mvp_o[2]` | 1601d7f |
+| `kul_rec_mvp` | 3,072 | 347 | +812.7 | +729.3 | `up_q2_i[3]` to `mvp_o[2]` (no register-to-register path) | 1601d7f |
+| `kul_rec_issue` | 34,270 | 3,376 | +347.2 | +146.6 | `count_i[0]` to `eng_res_o[99]` (no clock, input to output) | 074ea38 |
+| `kul_rec_pix` | 120,116 | 14,516 | +1047.8 | +907.4 | `resid_blk_i[0]` to `rec_o[1199]` | 074ea38 |
 
-`kul_rec_issue` (34,270 cells) finished synthesis, but its timing run stopped in
-`syn/sta_synth.tcl`, which fails on a part without a clock. `kul_rec_pix` and
-`kul_rec_result` were not timed, and `kul_fme_search` finished synthesis only (159,330
-cells, 19,008 um^2). None of these parts holds a RAM macro.
+`kul_rec_issue` has no clock, so all of its paths run from an input to an output and
+are timed against the 1042 ps that the two port delays leave. `kul_rec_result` was not
+timed, and `kul_fme_search` finished synthesis only (159,330 cells, 19,008 um^2). None of
+these parts holds a RAM macro.
 
 The arithmetic of the large units was compared with its schedule by reading the RTL and
 the budgets of `doc/design.rst`, not from a netlist count. `kul_rec_xform` held sixteen
@@ -589,10 +591,6 @@ These blocks have no layout yet:
   `block8_i` into the Intra8x8 predictor, with the 30% port delay on that input. Its
   internal paths have +886.3 ps. In the linked netlist `kul_rec_seq` drives that input,
   so only a linked timing run can show whether the path is real. No fix has been tried.
-- `syn/sta_synth.tcl` stops with STA-2204 on a part without a clock (`kul_rec_issue`),
-  and `scripts/synth.sh` reads a part without a register-to-register path
-  (`kul_rec_mvp`, "internal_slack none") as a parse failure, so such parts need their
-  timing read by hand.
 - The netlist checks of `make gate` have no outcome yet (see "Netlist checks"). The
   intra-only build's netlist was not completed, so neither its reset check nor its case
   has run. The frame encoder's netlist was not synthesized. Its 32 search lanes alone
