@@ -151,6 +151,11 @@ module tb_kul_dbf;
     return v < 0 ? 0 : v > 255 ? 255 : v;
   endfunction
 
+  // Chroma columns q0, q1, p1, p0 around every chroma edge. From luma QP 44 the chroma QP
+  // is at least 37, where beta is 11 or more, and the normal filter takes p0 to 1 - 2, so
+  // Clip1 must give 0.
+  int dark_chroma[4] = '{0, 10, 1, 1};
+
   task automatic make_content(int style);
     int base;
     base = $urandom_range(40, 200);
@@ -170,6 +175,7 @@ module tb_kul_dbf;
         for (int x = 0; x < width * 8; x++) begin
           int v;
           v = (style == 0) ? $urandom_range(255) :
+              (style == 3) ? dark_chroma[x%4] :
               base - 20 + c * 30 + (x / 4) % 2 * 3 + (y / 4) % 2 * 2 + $urandom_range(2);
           src_chroma[c][y][x] = byte'(clip255(v));
         end
@@ -539,6 +545,7 @@ module tb_kul_dbf;
     run_picture("dbf_after_reset", 4, 3, 0, 0, 0, 0, 1, 0, 26, 45, -1);
     commit_lag_max = 200;
     run_picture("dbf_slow_commits", 4, 3, 0, 0, 0, 0, 1, 0, 26, 45, -1);
+    run_picture("dbf_chroma_clip_low", 4, 3, 0, 0, 0, 0, 3, 2, 44, 51, -1);
 
     if (errors == 0) $finish;
     else $fatal(1, "%0d tests failed", errors);
