@@ -67,6 +67,12 @@ the coder when it starts. A record can then reach ``kul_ec`` before the picture 
 its coefficient blocks after it. They arrive ahead of every macroblock of the new
 picture, and ``kul_ec`` drops both by the record's epoch.
 
+No minimum time lies between a stop and the next picture start, so ``kul_ec`` can still
+hold fields of the stopped epoch on its output when the picture starts. Of these, only a
+``FieldSliceStart`` or a ``FieldMbEnd`` may reach ``kul_nal`` after the start, and
+``kul_nal`` drops it by the epoch it carries. A data field and a ``FieldSliceEnd`` carry
+no epoch, so ``kul_ec`` sends none of an older epoch once the picture has started.
+
 Slice size check
 ~~~~~~~~~~~~~~~~
 

@@ -1,5 +1,8 @@
 // Unit testbench of kul_ec against a bit-string CAVLC and syntax encoder
-module tb_kul_ec;
+module tb_kul_ec #(
+    // Runs only the picture start that closely follows a stop
+    parameter bit CloseStart = 1'b0
+);
   import kul_pkg::*;
   import tb_cavlc_tables::*;
 
@@ -526,6 +529,14 @@ module tb_kul_ec;
   string observed;
   int mb_end_cycles[$];
 
+  // Fields after a picture start up to the new epoch's first FieldSliceStart. Only fields
+  // that carry an older epoch can be told apart and dropped by kul_nal.
+  bit watch_start;
+  epoch_t watch_epoch;
+  int split_at;
+  int tagged_fields;
+  int untagged_fields;
+
   // Inputs change at the falling edge, and ready is sampled there too
   task automatic drive_records();
     for (int addr = -stale_mbs.size(); addr < num_mbs; addr++) begin
@@ -566,6 +577,16 @@ module tb_kul_ec;
   bit monitor_on;
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready && monitor_on) begin
+      if (watch_start && split_at < 0) begin
+        if (out.kind == FieldSliceStart && epoch_t'(out.bits[24:22]) == watch_epoch) begin
+          split_at = observed.len();
+        end else if ((out.kind == FieldMbEnd && epoch_t'(out.bits[18:16]) != watch_epoch) ||
+                     (out.kind == FieldSliceStart && epoch_t'(out.bits[24:22]) != watch_epoch)) begin
+          tagged_fields++;
+        end else begin
+          untagged_fields++;
+        end
+      end
       case (out.kind)
         FieldData: begin
           if (out.len == 0) begin
@@ -723,7 +744,7 @@ module tb_kul_ec;
   endtask
 
   task automatic run_epoch_cut(int cut_record, int first, bit old_p, bit new_p, bit stop,
-                               output bit pass);
+                               output bit pass, input bit close = 1'b0);
     int slice_markers;
     int prefix;
     observed = "";
@@ -786,11 +807,20 @@ module tb_kul_ec;
         epoch = epoch + epoch_t'(1);
         cut_seen = 1'b1;
         if (stop) begin
-          drain_ready = 1'b1;
-          repeat ($urandom_range(40, 100)) @(negedge clk);
-          drain_ready = 1'b0;
+          if (close) begin
+            repeat ($urandom_range(1, 8)) @(negedge clk);
+          end else begin
+            drain_ready = 1'b1;
+            repeat ($urandom_range(40, 100)) @(negedge clk);
+            drain_ready = 1'b0;
+          end
           observed_old = observed;
           observed = "";
+          watch_epoch = epoch;
+          split_at = -1;
+          tagged_fields = 0;
+          untagged_fields = 0;
+          watch_start = close;
           pic.p_pic = new_p;
           pic_start = 1'b1;
           @(negedge clk);
@@ -801,6 +831,15 @@ module tb_kul_ec;
     join
     while (count_markers(observed, "[X]") < slice_markers) @(posedge clk);
     repeat (20) @(posedge clk);
+    watch_start = 1'b0;
+
+    // Old-epoch fields that carry their epoch may come before the new slice
+    if (close && split_at >= 0) observed = observed.substr(split_at, observed.len() - 1);
+    if (close && (split_at < 0 || untagged_fields != 0)) begin
+      $display("tb_kul_ec: %0d fields without an epoch and %0d with an older one after the start",
+               untagged_fields, tagged_fields);
+      observed = {"[untagged]", observed};
+    end
 
     // Without a picture start the old fields end where the new slice starts
     if (!stop) begin
@@ -851,6 +890,48 @@ module tb_kul_ec;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    // A picture start 1 to 8 cycles after a stop, with the output still held back
+    if (CloseStart) begin
+      bit all_pass;
+      all_pass = 1'b1;
+      valid_gap = 10;
+      ready_gap = 20;
+      for (int trial = 0; trial < 16; trial++) begin
+        int old_count;
+        int cut_record;
+        bit old_p;
+        new_picture($urandom_range(2, MaxWidth), $urandom_range(2, 4), 1'b1);
+        old_p = (trial % 4 != 3);
+        p_picture = old_p;
+        old_count = $urandom_range(3, num_mbs - 1);
+        cut_record = $urandom_range(1, old_count - 1);
+        for (int addr = 0; addr < old_count; addr++) begin
+          mbs[addr] = random_mb(addr, 0, $urandom_range(10, 40));
+          mbs[addr].token.epoch = epoch;
+          add_blocks(addr, $urandom_range(5, 80), $urandom_range(0, 2));
+        end
+        reference_picture(0, old_count);
+        expected_old = expected;
+        cut_mbs = {};
+        cut_blocks = {};
+        for (int addr = 0; addr < old_count; addr++) begin
+          cut_mbs.push_back(mbs[addr]);
+          cut_blocks.push_back(blocks[addr]);
+        end
+        p_picture = (trial % 2 == 1);
+        for (int addr = 0; addr < num_mbs; addr++) begin
+          mbs[addr] = random_mb(addr, 0, $urandom_range(10, 40));
+          mbs[addr].token.epoch = epoch + epoch_t'(1);
+          add_blocks(addr, $urandom_range(5, 80), $urandom_range(0, 2));
+        end
+        run_epoch_cut(cut_record, 0, old_p, p_picture, 1'b1, pass, 1'b1);
+        all_pass &= pass;
+      end
+      report("stop_close_start", all_pass);
+      if (failures != 0) $fatal(1, "tb_kul_ec: %0d tests failed", failures);
+      $finish;
+    end
 
     // Worked example of the reference notes in the first block of a lone P_L0_16x16
     // macroblock. Header 1 1 1 1 011 0 1, then block 0 at nC 0: coeff_token 0000000110,
