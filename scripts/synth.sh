@@ -151,21 +151,26 @@ complete() {
 }
 
 # Parts of a unit, each through the cache. A part that another run is synthesizing is
-# left for later, so two runs of the same command in two shells share the parts between
-# them and the second only waits at the end.
+# left in parts_waiting, so two runs of the same command in two shells share the parts
+# between them, and the unit's own logic is mapped before we wait for those.
+parts_waiting=""
 synth_parts() {
-  local part rc waiting=""
+  local part rc
   for part in $parts; do
     echo "part $part of $unit"
     env -u KUL_PARTS KUL_PART_NOWAIT=1 "$0" "$out" "$part" netlist
     rc=$?
     if [ $rc -eq 75 ]; then
-      waiting="$waiting $part"
+      parts_waiting="$parts_waiting $part"
     elif [ $rc -ne 0 ]; then
       fail "part $part failed"
     fi
   done
-  for part in $waiting; do
+}
+
+wait_parts() {
+  local part
+  for part in $parts_waiting; do
     echo "part $part of $unit, waiting for the run that holds it"
     env -u KUL_PARTS -u KUL_PART_NOWAIT "$0" "$out" "$part" netlist || fail "part $part failed"
   done
@@ -220,6 +225,7 @@ else
   mkdir -p "$work/shell"
   run_synth "$work/shell" SYNTH_BLACKBOXES="$parts" \
     "$work/shell/results/asap7/$unit/base/1_2_yosys.v"
+  wait_parts
   python3 "$repo/syn/link_parts.py" link "$work/netlist.v" "$parts" \
     "$work/shell/results/asap7/$unit/base/1_2_yosys.v" $part_netlists \
     || fail "could not link the parts"
