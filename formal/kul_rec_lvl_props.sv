@@ -1,0 +1,196 @@
+// kul_rec under kul_rec_lvl_checker for mutant M44. The mutant also writes level entry 25
+// at count 24 of StWrite in an I_PCM macroblock, and its buffer then differs from the
+// original's only in that entry until the entry is written again. The checker marks the
+// entry over that time, and the proof shows that the coefficient walk never reads it.
+module kul_rec_lvl_props
+  import kul_pkg::*;
+  import kul_rec_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input pic_t pic_i,
+    input logic pic_start_i,
+    input logic fme_valid_i,
+    input fme_result_t fme_result_i,
+    input mb_beat_t fme_beat_i,
+    input logic ipe_valid_i,
+    input ipe_result_t ipe_i,
+    input logic ec_rec_ready_i,
+    input logic ec_blk_ready_i,
+    input logic dbf_ready_i
+);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fme_ready;
+  logic ipe_ready;
+  logic md_valid;
+  md_notice_t md;
+  logic final_valid;
+  mb_rec_t final_rec;
+  logic ec_rec_valid;
+  mb_rec_t ec_rec;
+  logic ec_blk_valid;
+  coef_blk_t ec_blk;
+  logic dbf_valid;
+  mb_rec_t dbf_rec;
+  mb_beat_t dbf_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kul_rec u_rec (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .pic_i(pic_i),
+      .pic_start_i(pic_start_i),
+      .fme_valid_i(fme_valid_i),
+      .fme_ready_o(fme_ready),
+      .fme_result_i(fme_result_i),
+      .fme_beat_i(fme_beat_i),
+      .ipe_valid_i(ipe_valid_i),
+      .ipe_ready_o(ipe_ready),
+      .ipe_i(ipe_i),
+      .md_valid_o(md_valid),
+      .md_o(md),
+      .final_valid_o(final_valid),
+      .final_o(final_rec),
+      .ec_rec_valid_o(ec_rec_valid),
+      .ec_rec_ready_i(ec_rec_ready_i),
+      .ec_rec_o(ec_rec),
+      .ec_blk_valid_o(ec_blk_valid),
+      .ec_blk_ready_i(ec_blk_ready_i),
+      .ec_blk_o(ec_blk),
+      .dbf_valid_o(dbf_valid),
+      .dbf_ready_i(dbf_ready_i),
+      .dbf_rec_o(dbf_rec),
+      .dbf_beat_o(dbf_beat)
+  );
+
+  // Reset first
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // The mutant's extra write, in the one cycle where its write enable differs
+  logic extra_write;
+
+  assign extra_write = !u_rec.u_result.lvl_valid_i && (u_rec.state_q == StWrite) &&
+                       u_rec.u_result.pcm_q && (u_rec.count_q == 5'd24);
+
+  kul_rec_lvl_checker u_check (
+      .clk_i        (clk_i),
+      .extra_write_i(extra_write),
+      .we_i         (u_rec.u_result.lvl_we),
+      .entry_i      (u_rec.u_result.lvl_entry),
+      .wr_slot_i    (u_rec.u_result.u_out.wr_slot_q),
+      .re_i         (u_rec.u_result.u_out.lvl_re),
+      .raddr_i      (u_rec.u_result.u_out.lvl_raddr)
+  );
+
+
+  // Lemmas that close the induction. They follow the Cr AC block 2 (entry 25) from its issue
+  // at count 6 of StChromaAcPass through the engine to its write, and tie the coded mask
+  // to the marks before the freeze, after it and in the output slots.
+  rec_state_e st;
+  logic [4:0] cnt;
+  logic wr;
+  logic idle_like;
+  logic post_freeze;
+  logic pre_freeze;
+  logic take;
+  logic op25_issue;
+  logic [3:0] stage_valid;
+  xform_op_t [3:0] stage_op;
+  logic inflight25;
+  logic chroma_ac_inflight;
+  logic ready_states;
+  logic issued25_q;
+  logic written25_q;
+
+  assign st = u_rec.state_q;
+  assign cnt = u_rec.count_q;
+  assign wr = u_rec.u_result.u_out.wr_slot_q;
+  assign take = u_rec.core_take;
+  assign post_freeze = (st == StCount) || (st == StWrite) || (st == StCommit);
+  assign pre_freeze = (st != StIdle) && !post_freeze;
+  assign idle_like = (st == StIdle) || (st == StRowUp) || (st == StRowUpRight) ||
+                     (st == StRowWait) || (st == StDecide) || (st == StForceSkip) ||
+                     (st == StTsize) || (st == StTsizeWait) || post_freeze;
+  assign ready_states = (st == StChromaAcPass) || (st == StChromaDcRun) ||
+                        ((st == StChromaDcPass) && (cnt != '0)) ||
+                        ((st == StFinish) && chroma_ac_inflight);
+  assign stage_valid = {u_rec.u_xform.s4_valid_q, u_rec.u_xform.s3_valid_q,
+                        u_rec.u_xform.s2_valid_q, u_rec.u_xform.s1_valid_q};
+  assign stage_op = {u_rec.u_xform.s4_op_q, u_rec.u_xform.s3_op_q,
+                     u_rec.u_xform.s2_op_q, u_rec.u_xform.s1_op_q};
+  assign op25_issue = u_rec.issuing && (u_rec.eng_op.kind == OpAc4) &&
+                      (u_rec.eng_op.plane == 2'd2) && (u_rec.eng_op.blk[1:0] == 2'd2);
+
+  always_comb begin
+    inflight25 = 1'b0;
+    chroma_ac_inflight = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      if (stage_valid[k] && (stage_op[k].kind == OpAc4) && (stage_op[k].plane == 2'd2) &&
+          (stage_op[k].blk[1:0] == 2'd2)) begin
+        inflight25 = 1'b1;
+      end
+      if (stage_valid[k] && (stage_op[k].kind != OpDc4) && (stage_op[k].plane != 2'd0)) begin
+        chroma_ac_inflight = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued25_q  <= 1'b0;
+      written25_q <= 1'b0;
+    end else if (take) begin
+      issued25_q  <= 1'b0;
+      written25_q <= 1'b0;
+    end else begin
+      if (op25_issue) issued25_q <= 1'b1;
+      if (u_rec.u_result.lvl_we && (u_rec.u_result.lvl_entry == 5'd25)) written25_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && started_q) begin
+      busy_slot_empty : assert ((st == StIdle) || !u_rec.u_result.u_out.full_q[wr]);
+      engine_empty : assert (!idle_like || (stage_valid == '0 && !u_rec.u_xform.busy_o));
+      no_early_block8 : assert (!(stage_valid[0] && stage_op[0].kind == OpBlock8) &&
+                                !(stage_valid[1] && stage_op[1].kind == OpBlock8));
+      forward8_op : assert (!u_rec.u_xform.fwd8_active_q ||
+                            ((stage_op[0].kind == OpBlock8) && (stage_op[0].plane == 2'd0)));
+      pass_count : assert (!((st == StChromaAcPass) || (st == StChromaDcPass)) || (cnt <= 5'd7));
+      pcm_mask : assert (!u_rec.u_result.pcm_q || !u_rec.u_result.coded_q[25]);
+      pcm_late : assert (!u_rec.u_result.pcm_q || (st == StIdle) || post_freeze);
+      slot_mask0 : assert (!(u_check.marked_q[0] && u_rec.u_result.u_out.full_q[0] &&
+                             u_rec.u_result.u_out.coded_q[0][25]));
+      slot_mask1 : assert (!(u_check.marked_q[1] && u_rec.u_result.u_out.full_q[1] &&
+                             u_rec.u_result.u_out.coded_q[1][25]));
+      post_mask : assert (!(post_freeze && !u_rec.u_result.pcm_q && u_rec.u_result.coded_q[25] &&
+                            u_check.marked_q[wr]));
+      chroma_only_late : assert (!chroma_ac_inflight || (st == StChromaAcPass) || (st == StFinish));
+      no_stall_late : assert (!ready_states || u_rec.u_xform.in_ready_o);
+      chroma_clear_early : assert (!pre_freeze || (st == StChromaAcPass) || (st == StFinish) ||
+                                   (u_rec.u_result.nonzero_q[26:19] == '0));
+      issued_in_flight : assert (!(issued25_q && !written25_q) || inflight25);
+      issued_late : assert (!issued25_q || (st == StChromaAcPass && cnt == 5'd7) ||
+                            (st == StFinish) || post_freeze || (st == StIdle));
+      not_issued_early : assert (issued25_q || (st != StChromaAcPass) || (cnt <= 5'd6));
+      written_clears : assert (!(pre_freeze && written25_q && u_check.marked_q[wr]));
+      pending : assert (!(pre_freeze && u_check.marked_q[wr] &&
+                          (u_rec.u_result.nonzero_q[26:19] != '0)) ||
+                        (st == StChromaAcPass && cnt <= 5'd6 && !issued25_q) ||
+                        (issued25_q && !written25_q));
+      finish_issued : assert (!((st == StFinish) && chroma_ac_inflight) || issued25_q);
+    end
+  end
+
+endmodule
