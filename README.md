@@ -443,54 +443,103 @@ prints one `TEST` line per check:
 The control outputs are `pready` and `pslverr` of APB, `irq_o`, the AXI `aw_valid`,
 `w_valid`, `w.last`, `b_ready`, `ar_valid` and `r_ready` of the frame encoder, and the
 pixel `tready` and bitstream `tvalid` and `tlast` of the intra-only build. The inputs are
-held idle (valids low), and the bitstream sink is ready.
+held idle (valids low), and the bitstream sink is ready. Both reset testbenches use one
+checker (`dv/gate/kul_gate_reset_check.sv`) for the clock, the reset and the X check.
+
+The case testbench (`dv/gate/tb_gate_case_intra.sv`) is plain Verilog, so that Icarus
+takes it, and writes the same `tb.log` and `stream.264` as the RTL testbench. It drives
+and reads the ports one time unit after the falling edge, because the netlist's flops
+change in the same time step as the rising edge. To keep a netlist failure apart from a
+testbench fault, the testbench was also built with Verilator against the RTL of the
+intra-only build at its shipped configuration and run through `scripts/run_case.sh` on
+`intra_gate`. It passes there (388 bytes in 1,867 cycles, on 8a2324e).
 
 The reduced configurations are `IntraSmallCfg` and `EncSmallCfg` in `kul_pkg`: 64 pixels
 wide (`max_width_mbs` 4, `max_mbs` 576) and, in the frame encoder, 12 window slots, the
-fewest that `kul_refwin` accepts (its refine client reaches 11 strips). Every unit keeps its logic, and only the
-line buffers and the window shrink. We reduce the width because Icarus needs about
-10 KB of memory per cell to compile a netlist (2.0 GB for the 190,453 cells of
-`kul_rec_xform`), and because at 4096 pixels the stream input's line buffer alone is 192
-macros. `ime_candidates` is not read by the RTL, so the frame encoder keeps its 32 search
-lanes (33,230 cells each). With `TB_DEFINES=+define+KUL_SMALL_CFG` the top-level
-testbenches take the reduced configurations, and in RTL simulation they pass `intra_gate`,
-`intra_width2` and `intra_width3` (intra-only build) and `width2`, `width3` and
-`p_intra_width2` (frame encoder). `intra_gate` is also in the test list at the shipped
-configuration.
+fewest that `kul_refwin` accepts (its refine client reaches 11 strips). Every unit keeps
+its logic, and only the line buffers and the window shrink. `ime_candidates` is not read
+by the RTL, so the frame encoder keeps its 32 search lanes (33,230 cells each). With
+`TB_DEFINES=+define+KUL_SMALL_CFG` the top-level testbenches take the reduced
+configurations, and in RTL simulation they pass `intra_gate`, `intra_width2` and
+`intra_width3` (intra-only build) and `width2`, `width3` and `p_intra_width2` (frame
+encoder). `intra_gate` is also in the test list at the shipped configuration.
 
 The netlists keep the hierarchy at parts, as `make synth` does. With one configuration
 for the whole netlist, a unit that takes only `Cfg` can be a part too (`KUL_CFG` names the
 configuration for `scripts/synth.sh`), so the intra-only build is linked from `kul_rec`,
 `kul_ipe`, `kul_ec`, `kul_rc`, `kul_mb_ctrl` and `kul_stream_pass`, with the parts of
-`kul_rec` and `kul_ipe` below them.
+`kul_rec` and `kul_ipe` below them. With `KUL_PART_CACHE` pointing at a shared folder,
+the parts without parameters come from the same cache as `make synth`.
 
-No check has an outcome yet. The parts of the intra-only build below were synthesized
-at `IntraSmallCfg` from the RTL of commit 84d0449 (`kul_ec` has changed since), but
-`kul_rec_result`, the own logic of `kul_rec` and the top's own units (`kul_regs`,
-`kul_nal`, `kul_stream_in`) had not been synthesized when the run was stopped, so there is
-no linked netlist and neither the reset check nor the case has run. The cell counts are
-the standard-cell instances of each part's netlist.
+#### Memory
+
+Icarus needs about 12 KB of memory per cell to compile a netlist with these models and
+4.5 KB per cell to run it. We measured this on the netlists of `kul_stream_pass` and
+`kul_regs` from their synthesis at 074ea38 (`iverilog -g2012`, peak resident size):
+
+| Netlist | Cells | `iverilog` | `vvp` |
+| --- | --- | --- | --- |
+| `kul_stream_pass` | 2,726 | 48.7 MB | 16.8 MB |
+| `kul_regs` | 16,253 | 209.6 MB | 77.8 MB |
+
+The slope between the two is 11.9 KB a cell for the compile. The cell models without
+their timing checks and `specify` blocks saved only 12%, so the checks use the models as
+the platform ships them. `gate.sh` counts the cells of the linked netlist, takes 12 KB a
+cell and 200 MB, and refuses a compile that would leave less than 3 GB of the machine's
+free memory (`KUL_GATE_RESERVE_KB`), because running out of memory stops other jobs too.
+A refused compile fails its check with the figures. The compile and the runs are also
+limited to twice the estimate with `ulimit -v`.
+
+The intra-only netlist holds about 620,000 cells (see "Outcome"), so each of its two
+Icarus compiles needs about 7.6 GB, and `gate.sh` starts one only with 10.6 GB free. In
+the frame encoder, `kul_ime` alone is 1,171,794
+cells at any width (its 32 lanes), and the parts of `kul_rec` in the part cache add
+378,605 (without `kul_rec_tsize` and `kul_rec_result`). At 12 KB a cell these two units
+alone need 18.8 GB for the compile, of the 23.5 GB of the whole machine, which a shared
+machine does not have free, so the frame encoder's reset check cannot run here.
+
+Verilator does not replace Icarus for the reset check, because it has no X. For the case
+it was tried on the `kul_regs` netlist (`--binary --timing --x-initial unique
+--x-assign unique`, `-O1`), whose C++ build had not finished after 10 minutes on the
+loaded machine. A 40 times larger netlist was not tried.
+
+#### Outcome
+
+The last run took the intra-only build from e88e45e (the RTL of 0e74138), with
+`KUL_PART_CACHE` set, on a loaded shared machine. It was stopped before the netlist was
+complete, so no check of `make gate` has an outcome yet.
+
+| Check | Outcome |
+| --- | --- |
+| `gate_netlist_kul_enc_intra_top` | Not completed. The parts below were mapped or found in the part cache, and the run was mapping `kul_rec_result` when it was stopped. The own logic of `kul_rec` and the top's own units (`kul_regs`, `kul_nal`, `kul_stream_in`) were not mapped. |
+| `gate_reset_kul_enc_intra_top` | Not run, no netlist |
+| `gate_case_intra_gate` | Not run, no netlist. The testbench passes the case on the RTL. |
+| `gate_netlist_kul_enc_top` | Not run |
+| `gate_reset_kul_enc_top` | Not run, the compile cannot fit in memory (see above) |
+
+The cell counts are the standard-cell instances of each part's netlist at
+`IntraSmallCfg`. The parts without parameters come from the part cache, where some were
+mapped from the same sources before 7b8e68c removed an unused function of `kul_rec_pkg`
+and are found by their elaborated design.
 
 | Part | Cells |
 | --- | --- |
-| `kul_rec_xform` | 190,453 |
+| `kul_rec_xform` | 140,210 |
 | `kul_rec_pix` | 120,116 |
-| `kul_ipe` with `kul_ipe_pred` (29,907), `kul_ipe_satd` (5,068) and `kul_ipe_decide` (3,369) | 67,470 |
-| `kul_rec_tsize` | 51,127 |
+| `kul_ipe` with two `kul_ipe_pred` (29,907 each), two `kul_ipe_satd` (5,068 each) and `kul_ipe_decide` (3,369) | 102,445 |
 | `kul_rec_issue` | 34,270 |
 | `kul_rec_nbr` | 32,258 |
-| `kul_rec_dc` | 26,170 |
-| `kul_ec` | 25,780 |
+| `kul_ec` | 25,530 |
 | `kul_rec_in` | 24,687 |
+| `kul_rec_dc` | 23,992 |
+| `kul_rec_tsize` | 23,670 |
 | `kul_rc` | 23,318 |
 | `kul_mb_ctrl` | 5,193 |
 | `kul_rec_mvp` | 3,072 |
-| `kul_stream_pass` | 2,726 |
+| `kul_stream_pass` | 2,729 |
 
-From these parts the netlist will hold about 650,000 cells, which Icarus would compile
-in about 7 GB at the 10 KB a cell measured on `kul_rec_xform` (120 seconds for that part
-alone). The frame encoder was
-not synthesized (see the known issues).
+These come to 561,490 cells, each part counted once, and `kul_rec_result`, the own logic
+of `kul_rec` and the top's own units add about 60,000.
 
 ### Layout
 
@@ -592,10 +641,11 @@ These blocks have no layout yet:
   internal paths have +886.3 ps. In the linked netlist `kul_rec_seq` drives that input,
   so only a linked timing run can show whether the path is real. No fix has been tried.
 - The netlist checks of `make gate` have no outcome yet (see "Netlist checks"). The
-  intra-only build's netlist was not completed, so neither its reset check nor its case
-  has run. The frame encoder's netlist was not synthesized. Its 32 search lanes alone
-  are 1,063,360 cells, so its reset check would need well over 12 GB for the Icarus
-  compile at 10 KB a cell, which the shared machine cannot give.
+  intra-only build's netlist at `IntraSmallCfg` was not completed, so neither its reset
+  check nor its case has run, and each needs an Icarus compile of about 7.6 GB. The frame
+  encoder's reset check cannot run on this machine: `kul_ime` and the parts of `kul_rec`
+  alone are 1.55 million cells, at least 18.8 GB of Icarus compile of the machine's
+  23.5 GB, and `gate.sh` refuses such a compile. Its netlist was not synthesized.
 - The `kul_refwin` proofs run at 4 slots, and the release bound is proved only for a DMA
   that takes a command within 2 cycles and ends the oldest command within 2 cycles of the
   one before (43 cycles). The `kul_refwin` testbench checks the same bound with waits of
