@@ -33,8 +33,12 @@ module kul_rec_xform
   localparam int unsigned StepWidth = $clog2(2 * FoldSteps);
   localparam logic [StepWidth-1:0] LastStep = StepWidth'(2 * FoldSteps - 1);
   localparam logic [StepWidth-1:0] InverseFreeStep = StepWidth'(FoldSteps - 1);
+  // Cycles after an 8x8 issue with the ready low: both forward passes, four quarters,
+  // the last level and the first three inverse row steps
+  localparam int unsigned HoldCycles = 2 * FoldSteps + 4 + 1 + (FoldSteps - 1);
 
   typedef logic [StepWidth-1:0] step_t;
+  typedef logic [$clog2(HoldCycles+1)-1:0] hold_t;
 
   // Stage 1: issue, and the residuals of an 8x8 block for its row pass
   logic s1_valid_q;
@@ -82,6 +86,8 @@ module kul_rec_xform
 
   logic issue;
   logic issue8;
+  hold_t hold_q;
+  logic ready_q;
   logic fwd8_row_pass;
   logic fwd8_col_pass;
   logic fwd8_last;
@@ -99,13 +105,28 @@ module kul_rec_xform
   // Issue
   // One 8x8 block is in flight at a time. Any block may follow it once its inverse row
   // pass has read s5 for the last time, because the follower reaches s5, s6 and s7 only
-  // after the column pass has left each of them.
+  // after the column pass has left each of them. The ready comes from a flop, because
+  // the issuer turns it into the valid that enables every input register.
   assign s3_block8 = s3_valid_q && (s3_op_q.kind == OpBlock8);
   assign s4_block8 = s4_valid_q && (s4_op_q.kind == OpBlock8);
-  assign in_ready_o = !fwd8_active_q && !s3_block8 && !s4_block8 &&
-                      !(inv8_active_q && (inv8_step_q < InverseFreeStep));
-  assign issue = in_valid_i && in_ready_o;
+  assign in_ready_o = ready_q;
+  assign issue = in_valid_i && ready_q;
   assign issue8 = issue && (in_op_i.kind == OpBlock8);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q  <= '0;
+      ready_q <= 1'b1;
+    end else begin
+      if (issue8) begin
+        hold_q <= hold_t'(HoldCycles);
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - hold_t'(1);
+      end
+      ready_q <= !issue8 && (hold_q <= hold_t'(1));
+    end
+  end
+
   assign busy_o = s1_valid_q || fwd8_active_q || s2_valid_q || s3_valid_q || s4_valid_q ||
                   s5_valid_q || inv8_active_q || s6_valid_q || s7_valid_q;
 
@@ -458,6 +479,11 @@ module kul_rec_xform
   issue_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_ready_o)
   else $error("kul_rec_xform: issue while an 8x8 block holds the engine");
+  ready_matches_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_ready_o == (!fwd8_active_q && !s3_block8 && !s4_block8 &&
+                     !(inv8_active_q && (inv8_step_q < InverseFreeStep))))
+  else $error("kul_rec_xform: registered ready differs from the engine state");
   quarter_only_8x8 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && (s3_op_q.kind != OpBlock8) |-> (quarter_q == 2'd0))
