@@ -393,7 +393,10 @@ Only one 8x8 block is in the engine at a time. ``in_ready_o`` is low from the is
 issued in that cycle reaches ``s5_deq_q``, ``s6_deq_q`` and the residual register just
 after the 8x8 block has left each of them, so levels and residuals stay in issue order.
 The ready does not depend on the kind of the waiting block, which lets an issuer test
-it before choosing what to issue. Two 8x8 blocks can follow each other every 17 cycles.
+it before choosing what to issue. It comes from a flop, driven by a count that is loaded
+with 16 when an 8x8 block is issued, because the issuer turns the ready into the valid
+that enables every input register of the engine. Two 8x8 blocks can follow each other
+every 17 cycles.
 
 ``kul_rec_tsize`` sees each 8x8 luma residual block for four cycles, which
 ``kul_rec_seq`` gives it by counting the block index in ``count_q[1:0]`` and the step in

@@ -375,7 +375,7 @@ at 256 cycles. `kul_rec_nbr` misses at an input port (see the known issues).
 
 | Part | Cells | Area (um^2) | Worst slack (ps) | After buffering (ps) | Worst path, start to end | Commit |
 | --- | --- | --- | --- | --- | --- | --- |
-| `kul_rec_xform` | 190,453 | 22,992 | +535.5 | +298.3 | `quarter_q[1]` to `s4_level_q[123]` | 1601d7f |
+| `kul_rec_xform` | 140,210 | 17,035 | -0.6 | -262.4 | `inv8_step_q[1]` to `in_ready_o` (internal paths +286.4) | 1ad5706 |
 | `kul_rec_tsize` | 51,127 | 6,852 | +844.8 | +749.3 | `in_res_i[281]` to `s1_row8_q[491]` | 1601d7f |
 | `kul_rec_dc` | 23,992 | 3,241 | +401.1 | +144.3 | `index_q[1]` to `luma_level_o[111]` | 435ba0e |
 | `kul_rec_nbr` | 32,258 | 3,884 | -138.3 | -320.7 | `block8_i` to `u_ipred8.pred_o` (internal paths +886.3) | 1601d7f |
@@ -630,12 +630,17 @@ These blocks have no layout yet:
   it in ABC) and was stopped, and `kul_fme` in parts and both whole tops
   have not been synthesized and timed, so their timing at 384 MHz is not measured as a
   whole. Timed alone, every submodule of `kul_rec` that finished meets timing except
-  `kul_rec_nbr` (below). `kul_rec_pix` and `kul_rec_result` were not timed. The
+  `kul_rec_nbr` and the folded `kul_rec_xform` (below). `kul_rec_pix` and `kul_rec_result` were not timed. The
   arithmetic was compared with the schedule by reading only. The 8x8 passes of
   `kul_rec_xform` and `kul_rec_tsize` are folded, and the 16 quantizer and dequantizer
   lanes are not (see "Synthesis").
   Only `kul_mb_ctrl` and `kul_stream_pass` have been laid out (`make pnr`), and no other
   unit nor either top has a layout (see "Layout").
+- `kul_rec_xform` timed alone at 1ad5706 misses by 0.6 ps (262.4 ps after buffering) from
+  the state of its 8x8 passes to its output `in_ready_o`, with the 30% port delay on that
+  output. The ready was decoded from that state and also enabled every input register.
+  The RTL now takes the ready from a flop, with an assertion that it equals the old
+  expression in every cycle, and this version has not been synthesized.
 - `kul_rec_nbr` timed alone misses by 138.3 ps (320.7 ps after buffering) from its input
   `block8_i` into the Intra8x8 predictor, with the 30% port delay on that input. Its
   internal paths have +886.3 ps. In the linked netlist `kul_rec_seq` drives that input,
