@@ -57,22 +57,27 @@ done
 
 # Parts are synthesized on their own and linked into the unit's netlist, so that a
 # module instantiated many times is mapped once and no single Yosys run holds a whole
-# large unit. A part must be instantiated with its default parameters. The two tops
-# take different configurations, so the intra-only build keeps only submodules without
-# parameters as parts.
+# large unit. A part must be instantiated with its default parameters, or with the
+# configuration that KUL_CFG gives the whole run. The tops keep the hierarchy at their
+# units, and each unit brings its own parts.
 default_parts() {
   local rec_parts="kul_rec_in kul_rec_mvp kul_rec_xform kul_rec_dc kul_rec_tsize kul_rec_issue
     kul_rec_nbr kul_rec_pix kul_rec_result"
   local ipe_parts="kul_ipe_pred kul_ipe_satd kul_ipe_decide"
   case "$1" in
     kul_ime) echo kul_ime_lane ;;
-    kul_fme) echo kul_fme_search kul_fme_out kul_fme_address ;;
+    kul_fme) echo kul_fme_search kul_fme_region kul_fme_out kul_fme_address ;;
     kul_rec) echo $rec_parts ;;
     kul_ipe) echo $ipe_parts ;;
     kul_enc_top) echo kul_ime kul_fme kul_rec kul_ipe kul_ec kul_rc kul_mb_ctrl ;;
-    kul_enc_intra_top) echo $rec_parts $ipe_parts kul_stream_pass ;;
+    kul_enc_intra_top) echo kul_mb_ctrl kul_rc kul_ipe kul_stream_pass kul_ec kul_rec ;;
   esac
 }
+
+# The intra-only top is shipped with IntraCfg, so its units are mapped with it too
+if [ "$unit" = kul_enc_intra_top ] && [ -z "${KUL_CFG:-}" ]; then
+  export KUL_CFG=IntraCfg
+fi
 parts=${KUL_PARTS-$(default_parts "$unit")}
 parts=$(echo $parts)
 results=$work/results/asap7/$unit/base
