@@ -490,8 +490,8 @@ free memory (`KUL_GATE_RESERVE_KB`), because running out of memory stops other j
 A refused compile fails its check with the figures. The compile and the runs are also
 limited to twice the estimate with `ulimit -v`.
 
-The intra-only netlist holds about 620,000 cells (see "Outcome"), so each of its two
-Icarus compiles needs about 7.6 GB, and `gate.sh` starts one only with 10.6 GB free. In
+The intra-only netlist holds more than 624,035 cells (see "Outcome"), so each of its two
+Icarus compiles needs more than 7.7 GB, and `gate.sh` starts one only with 10.7 GB free. In
 the frame encoder, `kul_ime` alone is 1,171,794
 cells at any width (its 32 lanes), and the parts of `kul_rec` in the part cache add
 378,605 (without `kul_rec_tsize` and `kul_rec_result`). At 12 KB a cell these two units
@@ -511,7 +511,7 @@ complete, so no check of `make gate` has an outcome yet.
 
 | Check | Outcome |
 | --- | --- |
-| `gate_netlist_kul_enc_intra_top` | Not completed. The parts below were mapped or found in the part cache, and the run was mapping `kul_rec_result` when it was stopped. The own logic of `kul_rec` and the top's own units (`kul_regs`, `kul_nal`, `kul_stream_in`) were not mapped. |
+| `gate_netlist_kul_enc_intra_top` | Not completed. The parts below were mapped or found in the part cache, and the run was mapping the own logic of `kul_rec` when it was stopped. The top's own units (`kul_regs`, `kul_nal`, `kul_stream_in`) were not mapped. |
 | `gate_reset_kul_enc_intra_top` | Not run, no netlist |
 | `gate_case_intra_gate` | Not run, no netlist. The testbench passes the case on the RTL. |
 | `gate_netlist_kul_enc_top` | Not run |
@@ -525,6 +525,7 @@ and are found by their elaborated design.
 | Part | Cells |
 | --- | --- |
 | `kul_rec_xform` | 140,210 |
+| `kul_rec_result` | 62,545 |
 | `kul_rec_pix` | 120,116 |
 | `kul_ipe` with two `kul_ipe_pred` (29,907 each), two `kul_ipe_satd` (5,068 each) and `kul_ipe_decide` (3,369) | 102,445 |
 | `kul_rec_issue` | 34,270 |
@@ -538,8 +539,8 @@ and are found by their elaborated design.
 | `kul_rec_mvp` | 3,072 |
 | `kul_stream_pass` | 2,729 |
 
-These come to 561,490 cells, each part counted once, and `kul_rec_result`, the own logic
-of `kul_rec` and the top's own units add about 60,000.
+These come to 624,035 cells, each part counted once, to which the own logic of `kul_rec`
+and the top's own units add.
 
 ### Layout
 
@@ -647,7 +648,7 @@ These blocks have no layout yet:
   so only a linked timing run can show whether the path is real. No fix has been tried.
 - The netlist checks of `make gate` have no outcome yet (see "Netlist checks"). The
   intra-only build's netlist at `IntraSmallCfg` was not completed, so neither its reset
-  check nor its case has run, and each needs an Icarus compile of about 7.6 GB. The frame
+  check nor its case has run, and each needs an Icarus compile of more than 7.7 GB. The frame
   encoder's reset check cannot run on this machine: `kul_ime` and the parts of `kul_rec`
   alone are 1.55 million cells, at least 18.8 GB of Icarus compile of the machine's
   23.5 GB, and `gate.sh` refuses such a compile. Its netlist was not synthesized.
