@@ -205,27 +205,29 @@ in any of these cases:
 
 The planted-fault copies are built without the counters. `coverage/files.txt` in the
 build folder lists every file with its unreached line numbers. Verilator gives no points
-to functions declared in packages or to files that hold only instances and continuous
-assignments (`kul_enc_top`, `kul_dma_bursts` and `kul_nal_check`, for example), so those
-lines are outside the figures. It also shows 0 for a `case` arm of a function that ends
+to the functions of most packages (`kul_cavlc_pkg` and `kul_cavlc_tables_pkg`, for
+example, though `kul_rec_pkg` has them) or to files that hold only instances and
+continuous assignments (`kul_enc_top`, `kul_dma_bursts` and `kul_nal_check`, for example),
+so those lines are outside the figures. It also shows 0 for a `case` arm of a function that ends
 in `return`, even when the arm runs (`slot_code` in `kul_ec_block`, `pick_tc0` in
 `kul_dbf_chain` and `strength` in `kul_dbf_params`), so such arms read as missed branches.
 
 No whole `make ci` has run with the counters yet. The figures below are the report of
 `make coverage` (`scripts/coverage.py`, as the `coverage` entry of `make ci` runs it) at
-commit 083abb6, over testbenches built with the counters from 074ea38 and run on their
+commit de130b2, over testbenches built with the counters from 074ea38 and run on their
 own on this machine: the unit testbenches through `scripts/run_tests.sh` and the cases
-through `scripts/run_case.sh`. The data comes from twelve unit testbenches (all but `kul_rec`, `kul_dbf`, `kul_stream_in`, `kul_nal_stream` and `kul_fifo`, whose runs had not ended), from every
-intra-only case of `make ci` and from these frame encoder cases: `hd_1080_i`, `slice_done_cif`, `slice_cif_640`, `p_intra_cut`, `crop_170x134`, `abort_mid`, `slice_640`, `ring_small`, `abort_ring_full`, `axi_error_decerr`, `stream_error_decerr`, `error_then_abort`, `slice_restart_rows`, `slice_skip_runs`, `pan_p`, `pcm_noise`, `qp_sweep_qp0`, `qp_sweep_qp51`, `abort_restart`, `width1`, `width2` and `width3`. All of them
-passed with the counters, apart from the four known failures of the intra-only latency,
+through `scripts/run_case.sh`. The data comes from all 17 unit testbenches (`kul_rec` run again from its binary, see the
+known issues), from every
+intra-only case of `make ci` and from these frame encoder cases and stage runs:
+`abort_mid`, `abort_mid_stages`, `abort_restart`, `abort_ring_full`, `abort_rows_zero_stages`, `axi_error_decerr`, `axi_error_stages`, `cif`, `cpb_underflow`, `crop_170x134`, `error_then_abort`, `hd_1080_i`, `idr_period`, `p720_fixed_qp`, `p_intra_cut`, `p_intra_cut_1mbps`, `p_intra_cut_cif`, `pan_p`, `pcm_noise`, `qp_jump`, `qp_sweep_qp0`, `qp_sweep_qp51`, `ring_small`, `slice_1500`, `slice_640`, `slice_700`, `slice_cif_1500`, `slice_cif_640`, `slice_done_cif`, `slice_rc_cpb_limit`, `slice_rc_guard`, `slice_restart_rows`, `slice_skip_runs`, `stall_counters`, `static_p`, `stream_error_decerr`, `stream_error_restart`, `width1`, `width2`, `width3`, `window_skip_top` and `zoom_p`. All of them passed with the counters, apart from the four known failures of the intra-only latency,
 which were the same as without the counters (for example 7,126 cycles for
-`intra_latency_w2_sink2`) and do not count. The other cases of `make ci` were not run with
-the counters. The target is 90% of lines and of branches of the whole RTL.
+`intra_latency_w2_sink2`) and do not count. The other 35 frame encoder cases and stage
+runs of `make ci` were not run with the counters. The target is 90% of lines and of branches of the whole RTL.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
 | `kul_fifo`, the RAM wrappers and `kul_reset_sync` | 85 of 85 (100.0%) | 43 of 43 (100.0%) |
-| `kul_dbf` | 525 of 530 (99.1%) | 193 of 207 (93.2%) |
+| `kul_dbf` | 525 of 530 (99.1%) | 196 of 207 (94.7%) |
 | `kul_dma` | 117 of 117 (100.0%) | 64 of 64 (100.0%) |
 | `kul_ec` (with the CAVLC scan and length stage) | 583 of 595 (98.0%) | 220 of 229 (96.1%) |
 | `kul_fetch` | 306 of 308 (99.4%) | 120 of 121 (99.2%) |
@@ -235,13 +237,13 @@ the counters. The target is 90% of lines and of branches of the whole RTL.
 | `kul_mb_ctrl` (with `kul_mb_slice`) | 281 of 282 (99.6%) | 138 of 140 (98.6%) |
 | `kul_nal` (with its stream writer) | 740 of 740 (100.0%) | 400 of 411 (97.3%) |
 | `kul_rc` | 452 of 462 (97.8%) | 166 of 176 (94.3%) |
-| `kul_rec` | 1,741 of 1,778 (97.9%) | 679 of 732 (92.8%) |
+| `kul_rec` | 1,750 of 1,778 (98.4%) | 687 of 732 (93.9%) |
 | `kul_refwin` | 273 of 277 (98.6%) | 93 of 97 (95.9%) |
 | `kul_regs` | 324 of 324 (100.0%) | 160 of 160 (100.0%) |
 | `kul_stream_in` (with `kul_stream_pass`) | 172 of 172 (100.0%) | 79 of 80 (98.8%) |
-| Intra-only build (`rtl/kul_enc_intra.f`) | 4,870 of 4,931 (98.8%) | 2,050 of 2,138 (95.9%) |
-| Frame encoder build (`rtl/kul_enc.f`) | 6,898 of 6,975 (98.9%) | 2,741 of 2,854 (96.0%) |
-| Whole RTL | 7,070 of 7,147 (98.9%) | 2,820 of 2,934 (96.1%) |
+| Intra-only build (`rtl/kul_enc_intra.f`) | 4,879 of 4,931 (98.9%) | 2,058 of 2,138 (96.3%) |
+| Frame encoder build (`rtl/kul_enc.f`) | 6,907 of 6,975 (99.0%) | 2,752 of 2,854 (96.4%) |
+| Whole RTL | 7,079 of 7,147 (99.0%) | 2,831 of 2,934 (96.5%) |
 
 Every one of the 105 cover points of the plan is hit in these runs, so
 `dv/cover/known.tsv` is empty. The table groups the points as the verification plan
@@ -249,36 +251,36 @@ lists them, with the lowest count of the group.
 
 | Cover point | Points | Hit | Fewest hits |
 | --- | --- | --- | --- |
-| `cavlc.sixteen_coefficients` | 1 | 1 | 4,430 |
-| `cavlc.level_prefix_14_suffix_0` | 1 | 1 | 3,166 |
-| `cavlc.level_prefix_15_suffix_0` | 1 | 1 | 4,636 |
-| `cavlc.first_level_ones_N` | 3 | 3 | 4,472 |
-| `cavlc.nc_* (five coeff_token tables)` | 5 | 5 | 14,827 |
-| `mb.nbr_X_picture_edge` | 4 | 4 | 1,150 |
-| `mb.g_slice.nbr_X_slice_edge` | 4 | 4 | 217 |
+| `cavlc.sixteen_coefficients` | 1 | 1 | 5,401 |
+| `cavlc.level_prefix_14_suffix_0` | 1 | 1 | 3,944 |
+| `cavlc.level_prefix_15_suffix_0` | 1 | 1 | 5,363 |
+| `cavlc.first_level_ones_N` | 3 | 3 | 8,292 |
+| `cavlc.nc_* (five coeff_token tables)` | 5 | 5 | 24,317 |
+| `mb.nbr_X_picture_edge` | 4 | 4 | 2,080 |
+| `mb.g_slice.nbr_X_slice_edge` | 4 | 4 | 315 |
 | `mb.g_row_slice.nbr_X_row_slice` | 4 | 4 | 373 |
-| `mb.g_intra4x4[M].in_i_picture` | 9 | 9 | 689 |
-| `mb.g_intra4x4[M].in_p_picture` | 9 | 9 | 139 |
-| `mb.g_intra8x8[M].in_i_picture` | 9 | 9 | 11 |
-| `mb.g_intra8x8[M].in_p_picture` | 9 | 9 | 6 |
-| `mb.g_intra16x16[M].in_i_picture` | 4 | 4 | 206 |
-| `mb.g_intra16x16[M].in_p_picture` | 4 | 4 | 21 |
-| `mb.g_chroma[M].in_i_picture` | 4 | 4 | 373 |
-| `mb.g_chroma[M].in_p_picture` | 4 | 4 | 186 |
-| `mb.p_16x16, p_16x8, p_8x16, p_8x8` | 4 | 4 | 183 |
-| `mb.p_skip` | 1 | 1 | 2,376 |
+| `mb.g_intra4x4[M].in_i_picture` | 9 | 9 | 999 |
+| `mb.g_intra4x4[M].in_p_picture` | 9 | 9 | 373 |
+| `mb.g_intra8x8[M].in_i_picture` | 9 | 9 | 19 |
+| `mb.g_intra8x8[M].in_p_picture` | 9 | 9 | 41 |
+| `mb.g_intra16x16[M].in_i_picture` | 4 | 4 | 471 |
+| `mb.g_intra16x16[M].in_p_picture` | 4 | 4 | 61 |
+| `mb.g_chroma[M].in_i_picture` | 4 | 4 | 901 |
+| `mb.g_chroma[M].in_p_picture` | 4 | 4 | 591 |
+| `mb.p_16x16, p_16x8, p_8x16, p_8x8` | 4 | 4 | 414 |
+| `mb.p_skip` | 1 | 1 | 10,322 |
 | `mb.i_pcm_in_i_picture` | 1 | 1 | 92 |
-| `mb.i_pcm_in_p_picture` | 1 | 1 | 35 |
+| `mb.i_pcm_in_p_picture` | 1 | 1 | 101 |
 | `mb.qp_0` | 1 | 1 | 397 |
 | `mb.qp_51` | 1 | 1 | 578 |
-| `mb.skip_run_picture_end` | 1 | 1 | 28 |
-| `mb.skip_run_slice_end` | 1 | 1 | 75 |
-| `nal.skip_run_restart` | 1 | 1 | 14 |
+| `mb.skip_run_picture_end` | 1 | 1 | 79 |
+| `mb.skip_run_slice_end` | 1 | 1 | 106 |
+| `nal.skip_run_restart` | 1 | 1 | 24 |
 | `nal.hd_1080_cropped` | 1 | 1 | 1 |
-| `ring.ring_full` | 1 | 1 | 9,237 |
+| `ring.ring_full` | 1 | 1 | 31,447 |
 | `ring.ring_full_after_stop` | 1 | 1 | 2 |
 | `regs.abort_while_busy, _idle, _stopping` | 3 | 3 | 1 |
-| `regs.error_stop` | 1 | 1 | 4 |
+| `regs.error_stop` | 1 | 1 | 6 |
 | `regs.irq_* (seven IRQ_STATUS events)` | 7 | 7 | 1 |
 | `dma.read_slverr, read_decerr, write_slverr, write_decerr` | 4 | 4 | 3 |
 
@@ -296,22 +298,26 @@ one build or run each, so the load inflates them and only the ratios carry over.
 | The 27 intra-only case entries, model, decoder and checks included | 62 | 119 | 1.9 |
 | `crop_170x134`, `p_intra_cut` and `slice_640`, simulation only | 47 | 133 | 2.8 |
 | `slice_done_cif`, simulation only | 46 | 176 | 3.8 |
+| `p720_fixed_qp` entry | 346 | 1,388 | 4.0 |
 
 The unit builds scatter both ways on the loaded host, so they cost about the same with
-the counters. We keep `--coverage-per-instance`. Without it the `kul_ec` build took 154
-CPU-seconds, inside that scatter, but Verilator merges the points of every pass of a
-generate loop into one, so the `g_intra4x4[M]` family and the other per-mode points could
-no longer be told apart.
+the counters. Most of the cost is the line counters in the simulation, and no cheaper
+set of flags was found. Without `--coverage-per-instance` the intra-only testbench took
+396 CPU-seconds to build and 84 to simulate the same 23 cases, no less than with it, and
+Verilator then merges the points of every pass of a generate loop into one, so the
+`g_intra4x4[M]` family and the other per-mode points could no longer be told apart.
 
-From these ratios and the entry times of an uninstrumented `make ci` on the same machine
-(864 CPU-seconds for the top-level builds and the model, 1,869 for the unit entries and
-2,770 for the cases), a `make ci` with the counters should take about 1.6 to 1.7 times the
-CPU time without them. The planted-fault copies add a little, because their unit builds
-no longer find the unchanged objects of the unit testbench in the compiler cache. On an
-otherwise idle machine this is about 12,000 CPU-seconds against about 7,400, or about 26
-to 32 minutes on eight cores, where the instrumented top-level build followed by
-`p720_fixed_qp` is the longest path, and about 100 to 115 minutes on two cores. These are
-estimates, since the whole run has not been timed with the counters.
+The uninstrumented figure of `p720_fixed_qp` comes from an uninstrumented `make ci` on
+the same machine at the same time, whose entry times also give the rest of the estimate:
+864 CPU-seconds for the top-level builds and the model, 1,869 for the unit entries and
+2,770 for the cases. With the counters the cases take three to four times as long, and
+the planted-fault copies add a little, because their unit builds no longer find the
+unchanged objects of the unit testbench in the compiler cache. A `make ci` with the
+counters should therefore take about 1.8 times the CPU time without them, about 13,000
+CPU-seconds against about 7,400 on an otherwise idle machine. That is about 110 to 125
+minutes on two cores, and about 30 to 35 minutes on eight cores, where the instrumented
+top-level build followed by `p720_fixed_qp` (about 16 minutes alone) is the longest path.
+These are estimates, since the whole run has not been timed with the counters.
 
 ### Synthesis
 
@@ -604,10 +610,13 @@ These blocks have no layout yet:
   cycles, 4,147 blocks against the model in both). Because `make ci` now runs only the
   instrumented testbenches, an ordering fault of this kind that shows only without the
   counters would go unseen there.
-- `make ci` with the coverage counters is estimated at about 100 to 115 minutes on two
-  cores, over the 100-minute aim, and at 26 to 32 minutes on eight cores, at the 30-minute
-  aim (see "Coverage" under "Measured results"). The counters slow the top-level
-  simulations about threefold.
+- `make ci` with the coverage counters is estimated at about 110 to 125 minutes on two
+  cores, over the 100-minute aim, and at about 30 to 35 minutes on eight cores, at or over
+  the 30-minute aim (see "Coverage" under "Measured results"). The counters slow the
+  top-level simulations three- to fourfold, and no cheaper set of Verilator flags was
+  found. On a machine at a load average of 30 to 40 the instrumented `kul_rec` unit entry
+  reached the one-hour wall limit of the test runner after 557 CPU-seconds, build
+  included. Run again from its binary, it passed in 236 CPU-seconds.
 - The 3840x2160 model runs (`model uhd`) were made one or two at a time with
   `dv/model/selfcheck.sh`, not in one `make regress`: both contents at 20 Mbit/s and
   the pan at 100 and 1 Mbit/s with the model of 81e325c, the cut at 100 and 1 Mbit/s
