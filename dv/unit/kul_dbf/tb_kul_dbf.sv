@@ -1,10 +1,10 @@
 // Unit testbench of kul_dbf against the reference model's macroblock deblocking
+`include "kul_dpi.svh"
+
 module tb_kul_dbf;
   import kul_pkg::*;
 
   timeunit 1ns; timeprecision 100ps;
-
-  `include "kul_dpi.svh"
 
   localparam int MaxW = 6;
   localparam int MaxH = 5;
@@ -58,9 +58,19 @@ module tb_kul_dbf;
     if (dut.start_valid && dut.start_ready) n_start++;
   end
 
-  // Watchdog
+  // The stop tests of kul_dbf run beside these, on their own instance
+  tb_kul_dbf_stop #(
+    .Embedded(1'b1)
+  ) u_stop ();
+
+  // Watchdog of our own tests, which end before the stop tests may
+  bit own_done;
+
   initial begin
     #4000000;
+    if (own_done) begin
+      wait (0);
+    end
     $display("watchdog: queue %0d head %0d commits %0d core %0d wb idle %0d beats %0d", dut.count_q,
              dut.head.addr, dut.commit_count_q, dut.u_core.state_q, dut.wb_idle, dut.u_wb.count_q);
     $display("  starts %0d dones %0d pops %0d last %0d", n_start, n_done, n_pop,
@@ -547,8 +557,10 @@ module tb_kul_dbf;
     run_picture("dbf_slow_commits", 4, 3, 0, 0, 0, 0, 1, 0, 26, 45, -1);
     run_picture("dbf_chroma_clip_low", 4, 3, 0, 0, 0, 0, 3, 2, 44, 51, -1);
 
-    if (errors == 0) $finish;
-    else $fatal(1, "%0d tests failed", errors);
+    own_done = 1'b1;
+    wait (u_stop.finished);
+    if (errors == 0 && u_stop.failures == 0) $finish;
+    else $fatal(1, "%0d tests failed, %0d stop test failures", errors, u_stop.failures);
   end
 
 endmodule

@@ -1,5 +1,8 @@
 // kul_dbf stop: abandoned pictures, the write drain, and the picture after a stop
-module tb_kul_dbf_stop;
+module tb_kul_dbf_stop #(
+    // Set when the kul_dbf testbench runs this one beside its own tests
+    parameter bit Embedded = 1'b0
+);
   import kul_pkg::*;
 
   `include "kul_dpi.svh"
@@ -48,6 +51,7 @@ module tb_kul_dbf_stop;
   );
 
   int unsigned failures = 0;
+  bit finished = 1'b0;
   longint unsigned cycle = 0;
 
   task automatic fail(string message);
@@ -459,8 +463,11 @@ module tb_kul_dbf_stop;
     end
     report("dbf_stop_writes", base_failures);
 
-    if (failures != 0) $fatal(1, "tb_kul_dbf_stop: %0d failures", failures);
-    $finish;
+    finished = 1'b1;
+    if (!Embedded) begin
+      if (failures != 0) $fatal(1, "tb_kul_dbf_stop: %0d failures", failures);
+      $finish;
+    end
   end
 
 endmodule
