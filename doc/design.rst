@@ -71,7 +71,9 @@ No minimum time lies between a stop and the next picture start, so ``kul_ec`` ca
 hold fields of the stopped epoch on its output when the picture starts. Of these, only a
 ``FieldSliceStart`` or a ``FieldMbEnd`` may reach ``kul_nal`` after the start, and
 ``kul_nal`` drops it by the epoch it carries. A data field and a ``FieldSliceEnd`` carry
-no epoch, so ``kul_ec`` sends none of an older epoch once the picture has started.
+no epoch, so ``kul_ec`` sends none of an older epoch once the picture has started. Its
+packer clears at the end of the picture start cycle, and ``kul_ec`` withdraws its output
+valid during that cycle, so a field the packer still holds is never handed over.
 
 Slice size check
 ~~~~~~~~~~~~~~~~

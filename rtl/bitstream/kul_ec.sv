@@ -69,6 +69,7 @@ module kul_ec
 
   logic rec_take;
   logic emit_in_ready;
+  logic pack_valid;
   logic queue_valid;
   logic queue_ready;
   scan_blk_t queue_head;
@@ -478,10 +479,14 @@ module kul_ec
     .in_valid_i (chunk_valid_q),
     .in_ready_o (chunk_ready),
     .in_i       (chunk_q),
-    .out_valid_o(out_valid_o),
+    .out_valid_o(pack_valid),
     .out_ready_i(out_ready_i),
     .out_o      (out_o)
   );
+
+  // The packer clears at the edge that ends the picture start cycle, so a field of the
+  // older epoch that it still holds is withdrawn in that cycle rather than handed over
+  assign out_valid_o = pack_valid && !pic_start_i;
 
 `ifndef SYNTHESIS
   rec_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -491,7 +496,7 @@ module kul_ec
       blk_valid_i && !blk_ready_o |=> blk_valid_i && $stable(blk_i))
     else $error("kul_ec: block changed under backpressure");
   out_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i && !pic_start_i |=> out_valid_o && $stable(out_o))
+      out_valid_o && !out_ready_i |=> pic_start_i || (out_valid_o && $stable(out_o)))
     else $error("kul_ec: field changed under backpressure");
   pcm_blocks_only_for_pcm : assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_q == SeqResidual && engine_valid |-> has_blocks(mb_q.mb_type, mb_q.cbp))

@@ -567,7 +567,7 @@ module kul_nal
 
 `ifndef SYNTHESIS
   in_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i && !in_ready_o && !pic_start_i |=> in_valid_i && $stable(in_i))
+      in_valid_i && !in_ready_o && !pic_start_i |=> pic_start_i || (in_valid_i && $stable(in_i)))
     else $error("kul_nal: field changed under backpressure");
   field_length : assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i |-> in_i.len <= 6'd32)

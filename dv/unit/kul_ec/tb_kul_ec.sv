@@ -1,8 +1,5 @@
 // Unit testbench of kul_ec against a bit-string CAVLC and syntax encoder
-module tb_kul_ec #(
-    // Runs only the picture start that closely follows a stop
-    parameter bit CloseStart = 1'b0
-);
+module tb_kul_ec;
   import kul_pkg::*;
   import tb_cavlc_tables::*;
 
@@ -891,48 +888,6 @@ module tb_kul_ec #(
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    // A picture start 1 to 8 cycles after a stop, with the output still held back
-    if (CloseStart) begin
-      bit all_pass;
-      all_pass = 1'b1;
-      valid_gap = 10;
-      ready_gap = 20;
-      for (int trial = 0; trial < 16; trial++) begin
-        int old_count;
-        int cut_record;
-        bit old_p;
-        new_picture($urandom_range(2, MaxWidth), $urandom_range(2, 4), 1'b1);
-        old_p = (trial % 4 != 3);
-        p_picture = old_p;
-        old_count = $urandom_range(3, num_mbs - 1);
-        cut_record = $urandom_range(1, old_count - 1);
-        for (int addr = 0; addr < old_count; addr++) begin
-          mbs[addr] = random_mb(addr, 0, $urandom_range(10, 40));
-          mbs[addr].token.epoch = epoch;
-          add_blocks(addr, $urandom_range(5, 80), $urandom_range(0, 2));
-        end
-        reference_picture(0, old_count);
-        expected_old = expected;
-        cut_mbs = {};
-        cut_blocks = {};
-        for (int addr = 0; addr < old_count; addr++) begin
-          cut_mbs.push_back(mbs[addr]);
-          cut_blocks.push_back(blocks[addr]);
-        end
-        p_picture = (trial % 2 == 1);
-        for (int addr = 0; addr < num_mbs; addr++) begin
-          mbs[addr] = random_mb(addr, 0, $urandom_range(10, 40));
-          mbs[addr].token.epoch = epoch + epoch_t'(1);
-          add_blocks(addr, $urandom_range(5, 80), $urandom_range(0, 2));
-        end
-        run_epoch_cut(cut_record, 0, old_p, p_picture, 1'b1, pass, 1'b1);
-        all_pass &= pass;
-      end
-      report("stop_close_start", all_pass);
-      if (failures != 0) $fatal(1, "tb_kul_ec: %0d tests failed", failures);
-      $finish;
-    end
-
     // Worked example of the reference notes in the first block of a lone P_L0_16x16
     // macroblock. Header 1 1 1 1 011 0 1, then block 0 at nC 0: coeff_token 0000000110,
     // sign 1, levels 0001 0010 00010 111, total_zeros 0011, run_before 00. Blocks 1 and 2
@@ -1207,6 +1162,48 @@ module tb_kul_ec #(
     cut_mbs = {};
     cut_blocks = {};
     pause_at_cut = 1'b0;
+
+    // A picture start 1 to 8 cycles after a stop, with the output still held back
+    begin
+      bit all_pass;
+      all_pass = 1'b1;
+      valid_gap = 10;
+      ready_gap = 20;
+      for (int trial = 0; trial < 16; trial++) begin
+        int old_count;
+        int cut_record;
+        bit old_p;
+        new_picture($urandom_range(2, MaxWidth), $urandom_range(2, 4), 1'b1);
+        old_p = (trial % 4 != 3);
+        p_picture = old_p;
+        old_count = $urandom_range(3, num_mbs - 1);
+        cut_record = $urandom_range(1, old_count - 1);
+        for (int addr = 0; addr < old_count; addr++) begin
+          mbs[addr] = random_mb(addr, 0, $urandom_range(10, 40));
+          mbs[addr].token.epoch = epoch;
+          add_blocks(addr, $urandom_range(5, 80), $urandom_range(0, 2));
+        end
+        reference_picture(0, old_count);
+        expected_old = expected;
+        cut_mbs = {};
+        cut_blocks = {};
+        for (int addr = 0; addr < old_count; addr++) begin
+          cut_mbs.push_back(mbs[addr]);
+          cut_blocks.push_back(blocks[addr]);
+        end
+        p_picture = (trial % 2 == 1);
+        for (int addr = 0; addr < num_mbs; addr++) begin
+          mbs[addr] = random_mb(addr, 0, $urandom_range(10, 40));
+          mbs[addr].token.epoch = epoch + epoch_t'(1);
+          add_blocks(addr, $urandom_range(5, 80), $urandom_range(0, 2));
+        end
+        run_epoch_cut(cut_record, 0, old_p, p_picture, 1'b1, pass, 1'b1);
+        all_pass &= pass;
+      end
+      valid_gap = 0;
+      ready_gap = 0;
+      report("stop_close_start", all_pass);
+    end
 
     report("model_agreement", model_blocks > 0 && model_mismatches == 0);
     $display("tb_kul_ec: %0d blocks checked against the C model", model_blocks);

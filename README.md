@@ -765,11 +765,3 @@ These blocks have no layout yet:
   has not been made. The largest entries of the six-core run are the top-level build (716
   CPU-seconds), the `kul_rec` unit testbench (311), the mutants M30, M28 and M02 (291,
   265 and 253) and `p720_fixed_qp` (240). The mutants take 3,212 CPU-seconds in all.
-- `kul_ec` can send a data field of a stopped epoch after the next picture start when
-  that start comes 1 to 8 cycles after the stop while its output is held back. The
-  design specification (section on restart and stop) allows only a `FieldSliceStart` or
-  `FieldMbEnd` of an older epoch there, which `kul_nal` drops by its epoch, and a data
-  field carries none. The unit test `stop_close_start` (entry `kul_ec_stop`, marked known)
-  fails in 1 of its 16 pictures on seed 1. `stop_mid_picture` in `kul_ec` gives the same
-  stop 40 to 100 cycles before the start with the output always ready, as `kul_nal` is
-  after a stop, and passes. No top-level case places a picture start that close to a stop.
