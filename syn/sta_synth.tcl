@@ -82,6 +82,10 @@ summarize $summary "" [find_timing_paths -path_delay max -group_path_count 1 -sc
 summarize $summary "internal_" [find_timing_paths -path_delay max -group_path_count 1 -scenes WC \
   -path_group clk]
 
+# The buffering below can take longer than the rest on a large netlist, so the figures
+# before it are written out first
+flush $summary
+
 # Full reports
 set reports $::env(REPORTS_DIR)
 report_checks -path_delay max -scenes WC -group_path_count 5 -format full \

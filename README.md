@@ -350,6 +350,7 @@ into one netlist before timing, so the paths between the parts are timed as well
 | `kul_stream_in` | 33,431 | 57,236 | 192 fakeregfile_128x64 | -6132 | +1014 | one column bit to the read address of all 192 line-buffer macros | 02b5d86 |
 | `kul_stream_pass` | 2,729 | 1,059 | 3 fakeregfile_64x64 | +1395 | +1349 | `out_ready_i` to its beat buffer | 02b5d86 |
 | `kul_ime` | 1,171,794 | 144,379 | 2 fakeregfile_128x64, 6 fakeregfile_32x46 | +493 | not finished | `pic_i[62]` to `pest_q[15]` | 01fea52 |
+| `kul_rec` | 470,746 | 62,552 | 12 fakeregfile_128x64, 6 fakeregfile_64x64 | -901.1 | not finished | `u_result/u_bits.dc_level_q[185]` to `u_result/u_bits.u_dc_len.walk_q[3]` | 590c62d |
 
 `kul_fetch` was measured again after its last change at +363.8 ps.
 
@@ -362,7 +363,16 @@ buffering of this netlist had not finished when these figures were taken, so `ku
 has no figure after buffering. The lane alone (its inputs with the 30% port delay)
 times at +828.9 ps, +788.8 ps after buffering, from the source pixels through the
 absolute differences to the row sums (`src_i[496]` to `row_sum_q[158]`). The linked
-`kul_rec` and `kul_fme` in parts and both tops were not measured (see the known issues).
+`kul_fme` in parts and both tops were not measured (see the known issues).
+
+`kul_rec` is linked from its nine parts, with the folded `kul_rec_xform` and
+`kul_rec_tsize` of 1ad5706 (main at 590c62d, `make synth U=kul_rec`). It misses by
+901.1 ps, and every path of the five worst, from a register or from the port `pic_i`, ends
+in the level length walk of `kul_rec_bits` inside `kul_rec_result` (`u_dc_len` and
+`u_ac_len`, 70 logic levels). The total negative slack is -324,232 ps. The resizer's
+buffering of the linked netlist had not finished when these figures were taken, so
+there is no figure after buffering, and the paths behind the worst ones, such as those
+into the Intra8x8 predictor of `kul_rec_nbr`, are not yet listed one by one.
 
 `kul_ipe` is linked from its two prediction front ends, its two SATD engines and the
 decision logic. Its worst path runs from the SATD result through the Intra4x4 sum into
@@ -415,6 +425,16 @@ The cells by submodule, from the linked netlist:
 | --- | --- | --- | --- | --- |
 | `kul_ime` | `kul_ime_lane` (differences to partition SADs) | 32 | 33,230 | 1,063,360 |
 | `kul_ime` | own logic (reference array, vector costs, minimum) | 1 | 108,434 | 108,434 |
+| `kul_rec` | `kul_rec_xform` (folded transforms, quantizer and dequantizer lanes) | 1 | 140,210 | 140,210 |
+| `kul_rec` | `kul_rec_pix` (source, prediction and reconstruction pixels) | 1 | 120,116 | 120,116 |
+| `kul_rec` | `kul_rec_result` (levels, records and outputs) | 1 | 62,545 | 62,545 |
+| `kul_rec` | `kul_rec_issue` (residual blocks for the engines) | 1 | 34,270 | 34,270 |
+| `kul_rec` | `kul_rec_nbr` (intra neighbours and predictors) | 1 | 32,258 | 32,258 |
+| `kul_rec` | `kul_rec_in` (mode decision input) | 1 | 24,687 | 24,687 |
+| `kul_rec` | `kul_rec_dc` (DC transforms and quantizer) | 1 | 23,992 | 23,992 |
+| `kul_rec` | `kul_rec_tsize` (folded transform size decision) | 1 | 23,670 | 23,670 |
+| `kul_rec` | `kul_rec_mvp` (vector prediction) | 1 | 3,072 | 3,072 |
+| `kul_rec` | own logic (sequencer, row store, output records) | 1 | 5,926 | 5,926 |
 | `kul_ipe` | `kul_ipe_pred` (prediction front end) | 2 | 29,907 | 59,814 |
 | `kul_ipe` | `kul_ipe_satd` (SATD engine) | 2 | 5,068 | 10,136 |
 | `kul_ipe` | `kul_ipe_decide` (mode costs and decision) | 1 | 3,369 | 3,369 |
@@ -635,12 +655,11 @@ These blocks have no layout yet:
   of the macroblocks, because eight macroblocks in flight at 3,300 bits each exceed two
   thirds of the fullness. The rate then holds through filler.
 - `kul_ime` is timed before buffering only (+492.7 ps), because the resizer had not
-  finished on its 1,171,794 cells. The linked synthesis of `kul_rec` had not finished
-  after three hours on the shared machine (`kul_rec_xform` alone took 79 minutes, most of
-  it in ABC) and was stopped, and `kul_fme` in parts and both whole tops
+  finished on its 1,171,794 cells. `kul_fme` in parts and both whole tops
   have not been synthesized and timed, so their timing at 384 MHz is not measured as a
-  whole. Timed alone, every submodule of `kul_rec` that finished meets timing except
-  `kul_rec_nbr` and the folded `kul_rec_xform` (below). `kul_rec_pix` and `kul_rec_result` were not timed. The
+  whole. Timed alone, the submodules of `kul_rec` meet timing except `kul_rec_nbr` and
+  the folded `kul_rec_xform` (below). `kul_rec_result` and the folded `kul_rec_tsize`
+  were not timed alone. The
   arithmetic was compared with the schedule by reading only. The 8x8 passes of
   `kul_rec_xform` and `kul_rec_tsize` are folded, and the 16 quantizer and dequantizer
   lanes are not (see "Synthesis").
@@ -651,10 +670,21 @@ These blocks have no layout yet:
   output. The ready was decoded from that state and also enabled every input register.
   The RTL now takes the ready from a flop, with an assertion that it equals the old
   expression in every cycle, and this version has not been synthesized.
+- The linked `kul_rec` misses timing by 901.1 ps before buffering (590c62d, see
+  "Synthesis"). The worst paths are the level length walks of `kul_rec_bits` in
+  `kul_rec_result`, from the stored levels (`dc_level_q`, `ac_level_q`) to the walk
+  registers, 70 logic levels in one cycle. The walk must be split over more cycles or
+  its levels registered on the way, and no fix has been tried. Its figure after
+  buffering and the paths behind the worst five are not measured yet.
 - `kul_rec_nbr` timed alone misses by 138.3 ps (320.7 ps after buffering) from its input
-  `block8_i` into the Intra8x8 predictor, with the 30% port delay on that input. Its
-  internal paths have +886.3 ps. In the linked netlist `kul_rec_seq` drives that input,
-  so only a linked timing run can show whether the path is real. No fix has been tried.
+  `block8_i` into the Intra8x8 predictor, with the 30% port delay on that input, and its
+  internal paths have +886.3 ps. In `kul_rec` the paths into that predictor start at
+  `kul_rec_seq` registers and run through the neighbour availability logic. A timing
+  run of the same linked netlist with `kul_rec_result` left as an empty box, made with
+  `syn/sta_synth.tcl` outside `make synth`, gives -313.2 ps before buffering from
+  `u_seq.token_o[35]` to `u_nbr/u_ipred8.pred_o[318]` (51 logic levels), so the path is
+  real before buffering. Whether it closes after buffering is not yet known. No fix has
+  been tried.
 - The netlist checks of `make gate` have no outcome yet (see "Netlist checks"). The
   intra-only build's netlist at `IntraSmallCfg` was not completed, so neither its reset
   check nor its case has run, and each needs an Icarus compile of more than 7.7 GB. The frame
