@@ -593,7 +593,7 @@ or two together while their cells stay under 40,000.
 Both layouts meet the sign-off rule: every net routed, no router DRC violation and no
 negative slack at either corner at 2604 ps. The `kul_stream_pass` row was measured by
 `make pnr U=kul_stream_pass` on 074ea38, and its instance and area columns were read
-from the same layout with the `report` step of the current script. Its area holds three
+from the same layout by `scripts/synth.sh OUTDIR kul_stream_pass report` on a5b2e2a. Its area holds three
 fakeregfile_64x64 macros (702 um^2), and its fast-corner hold slack (+13.7 ps) is the
 thinnest margin of the table. The run took 1 hour 43 minutes beside a layout of
 `kul_regs` on a machine at a load average of 32 to 38, 83 minutes of it in detailed
@@ -604,7 +604,7 @@ These blocks have no layout yet:
 
 | Block | Cells after synthesis | Reason |
 | --- | --- | --- |
-| `kul_regs` | 16,253 | The layout of 074ea38 was in the first iteration of detailed routing when these figures were taken (clock slack +180.2 ps after global routing) |
+| `kul_regs` | 16,253 | The layout of 074ea38 had not finished when these figures were taken. Its clock slack after global routing was +180.2 ps, and detailed routing had reached 80% of its first iteration after 52 minutes, with 2,020 violations and 5.1 GB |
 | `kul_nal_stream`, `kul_fetch`, `kul_ec` | 8,462, 16,406, 24,840 | Time |
 | `kul_rc` | 24,831 | An earlier layout (81e325c) was stopped in detailed routing by the host's out-of-memory handler, and no second attempt has been made |
 | `kul_stream_in`, `kul_dma`, `kul_nal`, `kul_refwin` | 33,431 (192 macros), 38,139, 41,823, 54,807 (80 macros) | Time |
