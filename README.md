@@ -350,6 +350,7 @@ into one netlist before timing, so the paths between the parts are timed as well
 | `kul_stream_in` | 33,431 | 57,236 | 192 fakeregfile_128x64 | -6132 | +1014 | one column bit to the read address of all 192 line-buffer macros | 02b5d86 |
 | `kul_stream_pass` | 2,729 | 1,059 | 3 fakeregfile_64x64 | +1395 | +1349 | `out_ready_i` to its beat buffer | 02b5d86 |
 | `kul_ime` | 1,171,794 | 144,379 | 2 fakeregfile_128x64, 6 fakeregfile_32x46 | +493 | not finished | `pic_i[62]` to `pest_q[15]` | 01fea52 |
+| `kul_fme` | 358,205 | 46,290 | 2 fakeregfile_128x64, 6 fakeregfile_32x46 | +263 | +69 | `pic_i[64]` to `rd_mv_q[17]`, the skip vector into the region read (after buffering `pic_i[65]` to `rd_mv_q[15]`) | 6e0c30f |
 | `kul_rec` | 470,746 | 62,552 | 12 fakeregfile_128x64, 6 fakeregfile_64x64 | -901.1 | not finished | `u_result/u_bits.dc_level_q[185]` to `u_result/u_bits.u_dc_len.walk_q[3]` | 590c62d |
 
 `kul_fetch` was measured again after its last change at +363.8 ps.
@@ -362,8 +363,16 @@ internal path is +1078.4 ps, from `slot_q` to the same register. The resizer's
 buffering of this netlist had not finished when these figures were taken, so `kul_ime`
 has no figure after buffering. The lane alone (its inputs with the 30% port delay)
 times at +828.9 ps, +788.8 ps after buffering, from the source pixels through the
-absolute differences to the row sums (`src_i[496]` to `row_sum_q[158]`). The linked
-`kul_fme` in parts and both tops were not measured (see the known issues).
+absolute differences to the row sums (`src_i[496]` to `row_sum_q[158]`). Both tops were
+not measured (see the known issues).
+
+`kul_fme` is linked from its candidate engine (`kul_fme_search`), its two luma regions
+(`kul_fme_region`), its output buffers (`kul_fme_out`) and the window address
+(`kul_fme_address`). Its worst path starts at the picture width, runs through the skip
+vector of the neighbour logic and ends in the vector of the region read. The worst
+register-to-register path has +956.9 ps and ends in the same register. After the
+resizer's buffering that path keeps +69.0 ps, the smallest margin of the units timed so
+far, so it should be watched in a layout.
 
 `kul_rec` is linked from its nine parts, with the folded `kul_rec_xform` and
 `kul_rec_tsize` of 1ad5706 (main at 590c62d, `make synth U=kul_rec`). It misses by
@@ -399,11 +408,13 @@ at 256 cycles. `kul_rec_nbr` misses at an input port (see the known issues).
 | `kul_rec_mvp` | 3,072 | 347 | +812.7 | +729.3 | `up_q2_i[3]` to `mvp_o[2]` (no register-to-register path) | 1601d7f |
 | `kul_rec_issue` | 34,270 | 3,376 | +347.2 | +146.6 | `count_i[0]` to `eng_res_o[99]` (no clock, input to output) | 074ea38 |
 | `kul_rec_pix` | 120,116 | 14,516 | +1047.8 | +907.4 | `resid_blk_i[0]` to `rec_o[1199]` | 074ea38 |
+| `kul_fme_search` | 159,330 | 19,008 | +730.0 | +688.9 | `src_i[1760]` to `g_lane[0].u_satd.row_q[93]` (after buffering `pred_mv_i[12]` to `tab_bits_y_q[9]`) | 6e0c30f |
+| `kul_fme_out` | 116,108 | 15,210 | +1235.0 | +1142.7 | `out_slot_q` to `out_beat_o[92]` | 6e0c30f |
 
 `kul_rec_issue` has no clock, so all of its paths run from an input to an output and
 are timed against the 1042 ps that the two port delays leave. `kul_rec_result` was not
-timed, and `kul_fme_search` finished synthesis only (159,330 cells, 19,008 um^2). None of
-these parts holds a RAM macro.
+timed. Apart from the beat FIFO of `kul_fme_out` (6 fakeregfile_32x46), none of these
+parts holds a RAM macro.
 
 The arithmetic of the large units was compared with its schedule by reading the RTL and
 the budgets of `doc/design.rst`, not from a netlist count. `kul_rec_xform` held sixteen
@@ -435,6 +446,11 @@ The cells by submodule, from the linked netlist:
 | `kul_rec` | `kul_rec_tsize` (folded transform size decision) | 1 | 23,670 | 23,670 |
 | `kul_rec` | `kul_rec_mvp` (vector prediction) | 1 | 3,072 | 3,072 |
 | `kul_rec` | own logic (sequencer, row store, output records) | 1 | 5,926 | 5,926 |
+| `kul_fme` | `kul_fme_search` (candidate issue, two interpolator and SATD lanes, costs) | 1 | 159,330 | 159,330 |
+| `kul_fme` | `kul_fme_out` (prediction buffers, source beat FIFO) | 1 | 116,108 | 116,108 |
+| `kul_fme` | `kul_fme_region` (two 22 by 22 luma regions) | 1 | 30,387 | 30,387 |
+| `kul_fme` | `kul_fme_address` (window read address) | 1 | 711 | 711 |
+| `kul_fme` | own logic (neighbours, chroma, sequencer) | 1 | 51,669 | 51,669 |
 | `kul_ipe` | `kul_ipe_pred` (prediction front end) | 2 | 29,907 | 59,814 |
 | `kul_ipe` | `kul_ipe_satd` (SATD engine) | 2 | 5,068 | 10,136 |
 | `kul_ipe` | `kul_ipe_decide` (mode costs and decision) | 1 | 3,369 | 3,369 |
@@ -655,9 +671,8 @@ These blocks have no layout yet:
   of the macroblocks, because eight macroblocks in flight at 3,300 bits each exceed two
   thirds of the fullness. The rate then holds through filler.
 - `kul_ime` is timed before buffering only (+492.7 ps), because the resizer had not
-  finished on its 1,171,794 cells. `kul_fme` in parts and both whole tops
-  have not been synthesized and timed, so their timing at 384 MHz is not measured as a
-  whole. Timed alone, the submodules of `kul_rec` meet timing except `kul_rec_nbr` and
+  finished on its 1,171,794 cells, and no run of it was made since. Timed alone, the
+  submodules of `kul_rec` meet timing except `kul_rec_nbr` and
   the folded `kul_rec_xform` (below). `kul_rec_result` and the folded `kul_rec_tsize`
   were not timed alone. The
   arithmetic was compared with the schedule by reading only. The 8x8 passes of
@@ -665,6 +680,17 @@ These blocks have no layout yet:
   lanes are not (see "Synthesis").
   Only `kul_mb_ctrl` and `kul_stream_pass` have been laid out (`make pnr`), and no other
   unit nor either top has a layout (see "Layout").
+- Neither top has been timed, so the timing at 384 MHz is not measured as a whole.
+  `make synth U=kul_enc_intra_top` links the intra-only build from its units at
+  `IntraCfg`. Of these, `kul_mb_ctrl` (5,193 cells), `kul_stream_pass` (2,729), `kul_rc`
+  (23,318), `kul_ec` (24,849) and `kul_ipe` (125,589) were mapped, but `kul_rec` at
+  `IntraCfg` and the top's own logic (`kul_regs`, `kul_stream_in`, `kul_nal`) were not,
+  because they had not been synthesized when these figures were taken, on a machine
+  shared with other runs. Loading and timing the linked `kul_fme` (358,205 cells) in
+  OpenROAD peaked at 2.06 GB, about 5.8 KB a cell. At that rate the intra-only build
+  (619,547 cells flat) needs about 3.6 GB, which the machine can hold. The frame encoder
+  has over two million cells by the unit rows (`kul_ime` alone 1,171,794), about 12 GB
+  or more at that rate, which the shared machine could not spare, so it was not started.
 - `kul_rec_xform` timed alone at 1ad5706 misses by 0.6 ps (262.4 ps after buffering) from
   the state of its 8x8 passes to its output `in_ready_o`, with the 30% port delay on that
   output. The ready was decoded from that state and also enabled every input register.
