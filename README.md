@@ -532,8 +532,8 @@ free memory (`KUL_GATE_RESERVE_KB`), because running out of memory stops other j
 A refused compile fails its check with the figures. The compile and the runs are also
 limited to twice the estimate with `ulimit -v`.
 
-The intra-only netlist holds more than 624,035 cells (see "Outcome"), so each of its two
-Icarus compiles needs more than 7.7 GB, and `gate.sh` starts one only with 10.7 GB free. In
+The intra-only netlist holds 677,112 cells (see "Outcome"), so each of its two Icarus
+compiles needs about 8.3 GB, and `gate.sh` starts one only with 11.3 GB free. In
 the frame encoder, `kul_ime` alone is 1,171,794
 cells at any width (its 32 lanes), and the parts of `kul_rec` in the part cache add
 378,605 (without `kul_rec_tsize` and `kul_rec_result`). At 12 KB a cell these two units
@@ -547,15 +547,15 @@ loaded machine. A 40 times larger netlist was not tried.
 
 #### Outcome
 
-The last run took the intra-only build from e88e45e (the RTL of 0e74138), with
-`KUL_PART_CACHE` set, on a loaded shared machine. It was stopped before the netlist was
-complete, so no check of `make gate` has an outcome yet.
+The last run of `make gate` took the intra-only build from e88e45e (the RTL of 0e74138),
+with `KUL_PART_CACHE` set, on a loaded shared machine (`scripts/gate.sh` with
+`KUL_GATE_TOPS=kul_enc_intra_top`, the netlist step first and the two checks after it).
 
 | Check | Outcome |
 | --- | --- |
-| `gate_netlist_kul_enc_intra_top` | Not completed. The parts below were mapped or found in the part cache, and the run was mapping the own logic of `kul_rec` when it was stopped. The top's own units (`kul_regs`, `kul_nal`, `kul_stream_in`) were not mapped. |
-| `gate_reset_kul_enc_intra_top` | Not run, no netlist |
-| `gate_case_intra_gate` | Not run, no netlist. The testbench passes the case on the RTL. |
+| `gate_netlist_kul_enc_intra_top` | Pass. 677,112 cells (40,166 in the top's own units), no check problem and no latch. |
+| `gate_reset_kul_enc_intra_top` | Not run. Refused by `gate.sh`, which estimated 8.3 GB for the compile with 9.4 GB free. |
+| `gate_case_intra_gate` | Fail, stopped before the picture was done. The ID and STATUS reads after the reset were correct, but in the first 7 minutes of simulation (about 500 cycles) the testbench saw bitstream `tvalid` unknown in 493 cycles, pixel `tready` unknown in 482 checks and unknown read data in 8 APB reads. |
 | `gate_netlist_kul_enc_top` | Not run |
 | `gate_reset_kul_enc_top` | Not run, the compile cannot fit in memory (see above) |
 
@@ -566,23 +566,21 @@ and are found by their elaborated design.
 
 | Part | Cells |
 | --- | --- |
+| `kul_rec` with the parts below it (12,911 in its own logic) | 477,731 |
 | `kul_rec_xform` | 140,210 |
-| `kul_rec_result` | 62,545 |
 | `kul_rec_pix` | 120,116 |
-| `kul_ipe` with two `kul_ipe_pred` (29,907 each), two `kul_ipe_satd` (5,068 each) and `kul_ipe_decide` (3,369) | 102,445 |
+| `kul_rec_result` | 62,545 |
 | `kul_rec_issue` | 34,270 |
 | `kul_rec_nbr` | 32,258 |
-| `kul_ec` | 25,530 |
 | `kul_rec_in` | 24,687 |
 | `kul_rec_dc` | 23,992 |
 | `kul_rec_tsize` | 23,670 |
+| `kul_rec_mvp` | 3,072 |
+| `kul_ipe` with two `kul_ipe_pred` (29,907 each), two `kul_ipe_satd` (5,068 each) and `kul_ipe_decide` (3,369) | 102,445 |
+| `kul_ec` | 25,530 |
 | `kul_rc` | 23,318 |
 | `kul_mb_ctrl` | 5,193 |
-| `kul_rec_mvp` | 3,072 |
 | `kul_stream_pass` | 2,729 |
-
-These come to 624,035 cells, each part counted once, to which the own logic of `kul_rec`
-and the top's own units add.
 
 ### Layout
 
@@ -711,12 +709,17 @@ These blocks have no layout yet:
   `u_seq.token_o[35]` to `u_nbr/u_ipred8.pred_o[318]` (51 logic levels), so the path is
   real before buffering. Whether it closes after buffering is not yet known. No fix has
   been tried.
-- The netlist checks of `make gate` have no outcome yet (see "Netlist checks"). The
-  intra-only build's netlist at `IntraSmallCfg` was not completed, so neither its reset
-  check nor its case has run, and each needs an Icarus compile of more than 7.7 GB. The frame
-  encoder's reset check cannot run on this machine: `kul_ime` and the parts of `kul_rec`
-  alone are 1.55 million cells, at least 18.8 GB of Icarus compile of the machine's
-  23.5 GB, and `gate.sh` refuses such a compile. Its netlist was not synthesized.
+- The reset check of the intra-only netlist at `IntraSmallCfg` has no outcome yet. Its
+  netlist is complete (677,112 cells), but `gate.sh` refused the Icarus compile, which
+  needs about 8.3 GB, with 9.4 GB free on the shared machine.
+- The case `intra_gate` fails on the intra-only netlist: bitstream `tvalid`, pixel
+  `tready` and some APB read data are unknown after the reset (see "Netlist checks").
+  Whether a control flop without reset or the X pessimism of the cell models causes this
+  is not known. The run was stopped before the picture was done.
+- The frame encoder's reset check cannot run on this machine: `kul_ime` and the parts of
+  `kul_rec` alone are 1.55 million cells, at least 18.8 GB of Icarus compile of the
+  machine's 23.5 GB, and `gate.sh` refuses such a compile. Its netlist was not
+  synthesized.
 - The `kul_refwin` proofs run at 4 slots, and the release bound is proved only for a DMA
   that takes a command within 2 cycles and ends the oldest command within 2 cycles of the
   one before (43 cycles). The `kul_refwin` testbench checks the same bound with waits of
