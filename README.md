@@ -351,7 +351,7 @@ into one netlist before timing, so the paths between the parts are timed as well
 | `kul_stream_pass` | 2,729 | 1,059 | 3 fakeregfile_64x64 | +1395 | +1349 | `out_ready_i` to its beat buffer | 02b5d86 |
 | `kul_ime` | 1,171,794 | 144,379 | 2 fakeregfile_128x64, 6 fakeregfile_32x46 | +493 | not finished | `pic_i[62]` to `pest_q[15]` | 01fea52 |
 | `kul_fme` | 358,205 | 46,290 | 2 fakeregfile_128x64, 6 fakeregfile_32x46 | +263 | +69 | `pic_i[64]` to `rd_mv_q[17]`, the skip vector into the region read (after buffering `pic_i[65]` to `rd_mv_q[15]`) | 6e0c30f |
-| `kul_rec` | 470,746 | 62,552 | 12 fakeregfile_128x64, 6 fakeregfile_64x64 | -901.1 | not finished | `u_result/u_bits.dc_level_q[185]` to `u_result/u_bits.u_dc_len.walk_q[3]` | 590c62d |
+| `kul_rec` | 470,746 | 62,552 | 12 fakeregfile_128x64, 6 fakeregfile_64x64 | -901.1 | -1333.8 | `u_result/u_bits.dc_level_q[185]` to `u_result/u_bits.u_dc_len.walk_q[3]` (after buffering from `dc_level_q[192]`) | 590c62d |
 
 `kul_fetch` was measured again after its last change at +363.8 ps.
 
@@ -378,10 +378,10 @@ far, so it should be watched in a layout.
 `kul_rec_tsize` of 1ad5706 (main at 590c62d, `make synth U=kul_rec`). It misses by
 901.1 ps, and every path of the five worst, from a register or from the port `pic_i`, ends
 in the level length walk of `kul_rec_bits` inside `kul_rec_result` (`u_dc_len` and
-`u_ac_len`, 70 logic levels). The total negative slack is -324,232 ps. The resizer's
-buffering of the linked netlist had not finished when these figures were taken, so
-there is no figure after buffering, and the paths behind the worst ones, such as those
-into the Intra8x8 predictor of `kul_rec_nbr`, are not yet listed one by one.
+`u_ac_len`, 70 logic levels). The total negative slack is -324,232 ps. After the
+resizer's buffering the same walk misses by 1333.8 ps (93 levels). The paths behind the
+worst ones, such as those into the Intra8x8 predictor of `kul_rec_nbr`, are not yet
+listed one by one.
 
 `kul_ipe` is linked from its two prediction front ends, its two SATD engines and the
 decision logic. Its worst path runs from the SATD result through the Intra4x4 sum into
@@ -694,12 +694,12 @@ These blocks have no layout yet:
   output. The ready was decoded from that state and also enabled every input register.
   The RTL now takes the ready from a flop, with an assertion that it equals the old
   expression in every cycle, and this version has not been synthesized.
-- The linked `kul_rec` misses timing by 901.1 ps before buffering (590c62d, see
-  "Synthesis"). The worst paths are the level length walks of `kul_rec_bits` in
+- The linked `kul_rec` misses timing by 901.1 ps before buffering and 1333.8 ps after
+  (590c62d, see "Synthesis"). The worst paths are the level length walks of `kul_rec_bits` in
   `kul_rec_result`, from the stored levels (`dc_level_q`, `ac_level_q`) to the walk
   registers, 70 logic levels in one cycle. The walk must be split over more cycles or
-  its levels registered on the way, and no fix has been tried. Its figure after
-  buffering and the paths behind the worst five are not measured yet.
+  its levels registered on the way, and no fix has been tried. The paths behind the
+  worst five have not been listed.
 - `kul_rec_nbr` timed alone misses by 138.3 ps (320.7 ps after buffering) from its input
   `block8_i` into the Intra8x8 predictor, with the 30% port delay on that input, and its
   internal paths have +886.3 ps. In `kul_rec` the paths into that predictor start at
