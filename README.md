@@ -555,7 +555,7 @@ with `KUL_PART_CACHE` set, on a loaded shared machine (`scripts/gate.sh` with
 | --- | --- |
 | `gate_netlist_kul_enc_intra_top` | Pass. 677,112 cells (40,166 in the top's own units), no check problem and no latch. |
 | `gate_reset_kul_enc_intra_top` | Not run. Refused by `gate.sh`, which estimated 8.3 GB for the compile with 9.4 GB free. |
-| `gate_case_intra_gate` | Fail, stopped before the picture was done. The ID and STATUS reads after the reset were correct, but in the first 7 minutes of simulation (about 500 cycles) the testbench saw bitstream `tvalid` unknown in 493 cycles, pixel `tready` unknown in 482 checks and unknown read data in 8 APB reads. |
+| `gate_case_intra_gate` | Fail, stopped before the picture was done. The ID and STATUS reads after the reset were correct, but in the first 7 minutes of simulation the testbench saw bitstream `tvalid` unknown in 493 cycles, pixel `tready` unknown in 482 checks and unknown read data in 8 APB reads. |
 | `gate_netlist_kul_enc_top` | Not run |
 | `gate_reset_kul_enc_top` | Not run, the compile cannot fit in memory (see above) |
 
