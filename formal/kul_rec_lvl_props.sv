@@ -165,6 +165,16 @@ module kul_rec_lvl_props
       engine_empty : assert (!idle_like || (stage_valid == '0 && !u_rec.u_xform.busy_o));
       no_early_block8 : assert (!(stage_valid[0] && stage_op[0].kind == OpBlock8) &&
                                 !(stage_valid[1] && stage_op[1].kind == OpBlock8));
+      // The registered ready of the engine counts down behind the 8x8 block in flight
+      ready_after_hold : assert (!u_rec.u_xform.ready_q || (u_rec.u_xform.hold_q == '0));
+      hold_forward : assert (!u_rec.u_xform.fwd8_active_q ||
+                             (int'(u_rec.u_xform.hold_q) == 16 - int'(u_rec.u_xform.fwd8_step_q)));
+      hold_quarter : assert (!u_rec.u_xform.s3_block8 ||
+                             (int'(u_rec.u_xform.hold_q) == 8 - int'(u_rec.u_xform.quarter_q)));
+      hold_level : assert (!u_rec.u_xform.s4_block8 ||
+                           (int'(u_rec.u_xform.hold_q) == 7 - int'(u_rec.u_xform.s4_quarter_q)));
+      hold_inverse : assert (!(u_rec.u_xform.inv8_active_q && (u_rec.u_xform.inv8_step_q < 3'd3)) ||
+                             (int'(u_rec.u_xform.hold_q) == 3 - int'(u_rec.u_xform.inv8_step_q)));
       forward8_op : assert (!u_rec.u_xform.fwd8_active_q ||
                             ((stage_op[0].kind == OpBlock8) && (stage_op[0].plane == 2'd0)));
       pass_count : assert (!((st == StChromaAcPass) || (st == StChromaDcPass)) || (cnt <= 5'd7));
