@@ -18,6 +18,9 @@ VBASE := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # COVERAGE=1 builds the testbenches with line, branch and cover-point counters, and each
 # run writes its own data file for make coverage.
 COVERAGE ?= 0
+# Folder of the frame encoder testbench, so that a build with the counters can stand beside
+# a plain one
+TOP_DIR ?= $(BUILD)/top
 # Extra testbench defines, for example +define+KUL_SMALL_CFG for the reduced configuration
 TB_DEFINES ?=
 ifeq ($(COVERAGE),1)
@@ -60,10 +63,10 @@ unit:
 
 # Top-level testbench binary
 top:
-	@mkdir -p $(BUILD)/top
+	@mkdir -p $(TOP_DIR)
 	$(VERILATOR) $(VFLAGS) $(TB_DEFINES) -f rtl/kul_enc.f -f dv/tb/files.f $(COVER_FILES) --top-module tb_enc_top \
-	  -Mdir $(BUILD)/top -o Vtb_enc_top $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/top/build.log 2>&1 \
-	  || (tail -40 $(BUILD)/top/build.log; exit 1)
+	  -Mdir $(TOP_DIR) -o Vtb_enc_top $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(TOP_DIR)/build.log 2>&1 \
+	  || (tail -40 $(TOP_DIR)/build.log; exit 1)
 
 # Intra-only build's testbench binary
 top_intra:

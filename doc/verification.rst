@@ -307,6 +307,13 @@ that a free input picks, so a proof covers every item. An undecided proof fails.
      - ``kul_rec_bits`` and two ``kul_cavlc_scan``
      - smtbmc, induction of depth 4
      - unbounded
+   * - ``mutant_m44_prove``
+     - mutant equivalence (see Mutants)
+     - ``kul_rec`` with the sequencer, the engine control, ``kul_rec_result`` and
+       ``kul_rec_out``, with the other submodules, the RAMs, the levels and the walk of
+       the output buffer free
+     - smtbmc, induction of depth 4
+     - unbounded
 
 The ``*_cover*`` entries show that the assumptions leave the interesting traffic
 possible, for example a full queue behind a rollback or four bursts in flight on both
@@ -442,7 +449,7 @@ testbench in the copy. The rows of ``kul_nal_stream`` run its own testbench.
      - Outcome
    * - M44
      - ``kul_rec_result`` writes one level too many
-     - survives the corrected ``kul_rec`` testbench, a known issue
+     - proved equivalent, ``mutant_m44_prove``
    * - M45
      - ``kul_rc_mb`` resets ``fixed_need_q`` to ones
      - proved equivalent, ``mutant_m45_prove``
@@ -504,13 +511,20 @@ normal run passed, but with ``+stop_on_fail`` it stopped at cycle 559395 on the
 unchanged design, so every ``kul_rec`` mutant still alive there was reported killed. This
 is what happened to M03, M17 and M36 on earlier commits and to M44 here. The testbench is
 corrected, and its normal and ``+stop_on_fail`` runs both pass on the unchanged design.
-M17, M36, M44, M47, M48 and M54 were run with the corrected testbench. M17 survives, as
-its proof says, and so do M36, which is now the second waiver of the table, and M44.
+M17, M36, M44, M47, M48 and M54 were run with the corrected testbench. M17 and M44
+survive, as their proofs say, and so does M36, which is now the second waiver of the table.
 
-M44 writes level entry 25 of an I_PCM macroblock at count 24, one beyond its 24 sample
-blocks. No test has shown that entry being read before it is written again, and no
-proof was written. With both waivers taken, it stands in the known-issues list
-(``dv/mutants/known.txt``): CI runs it and reports it as known, and does not count it.
+M44 also writes level entry 25 at count 24 of an I_PCM macroblock, one past its 24 sample
+blocks. ``lvl_we`` drives only the write enable of the level RAM, so the mutant differs
+from the original only in that entry until it is written again. The coded mask of an
+I_PCM macroblock holds entries 1 to 24, and a later macroblock in the same slot codes
+entry 25 only when its chroma AC blocks are coded, which needs its own chroma AC pass,
+where all eight chroma AC blocks are written. ``mutant_m44_prove`` runs ``kul_rec`` with
+``kul_rec_lvl_checker``, which marks the entry of a slot at the extra write and clears
+the mark at the next write of it, and proves that ``kul_rec_out`` never reads a marked
+entry, through resets too. Its lemmas follow the Cr AC block 2 from its issue in the
+chroma AC pass through the engine to its write. The checker also runs in the ``kul_rec``
+testbench.
 
 M36 loads ``count_q`` with ones when ``kul_rec_seq`` takes a macroblock. ``StDecide``
 clears it three states later, and the states in between (``StRowUp``, ``StRowUpRight``
@@ -533,8 +547,11 @@ merges them with ``verilator_coverage``, writes the lcov file and annotated sour
 unit and build, and the count of every cover point. The testbench and model files are not
 instrumented (``dv/cover/coverage.vlt``). A test list entry ``coverage`` runs the same
 report after the pool and fails below either target or on a cover point that no test
-hits. ``make test COVERAGE=1`` builds the testbenches with the counters, and the mutant
-copies are always built without them.
+hits. ``make ci`` and ``make test COVERAGE=1`` build the unit testbenches and the
+intra-only testbench with the counters, and the frame encoder's testbench twice, plain and
+with the counters. The frame encoder cases named in ``dv/cover/cases.txt`` run on the
+counted build and the others on the plain one, because the counters make a frame encoder
+case three to four times slower. The mutant copies are always built without them.
 
 Verilator writes no points for the bodies of functions declared in packages (for example
 ``kul_cavlc_pkg``, ``kul_cavlc_tables_pkg`` and ``kul_rec_pkg``), so those lines are
@@ -614,11 +631,12 @@ with their reason.
    * - ``dma.read_slverr``
      - A read response with SLVERR, and ``read_decerr``, ``write_slverr``, ``write_decerr``
 
-The ``in_p_picture`` points of Intra4x4 and Intra8x8 modes 1 to 8 stand in
-``dv/cover/known.tsv`` until an instrumented run of the top-level cases counts them.
-
 Not yet run
 -----------
 
-Coverage is not part of ``make ci`` yet, because the whole test list has not been run
-with ``COVERAGE=1``. The layout target is not part of the per-landing run either.
+The layout target (``make pnr``) and the netlist checks (``make gate``) are not part of
+``make ci``. The netlist checks run in ``make regress``. They take the synthesized netlists
+of both tops at the reduced configurations of ``kul_pkg`` (``IntraSmallCfg`` and
+``EncSmallCfg``, 64 pixels wide), start every flop and RAM output at X in Icarus and
+require every control output to be known after reset, and run the ``intra_gate`` case on
+the intra-only netlist against the model. The README gives their outcome.

@@ -34,6 +34,7 @@ proofs=(
   "mutant_m48_prove kul_mutant_equiv.sby m48"
   "mutant_m55_prove kul_mutant_equiv.sby m55"
   "mutant_m56_prove kul_mutant_equiv.sby m56"
+  "mutant_m44_prove kul_mutant_m44.sby m44"
   "nal_hold_prove kul_nal_hold.sby prove"
   "nal_hold_cover20 kul_nal_hold.sby cover"
   "mb_ctrl_done_prove kul_mb_ctrl.sby prove"

@@ -177,7 +177,7 @@ fi
 
 # Tools, built once and shared by parallel cases
 model=$build/model/kul_model
-sim=$build/top/Vtb_enc_top
+sim=${KUL_TOP_SIM:-$build/top/Vtb_enc_top}
 checker=$build/tb/kul_stream_check
 mkdir -p "$build/tb"
 (

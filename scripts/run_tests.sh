@@ -10,9 +10,13 @@ build=$(realpath -m "$1")
 make_build=$(realpath -m --relative-to="$root" "$build")
 list=$(realpath "$2")
 jobs=${KUL_JOBS:-$(nproc)}
-# With KUL_COVERAGE=1 the unit and top-level testbenches are built with the coverage
-# counters, and every entry that passes leaves its data file for the coverage entry
+# With KUL_COVERAGE=1 the unit testbenches and the intra-only testbench are built with the
+# coverage counters, and every entry that passes leaves its data file for the coverage
+# entry. The frame encoder's testbench is built twice: its cases run on the plain build,
+# because the counters make them three to four times slower, except the cases named in
+# dv/cover/cases.txt, which run on the counted build in top_cov.
 coverage=${KUL_COVERAGE:-0}
+cover_cases=$root/dv/cover/cases.txt
 out=$build/tests
 rm -rf "$out"
 mkdir -p "$out/coverage"
@@ -40,8 +44,12 @@ done < "$list"
 # they are built here, before the pool starts.
 if printf '%s\n' "${entries[@]}" | grep -qE ' (case|stages) ' && ! printf '%s\n' "${entries[@]}" | grep -q ' top '; then
   make model BUILD="$make_build" > "$out/model_build.log" 2>&1 || tail -20 "$out/model_build.log"
-  make top BUILD="$make_build" NPROC="$jobs" COVERAGE="$coverage" > "$out/top_build.log" 2>&1 ||
+  make top BUILD="$make_build" NPROC="$jobs" > "$out/top_build.log" 2>&1 ||
     tail -20 "$out/top_build.log"
+  if [ "$coverage" = 1 ]; then
+    make top BUILD="$make_build" NPROC="$jobs" COVERAGE=1 TOP_DIR="$build/top_cov" \
+      > "$out/top_cov_build.log" 2>&1 || tail -20 "$out/top_cov_build.log"
+  fi
   make top_intra BUILD="$make_build" NPROC="$jobs" COVERAGE="$coverage" > "$out/top_intra_build.log" 2>&1 ||
     tail -20 "$out/top_intra_build.log"
   touch "$out/top.done"
@@ -73,18 +81,23 @@ run_entry() {
       # Both builds at once, because the cases wait for both
       {
         make --no-print-directory model BUILD="$make_build" > "$out/model_build.log" 2>&1 &&
-          make --no-print-directory top BUILD="$make_build" NPROC="$jobs" COVERAGE="$coverage" \
-            > "$out/top_build.log" 2>&1
+          make --no-print-directory top BUILD="$make_build" NPROC="$jobs" > "$out/top_build.log" 2>&1
       } &
+      if [ "$coverage" = 1 ]; then
+        make --no-print-directory top BUILD="$make_build" NPROC="$jobs" COVERAGE=1 \
+          TOP_DIR="$build/top_cov" > "$out/top_cov_build.log" 2>&1 &
+      fi
       make --no-print-directory top_intra BUILD="$make_build" NPROC="$jobs" COVERAGE="$coverage" \
         > "$out/top_intra_build.log" 2>&1
       wait
       touch "$out/top.done"
       if [ -x "$build/top/Vtb_enc_top" ] && [ -x "$build/top_intra/Vtb_enc_intra_top" ] &&
-          [ -x "$build/model/kul_model" ]; then
+          [ -x "$build/model/kul_model" ] &&
+          { [ "$coverage" != 1 ] || [ -x "$build/top_cov/Vtb_enc_top" ]; }; then
         echo "TEST build_top PASS" > "$result"
       else
-        tail -20 "$out/top_build.log" "$out/model_build.log" 2>/dev/null | sed 's/^/  /' > "$result"
+        tail -20 "$out/top_build.log" "$out/top_cov_build.log" "$out/model_build.log" 2>/dev/null |
+          sed 's/^/  /' > "$result"
         echo "TEST build_top FAIL" >> "$result"
       fi
       ;;
@@ -112,9 +125,19 @@ run_entry() {
       [ "$kind" = stages ] && stages=1
       name=$(basename "$argument" .case)
       [ -n "$stages" ] && name=${name}_stages
+      # Which runs are counted: every intra-only case, and the listed frame encoder cases
+      local counted=0 top_sim=$build/top/Vtb_enc_top
+      if [ "$coverage" = 1 ]; then
+        if grep -qE '^build[[:space:]]+intra' "$argument"; then
+          counted=1
+        elif grep -qx "$name" "$cover_cases"; then
+          counted=1
+          top_sim=$build/top_cov/Vtb_enc_top
+        fi
+      fi
       wait_for_top
-      KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=$limit KUL_STAGES=$stages scripts/run_case.sh "$argument" \
-        "$build" > "$result" 2>&1
+      KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=$limit KUL_STAGES=$stages KUL_TOP_SIM=$top_sim \
+        scripts/run_case.sh "$argument" "$build" > "$result" 2>&1
       if ! grep -q '^TEST ' "$result"; then
         echo "TEST $name FAIL" >> "$result"
       fi
@@ -122,10 +145,12 @@ run_entry() {
         echo FAIL > "$out/case_$name.status"
       else
         echo PASS > "$out/case_$name.status"
-        keep_coverage "$build/cases/$name/rtl/coverage.dat" "case_$name"
-        # The first run of an abort on a restart writes its own data
-        if [ -f "$build/cases/$name/rtl/probe_coverage.dat" ]; then
-          keep_coverage "$build/cases/$name/rtl/probe_coverage.dat" "case_${name}_probe"
+        if [ "$counted" = 1 ]; then
+          keep_coverage "$build/cases/$name/rtl/coverage.dat" "case_$name"
+          # The first run of an abort on a restart writes its own data
+          if [ -f "$build/cases/$name/rtl/probe_coverage.dat" ]; then
+            keep_coverage "$build/cases/$name/rtl/probe_coverage.dat" "case_${name}_probe"
+          fi
         fi
       fi
       ;;
@@ -177,6 +202,13 @@ run_entry() {
         env -u MAKEFLAGS -u MFLAGS COVERAGE=0 scripts/mutants.sh one "$build/mutants" "$argument" \
           > "$result" 2>&1
         grep -q '^TEST \|^NOTE ' "$result" || echo "TEST mutant_$argument FAIL" >> "$result"
+        # An equivalence stands only on a proof that this run makes and expects to pass
+        local proof
+        proof=$(sed -n 's/^NOTE .* proved equivalent by formal_\([a-z0-9_]*\)$/\1/p' "$result")
+        if [ -n "$proof" ] &&
+            { ! scripts/formal.sh --list | grep -qx "$proof" || ! grep -qx "formal $proof" "$list"; }; then
+          echo "TEST mutant_$argument FAIL (its proof $proof is not an expected pass of this run)" >> "$result"
+        fi
       else
         echo "NOTE mutant_$argument not run, because its test $test failed" > "$result"
       fi
@@ -195,7 +227,7 @@ run_timed() {
   fi
 }
 export -f run_entry run_timed wait_for_top keep_coverage
-export out build make_build jobs list coverage
+export out build make_build jobs list coverage cover_cases
 
 start=$(date +%s)
 for index in "${!entries[@]}"; do

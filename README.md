@@ -146,9 +146,9 @@ Targets are those of the requirements.
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` |
-| Proofs | all pass | `nal_stream_prove` (54 CPU-seconds), `nal_stream_cover24` (5), `regs_done_prove` (71), `regs_done_cover24` (33), `refwin_owned_prove` (3), `refwin_written_prove` (97), `refwin_release_prove` (31) and `refwin_cover16` (8) pass, each run alone. `nal_hold_prove`, `mb_ctrl_done_prove`, `dma_rd_route4_prove`, `mutant_m16_prove`, `mutant_m17_prove`, `mutant_m31_same_netlist`, `mutant_m34_equiv_netlist` and their cover entries pass, each run alone. The whole `make formal` last ran on 4b5315f, before the M31, M34, `kul_regs` and `kul_refwin` entries and the `kul_nal_stream` lemmas, and every entry passed there but `nal_stream_prove`, then still undecided. Unbounded: `kul_fifo`, `kul_dma_split`, `kul_dma_rd` routing at 4 bursts in flight, `kul_nal_hold`, `kul_mb_ctrl` done records, `kul_regs` with `kul_mb_ctrl` (command to DONE_INFO, status 1 and 3 records included, shipped queue depths), `kul_nal_stream` (one data bit, k-induction at depth 3), `kul_refwin` at 4 slots (slot ownership, no write into a complete slot, and release of a fetched strip within 43 cycles for a DMA that takes a command within 2 cycles and ends each command within 2 cycles of the one before), mutants M16, M17 and M29; bounded at 12 cycles: `kul_dma` per command | `make formal` |
+| Proofs | all pass | `nal_stream_prove` (54 CPU-seconds), `nal_stream_cover24` (5), `regs_done_prove` (71), `regs_done_cover24` (33), `refwin_owned_prove` (3), `refwin_written_prove` (97), `refwin_release_prove` (31), `refwin_cover16` (8) and `mutant_m44_prove` (65) pass, each run alone. `nal_hold_prove`, `mb_ctrl_done_prove`, `dma_rd_route4_prove`, `mutant_m16_prove`, `mutant_m17_prove`, `mutant_m31_same_netlist`, `mutant_m34_equiv_netlist` and their cover entries pass, each run alone. The whole `make formal` last ran on 4b5315f, before the M31, M34, `kul_regs` and `kul_refwin` entries and the `kul_nal_stream` lemmas, and every entry passed there but `nal_stream_prove`, then still undecided. Unbounded: `kul_fifo`, `kul_dma_split`, `kul_dma_rd` routing at 4 bursts in flight, `kul_nal_hold`, `kul_mb_ctrl` done records, `kul_regs` with `kul_mb_ctrl` (command to DONE_INFO, status 1 and 3 records included, shipped queue depths), `kul_nal_stream` (one data bit, k-induction at depth 3), `kul_refwin` at 4 slots (slot ownership, no write into a complete slot, and release of a fetched strip within 43 cycles for a DMA that takes a command within 2 cycles and ends each command within 2 cycles of the one before), mutants M16, M17 and M29; bounded at 12 cycles: `kul_dma` per command | `make formal` |
 | Planted faults M31 to M43, drawn from the files added since the first draw | each killed or proved equivalent, at most two waived in the whole table | 10 killed (M33 by the new `slice_limit_tail_emulation`), M31 and M34 proved equivalent, M38 waived | `make mutants` (these rows run one at a time) |
-| Planted faults M44 to M57, drawn from the files without rows and the files of the `kul_fme` and `kul_nal` splits | each killed or proved equivalent, at most two waived in the whole table | 8 killed (M53 by the intra-only case `intra_width2`), M45, M47, M48, M55 and M56 proved equivalent; M44 survives (known). M36 of the first draw survives the corrected testbench and is waived |  `make mutants` (each row as `scripts/mutants.sh one`, on 91f527f) and `make formal` |
+| Planted faults M44 to M57, drawn from the files without rows and the files of the `kul_fme` and `kul_nal` splits | each killed or proved equivalent, at most two waived in the whole table | 8 killed (M53 by the intra-only case `intra_width2`), M44, M45, M47, M48, M55 and M56 proved equivalent. M36 of the first draw survives the corrected testbench and is waived |  `make mutants` (each row as `scripts/mutants.sh one`, on 91f527f) and `make formal` |
 | CPU seconds of one mutant copy, unit objects in the compiler cache | | `kul_rec`: M01 141 (224 with grouped files, commit 4105b57), M03 165 (349), M47 150, M48 153, M54 70; other units 4 to 96; M53 290, which builds the intra-only testbench | `scripts/mutants.sh one`, two at a time, on 91f527f |
 | CPU seconds of the 15 unit testbenches that have rows, one C++ file per generated file | | 1,733 (1,488 with grouped files, commit 4105b57); `kul_rec` 567 (401) | `make unit`, one job each, on 91f527f |
 | CBR rate over each 30-picture window, 60 pictures at 176x144 | within 3% | 1 Mbit/s: +0.35% and +0.11% (`rc_1mbps`, model) | `make test` |
@@ -189,11 +189,15 @@ model runs.
 
 ### Coverage
 
-`make ci` is the coverage run. `scripts/ci.sh` builds every unit testbench and both
-top-level testbenches once with Verilator's line and user coverage (`COVERAGE=1`, with
-per-instance counters), every entry that passes leaves its data file, and the last entry,
-`coverage`, merges them and prints the report of `make coverage`. The report gives lines
-and branches for the whole RTL, per unit and per build, and the count of every cover point
+`make ci` is the coverage run. `scripts/ci.sh` builds every unit testbench and the
+intra-only testbench with Verilator's line and user coverage (`COVERAGE=1`, with
+per-instance counters), and the frame encoder's testbench twice, plain and with the
+counters (in `top_cov`). The counters make a frame encoder case three to four times
+slower, so the frame encoder cases run on the plain build, except the 19 cases listed in
+`dv/cover/cases.txt`, which run on the counted build. Every counted entry that passes
+leaves its data file, and the last entry, `coverage`, merges them and prints the report
+of `make coverage`. The report gives lines and branches for the whole RTL, per unit and
+per build, and the count of every cover point
 of the verification plan, whose names are listed in `dv/cover/points.txt`. The entry fails
 in any of these cases:
 
@@ -223,6 +227,13 @@ intra-only case of `make ci` and from these frame encoder cases and stage runs:
 which were the same as without the counters (for example 7,126 cycles for
 `intra_latency_w2_sink2`) and do not count. The other 35 frame encoder cases and stage
 runs of `make ci` were not run with the counters. The target is 90% of lines and of branches of the whole RTL.
+
+The cases of `dv/cover/cases.txt` were chosen from these runs as the small frame encoder
+cases that, with the unit testbenches and the intra-only cases, hit every cover point.
+The report over those data files alone (the 17 unit testbenches, the 23 passing
+intra-only cases and the 19 listed cases, 59 files) gives the same figures as the table
+below: 7,079 of 7,147 lines, 2,831 of 2,934 branches and 105 of 105 cover points.
+`nal.hd_1080_cropped` is the one point that needs `hd_1080_i`.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
@@ -626,12 +637,10 @@ These blocks have no layout yet:
 
 ## Known issues
 
-- `make ci` now builds every testbench with the coverage counters and ends with the
-  coverage report, but no whole `make ci` has run that way yet, so its time with the
-  counters is an estimate from single builds and a sample of entries (see "Coverage"
-  under "Measured results"), and a case that fails only with the counters would first
-  show there. CI no longer runs an uninstrumented testbench, apart from the planted-fault
-  copies.
+- `make ci` builds the unit testbenches and the intra-only testbench only with the
+  coverage counters, so a fault that shows only without them would go unseen there (see
+  the next item). The frame encoder's cases run on its plain build, and only the cases
+  of `dv/cover/cases.txt` on its counted build.
 - The instrumented `kul_ec` testbench used to fail `random_pictures` (231 cycles for the
   densest macroblock instead of 229). The cause was in `kul_ec_front`: the scan outputs
   drove some fields of the scanned block `scan` through port connections, and an
@@ -641,9 +650,9 @@ These blocks have no layout yet:
   total_zeros was sent or left out wrongly. No warning was printed. The uninstrumented
   build happened to order them correctly. The `always_comb` now writes every field from
   separate scan outputs, and the testbench passes with and without the counters (229
-  cycles, 4,147 blocks against the model in both). Because `make ci` now runs only the
-  instrumented testbenches, an ordering fault of this kind that shows only without the
-  counters would go unseen there.
+  cycles, 4,147 blocks against the model in both). Because `make ci` runs the unit
+  testbenches only with the counters, an ordering fault of this kind that shows only
+  without them would go unseen there.
 - `make ci` with the coverage counters is estimated at about 110 to 125 minutes on two
   cores, over the 100-minute aim, and at about 30 to 35 minutes on eight cores, at or over
   the 30-minute aim (see "Coverage" under "Measured results"). The counters slow the
@@ -728,7 +737,7 @@ These blocks have no layout yet:
   Its command-level checks are bounded at 12 cycles.
 - Mutants M38 (the reset value of `left_mv_q` in `kul_fme_neighbours`) and M36 (the count
   of `kul_rec_seq` loaded with ones when a macroblock is taken) are waived, the two places
-  the table allows, because the value is overwritten before any read. Neither is proved. M03, M16, M17, M29, M31, M34, M45, M47, M48, M55 and M56 are proved equivalent
+  the table allows, because the value is overwritten before any read. Neither is proved. M03, M16, M17, M29, M31, M34, M44, M45, M47, M48, M55 and M56 are proved equivalent
   (`dv/mutants/equivalent.tsv`). For M16 and M17 the proofs cover the sequencer state,
   and that the registers fed from it are read only in later states was checked by
   reading the RTL. For M55, that both callers ask for the chroma DC total_zeros table only
@@ -739,11 +748,7 @@ These blocks have no layout yet:
   reported (and an I_PCM macroblock of an I picture was counted twice), so the normal run
   never showed it. Every `kul_rec` mutant still alive at that cycle was reported killed:
   M03, M17 and M36 in the six-core CI run of 4105b57, M44 here. The testbench is
-  corrected. With it M17, M36 and M44 survive (M17 is proved, M36 waived).
-- Mutant M44 (`kul_rec_result` also writes level entry 25 of an I_PCM macroblock at
-  count 24) survives the `kul_rec` testbench, and neither a test that reads that entry
-  nor a proof exists. It is marked known in `dv/mutants/known.txt`, so CI reports it
-  without counting it, because both waivers are taken.
+  corrected. With it M17, M36 and M44 survive (M17 and M44 are proved, M36 waived).
 - M02 did not finish within the 30-minute limit of a copy on the loaded machine here (its
   kill at 317 CPU-seconds in the six-core CI run stands). M56 and M57 were run on a cold
   compiler cache (51 and 42 CPU-seconds).
