@@ -97,6 +97,7 @@ rec: ../rtl/rec/kul_rec_result.sv
 rec: ../rtl/rec/kul_rec_seq.sv
 rec: ../rtl/rec/kul_rec.sv
 rec: kul_rec_up_props.sv
+rec: kul_rec_harness.svh
 rcmb: ../rtl/ctrl/kul_rc_mb.sv
 rcmb: kul_rc_mb_need_props.sv
 bits: ../rtl/bitstream/kul_cavlc_pkg.sv

@@ -60,3 +60,4 @@ opt_clean
 ../rtl/rec/kul_rec.sv
 kul_rec_lvl_checker.sv
 kul_rec_lvl_props.sv
+kul_rec_harness.svh
