@@ -629,7 +629,7 @@ These blocks have no layout yet:
 
 | Block | Cells after synthesis | Reason |
 | --- | --- | --- |
-| `kul_regs` | 16,253 | The layout of 074ea38 had not finished when these figures were taken. Its clock slack after global routing was +180.2 ps, and detailed routing had reached 80% of its first iteration after 52 minutes, with 2,020 violations and 5.1 GB |
+| `kul_regs` | 16,253 | The layout of 074ea38 was stopped in its third optimization iteration of detailed routing, with 141 violations left, after 2 hours 11 minutes in that step and 5.7 GB, because the machine had run out of memory beside two CI runs. Its clock slack after global routing was +180.2 ps. It has no routed figures |
 | `kul_nal_stream`, `kul_fetch`, `kul_ec` | 8,462, 16,406, 24,840 | Time |
 | `kul_rc` | 24,831 | An earlier layout (81e325c) was stopped in detailed routing by the host's out-of-memory handler, and no second attempt has been made |
 | `kul_stream_in`, `kul_dma`, `kul_nal`, `kul_refwin` | 33,431 (192 macros), 38,139, 41,823, 54,807 (80 macros) | Time |
