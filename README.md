@@ -565,7 +565,7 @@ with `KUL_PART_CACHE` set, on a loaded shared machine (`scripts/gate.sh` with
 | Check | Outcome |
 | --- | --- |
 | `gate_netlist_kul_enc_intra_top` | Pass. 677,112 cells (40,166 in the top's own units), no check problem and no latch. |
-| `gate_reset_kul_enc_intra_top` | Not run. Refused by `gate.sh`, which estimated 8.3 GB for the compile with 9.4 GB free. |
+| `gate_reset_kul_enc_intra_top` | Pass, run again alone once memory was free (`scripts/gate.sh` reset step on the same netlist, with the scripts and testbenches of 711f541). Every control output is known in the 64 cycles after reset, and the run without reset fails as it must, with pixel `tready`, bitstream `tvalid` and `tlast` and `irq_o` unknown. Estimated compile 8.3 GB. |
 | `gate_case_intra_gate` | Fail, stopped before the picture was done. The ID and STATUS reads after the reset were correct, but in the first 7 minutes of simulation the testbench saw bitstream `tvalid` unknown in 493 cycles, pixel `tready` unknown in 482 checks and unknown read data in 8 APB reads. |
 | `gate_netlist_kul_enc_top` | Not run |
 | `gate_reset_kul_enc_top` | Not run, the compile cannot fit in memory (see above) |
@@ -718,13 +718,15 @@ These blocks have no layout yet:
   `u_seq.token_o[35]` to `u_nbr/u_ipred8.pred_o[318]` (51 logic levels), so the path is
   real before buffering. Whether it closes after buffering is not yet known. No fix has
   been tried.
-- The reset check of the intra-only netlist at `IntraSmallCfg` has no outcome yet. Its
-  netlist is complete (677,112 cells), but `gate.sh` refused the Icarus compile, which
-  needs about 8.3 GB, with 9.4 GB free on the shared machine.
+- The intra-only netlist at `IntraSmallCfg` passes its reset check, but that netlist was
+  synthesized from the RTL of 0e74138, before the registered ready of `kul_rec_xform`
+  (80ba5b2) and the `kul_ec` output change (5efa1c4).
 - The case `intra_gate` fails on the intra-only netlist: bitstream `tvalid`, pixel
   `tready` and some APB read data are unknown after the reset (see "Netlist checks").
   Whether a control flop without reset or the X pessimism of the cell models causes this
-  is not known. The run was stopped before the picture was done.
+  is not known. The reset check of the same netlist passes with the inputs idle, so the
+  unknowns come with the activity of the case. The run was stopped before the picture
+  was done.
 - The frame encoder's reset check cannot run on this machine: `kul_ime` and the parts of
   `kul_rec` alone are 1.55 million cells, at least 18.8 GB of Icarus compile of the
   machine's 23.5 GB, and `gate.sh` refuses such a compile. Its netlist was not
