@@ -547,7 +547,7 @@ merges them with ``verilator_coverage``, writes the lcov file and annotated sour
 unit and build, and the count of every cover point. The testbench and model files are not
 instrumented (``dv/cover/coverage.vlt``). A test list entry ``coverage`` runs the same
 report after the pool and fails below either target or on a cover point that no test
-hits. ``make ci`` and ``make test COVERAGE=1`` build the unit testbenches and the
+hits. ``make regress`` and ``make test COVERAGE=1`` build the unit testbenches and the
 intra-only testbench with the counters, and the frame encoder's testbench twice, plain and
 with the counters. The frame encoder cases named in ``dv/cover/cases.txt`` run on the
 counted build and the others on the plain one, because the counters make a frame encoder

@@ -52,20 +52,21 @@ for the testbench builds when it is installed.
 The test command is `make ci`. It runs the work of `make lint`, `make elab`, `make test`,
 `make formal` and the mutants of the units whose own tests pass as one pool of `nproc`
 jobs, prints each entry's wall and CPU seconds, and ends with a line
-`N passed, N failed`. Single targets:
+`N passed, N failed`. Coverage is not part of it (see "Coverage"), and runs in
+`make regress`. Single targets:
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads each build, and the search lane on its own, and checks for latches, loops and driver faults |
 | `make test` | Every test of `dv/tests/tests.list` not marked `regress`, in parallel |
-| `make regress` | `make ci` and the cases marked `regress` in the test list, before a release |
+| `make regress` | `make ci`, the cases marked `regress` in the test list, the netlist checks and coverage, before a release |
 | `make unit U=kul_dma` | One unit testbench |
 | `make top`, `make top_intra` | The testbench binaries of the two builds |
 | `make model` | The reference model's command-line encoder |
 | `make formal` | The SymbiYosys proofs |
 | `make mutants` | The planted-fault table on copies of the RTL |
-| `make coverage` | Line, branch and cover-point report of the last `make test` or `make ci` run built with `COVERAGE=1` |
+| `make coverage` | Line, branch and cover-point report of the last `make test COVERAGE=1` or `make regress` run |
 | `make synth` | Synthesis and timing on ASAP7 (`make synth U=<unit>` for one unit) |
 | `make gate` | Netlist checks of both builds at the reduced configuration, outside CI (see "Netlist checks") |
 
@@ -189,8 +190,8 @@ model runs.
 
 ### Coverage
 
-`make ci` is the coverage run. `scripts/ci.sh` builds every unit testbench and the
-intra-only testbench with Verilator's line and user coverage (`COVERAGE=1`, with
+`make regress` is the coverage run. `scripts/ci.sh` in its regression mode builds every
+unit testbench and the intra-only testbench with Verilator's line and user coverage (`COVERAGE=1`, with
 per-instance counters), and the frame encoder's testbench twice, plain and with the
 counters (in `top_cov`). The counters make a frame encoder case three to four times
 slower, so the frame encoder cases run on the plain build, except the 19 cases listed in
@@ -216,8 +217,10 @@ so those lines are outside the figures. It also shows 0 for a `case` arm of a fu
 in `return`, even when the arm runs (`slot_code` in `kul_ec_block`, `pick_tc0` in
 `kul_dbf_chain` and `strength` in `kul_dbf_params`), so such arms read as missed branches.
 
-No whole `make ci` has run with the counters yet. The figures below are the report of
-`make coverage` (`scripts/coverage.py`, as the `coverage` entry of `make ci` runs it) at
+One whole `.ci/run` ran with the counters, when `make ci` still built them (commit
+cabb7d0, see the known issues), and its `coverage` entry passed with 98.9% of 7,228
+lines, 96.8% of 2,991 branches and 105 of 105 cover points. The figures below are the
+report of `make coverage` (`scripts/coverage.py`, as the `coverage` entry runs it) at
 commit de130b2, over testbenches built with the counters from 074ea38 and run on their
 own on this machine: the unit testbenches through `scripts/run_tests.sh` and the cases
 through `scripts/run_case.sh`. The data comes from all 17 unit testbenches (`kul_rec` run again from its binary, see the
@@ -637,10 +640,18 @@ These blocks have no layout yet:
 
 ## Known issues
 
-- `make ci` builds the unit testbenches and the intra-only testbench only with the
-  coverage counters, so a fault that shows only without them would go unseen there (see
-  the next item). The frame encoder's cases run on its plain build, and only the cases
-  of `dv/cover/cases.txt` on its counted build.
+- Coverage is not part of `make ci`, against the requirement, because with the counters a
+  two-core run would take far over its 100-minute aim and the 120-minute limit. One
+  `.ci/run` with the counters (`make ci` then built the counted testbenches, commit
+  cabb7d0) passed with 541 passed, 0 failed and the four known latency failures, and its
+  `coverage` entry passed with 98.9% of 7,228 lines, 96.8% of 2,991 branches and 105 of
+  105 cover points. It took 3,864 seconds on six cores (`taskset -c 2-7`, with a two-core
+  CI run and a netlist simulation on the other cores) and 18,775 CPU-seconds, against
+  7,440 without the counters: the planted-fault copies 7,886 (their unit objects no
+  longer come from the compiler cache), the three testbench builds 3,356, the cases
+  3,514 and the unit entries 2,533. At that CPU time two cores need about 170 minutes.
+  `make regress` runs the same flow with coverage, and `make ci` runs without the
+  counters as before.
 - The instrumented `kul_ec` testbench used to fail `random_pictures` (231 cycles for the
   densest macroblock instead of 229). The cause was in `kul_ec_front`: the scan outputs
   drove some fields of the scanned block `scan` through port connections, and an
@@ -650,14 +661,9 @@ These blocks have no layout yet:
   total_zeros was sent or left out wrongly. No warning was printed. The uninstrumented
   build happened to order them correctly. The `always_comb` now writes every field from
   separate scan outputs, and the testbench passes with and without the counters (229
-  cycles, 4,147 blocks against the model in both). Because `make ci` runs the unit
-  testbenches only with the counters, an ordering fault of this kind that shows only
-  without them would go unseen there.
-- `make ci` with the coverage counters is estimated at about 110 to 125 minutes on two
-  cores, over the 100-minute aim, and at about 30 to 35 minutes on eight cores, at or over
-  the 30-minute aim (see "Coverage" under "Measured results"). The counters slow the
-  top-level simulations three- to fourfold, and no cheaper set of Verilator flags was
-  found. On a machine at a load average of 30 to 40 the instrumented `kul_rec` unit entry
+  cycles, 4,147 blocks against the model in both). `make ci` runs the testbenches without
+  the counters and `make regress` with them, so both orderings are run.
+- On a machine at a load average of 30 to 40 the instrumented `kul_rec` unit entry
   reached the one-hour wall limit of the test runner after 557 CPU-seconds, build
   included. Run again from its binary, it passed in 236 CPU-seconds.
 - The 3840x2160 model runs (`model uhd`) were made one or two at a time with
