@@ -823,17 +823,13 @@ These blocks have no layout yet:
   directed top-level cases. On P pictures the mode decision notice of `kul_rec` now waits
   for the intra estimate, so a late estimate delays the skip candidate of the next
   macroblock. No case has shown a cycle cost from it (the 720p figures are unchanged).
-- `make ci` meets its six-core aim but its two-core time was measured only on a busy
-  machine. On this 6-core machine, with a layout at the lowest priority beside it, `.ci/run`
-  took 25.8 minutes (1,548 seconds, 7,440 CPU-seconds, 524 passed and 0 failed with five
-  known failures apart, commit 435ba0e). Restricted to two cores (`taskset -c 0,1 bash
-  .ci/run`) while the other four cores ran synthesis and simulation at a load average of
-  15 to 40, it took 100 minutes (6,001 seconds, 11,686 CPU-seconds, commit 2bcadc7,
-  against the 100-minute aim). That run failed three mutant rows (M45, M55 and M56) whose
-  equivalence proofs landed after it. Since 2bcadc7 the elaboration fell from 723 to 146
-  CPU-seconds and a mutant copy reuses the unchanged objects of its unit testbench from
-  the compiler cache, while five cases (274 CPU-seconds for `hd_1080_i` on the busy host),
-  three proofs and the mutant proofs were added. A quiet two-core run of the final commit
-  has not been made. The largest entries of the six-core run are the top-level build (716
-  CPU-seconds), the `kul_rec` unit testbench (311), the mutants M30, M28 and M02 (291,
-  265 and 253) and `p720_fixed_qp` (240). The mutants take 3,212 CPU-seconds in all.
+- The two-core time of `make ci` was measured only on an earlier commit and a busy
+  machine. On this eight-core machine, quiet, `.ci/run` on a clean clone of 85af604 took
+  22.9 minutes (1,371 seconds, 9,784 CPU-seconds, 538 passed and 0 failed with the four
+  known latency failures apart). Restricted to two cores (`taskset -c 0,1 bash .ci/run`)
+  on daf5fc3, while the other six cores ran synthesis, layout and simulation at a load
+  average of about 30, it took 98.9 minutes (5,935 seconds, 10,932 CPU-seconds, 524
+  passed, 0 failed), against the 100-minute aim. By kind, the mutants took 4,582
+  CPU-seconds of that run, the cases 2,384, the unit entries 1,870, the testbench builds
+  865 and the proofs 741. Since daf5fc3 unit tests and the M44 proof were added and the
+  `kul_dbf` stop tests joined the `kul_dbf` build. A two-core run of 85af604 was not made.
