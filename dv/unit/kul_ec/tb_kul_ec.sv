@@ -1106,9 +1106,14 @@ module tb_kul_ec;
              seen_intra_after_skip[3] > 0);
     end
 
-    // A slice restart and a stop in the middle of a picture, at random points
-    for (int stop = 0; stop < 2; stop++) begin
+    // A slice restart and a stop in the middle of a picture, at random points, then a
+    // stop with the next picture starting 1 to 8 cycles after it and the output held back
+    for (int cut_kind = 0; cut_kind < 3; cut_kind++) begin
+      bit stop;
+      bit close;
       bit all_pass;
+      stop = (cut_kind != 0);
+      close = (cut_kind == 2);
       all_pass = 1'b1;
       valid_gap = 10;
       ready_gap = 20;
@@ -1131,7 +1136,7 @@ module tb_kul_ec;
 
         // A skipped macroblock whose end is held back when the epoch moves on, with the
         // next record only after it
-        pause_at_cut = (trial % 4 == 1) && old_p;
+        pause_at_cut = (trial % 4 == 1) && old_p && !close;
         if (pause_at_cut) begin
           mbs[cut_record].mb_type = MbPSkip;
           mbs[cut_record].cbp = '0;
@@ -1152,58 +1157,17 @@ module tb_kul_ec;
           mbs[addr].token.epoch = epoch + epoch_t'(1);
           add_blocks(addr, $urandom_range(5, 80), $urandom_range(0, 2));
         end
-        run_epoch_cut(cut_record, first, old_p, p_picture, stop[0], pass);
+        run_epoch_cut(cut_record, first, old_p, p_picture, stop, pass, close);
         all_pass &= pass;
       end
       valid_gap = 0;
       ready_gap = 0;
-      report(stop ? "stop_mid_picture" : "restart_mid_picture", all_pass);
+      report(close ? "stop_close_start" : stop ? "stop_mid_picture" : "restart_mid_picture",
+             all_pass);
     end
     cut_mbs = {};
     cut_blocks = {};
     pause_at_cut = 1'b0;
-
-    // A picture start 1 to 8 cycles after a stop, with the output still held back
-    begin
-      bit all_pass;
-      all_pass = 1'b1;
-      valid_gap = 10;
-      ready_gap = 20;
-      for (int trial = 0; trial < 16; trial++) begin
-        int old_count;
-        int cut_record;
-        bit old_p;
-        new_picture($urandom_range(2, MaxWidth), $urandom_range(2, 4), 1'b1);
-        old_p = (trial % 4 != 3);
-        p_picture = old_p;
-        old_count = $urandom_range(3, num_mbs - 1);
-        cut_record = $urandom_range(1, old_count - 1);
-        for (int addr = 0; addr < old_count; addr++) begin
-          mbs[addr] = random_mb(addr, 0, $urandom_range(10, 40));
-          mbs[addr].token.epoch = epoch;
-          add_blocks(addr, $urandom_range(5, 80), $urandom_range(0, 2));
-        end
-        reference_picture(0, old_count);
-        expected_old = expected;
-        cut_mbs = {};
-        cut_blocks = {};
-        for (int addr = 0; addr < old_count; addr++) begin
-          cut_mbs.push_back(mbs[addr]);
-          cut_blocks.push_back(blocks[addr]);
-        end
-        p_picture = (trial % 2 == 1);
-        for (int addr = 0; addr < num_mbs; addr++) begin
-          mbs[addr] = random_mb(addr, 0, $urandom_range(10, 40));
-          mbs[addr].token.epoch = epoch + epoch_t'(1);
-          add_blocks(addr, $urandom_range(5, 80), $urandom_range(0, 2));
-        end
-        run_epoch_cut(cut_record, 0, old_p, p_picture, 1'b1, pass, 1'b1);
-        all_pass &= pass;
-      end
-      valid_gap = 0;
-      ready_gap = 0;
-      report("stop_close_start", all_pass);
-    end
 
     report("model_agreement", model_blocks > 0 && model_mismatches == 0);
     $display("tb_kul_ec: %0d blocks checked against the C model", model_blocks);
