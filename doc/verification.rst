@@ -363,175 +363,171 @@ Mutants
 -------
 
 ``dv/mutants/table.tsv`` lists one-line faults planted on purpose to measure the tests.
-They are deliberate test bugs. ``scripts/mutants.sh run`` applies each to a copy of the
-repository, never to the product, and runs the test named in its row. That is the unit
-testbench of the file, or a top-level case for a file that no unit testbench compiles. A
-mutant is killed when that test fails or its watchdog fires. A mutant that does not build,
-or a case stopped by the wall clock, counts as no kill. The rows were drawn once with ``shuf`` over the RTL lines of all units that
-contain an operator of the fixed list in the script, half on control lines and half on
-data lines, and later draws only add rows. A later draw can be limited to a list of files
-(``scripts/mutants.sh draw SEED COUNT LIST``). It then takes one line from each listed
-file, still half control and half data where the files allow it.
+``scripts/mutants.sh run`` applies each to a copy of the repository, never to the
+product, and runs the test named in its row. That is the unit testbench of the file, or
+a top-level case for a file that no unit testbench compiles. A mutant is killed when that
+test fails or its watchdog fires. A mutant that does not build, or a case stopped by the
+wall clock, counts as no kill. The rows were drawn once with ``shuf`` over the RTL lines
+of all units that contain an operator of the fixed list in the script, half on control
+lines and half on data lines, and later draws only add rows. A later draw can be limited
+to a list of files (``scripts/mutants.sh draw SEED COUNT LIST``). It then takes one line
+from each listed file, still half control and half data where the files allow it.
 
-Of the mutants that survived their unit test, M21 and M22 are now killed by the
-``kul_fme`` lane-count and reset-timing tests, M23 by the ``kul_rec`` macroblock runs and
-M09 by the fetch bound of the ``kul_refwin`` testbench. Four are proved equivalent, as
-``dv/mutants/equivalent.tsv`` records. M29 (``mutant_m29_prove``, unbounded) is
-overwritten before every read. M16 (``mutant_m16_prove``, unbounded) is the reset value
-of ``pair_y_q`` in ``kul_fme_search``, and the miter shows that the step sequencers of the
-original and the mutant agree from reset, with ``pair_y_q`` equal whenever a step issues.
-The lane registers that it feeds are loaded every cycle and read only with their valid
-bit, so they are not part of the miter. M03 (``mutant_m03_same_netlist``) writes past the
-end of an array in its extra loop step, which the language ignores, and Yosys elaborates
-it to the original's netlist. M17 (``mutant_m17_prove``, unbounded) is the reset value of
-``up_q`` in ``kul_rec``. The proof runs ``kul_rec`` with its submodules and RAMs as black
-boxes and a copy of ``up_q`` that resets as in the mutant. It shows that the sequencer
-passes no state after ``StRowUpRight`` before ``up_q`` is first loaded there, and that
-the copy equals ``up_q`` from then on. That the readers of ``up_q`` use it only in those
-later states was checked by reading the RTL.
+The table holds 57 rows from four draws. The three later draws use seed 20261221 and
+take one row a file from the lists in ``dv/mutants``:
 
-Rows M31 to M43 come from a second draw, limited to the files added since the first one
-(``dv/mutants/draw_added.txt``, seed 20261221, one row a file, six on control lines).
-Nine are killed by their unit tests. Four survived:
+.. csv-table::
+   :header-rows: 1
+
+   Rows, Drawn from, Killed, Proved equivalent, Waived
+   M01 to M30, every unit, 25, "M03, M16, M17, M29", M36
+   M31 to M43, the files added since the first draw (``draw_added.txt``), 10, "M31, M34", M38
+   M44 to M55, the files that still had no row (``draw_remaining.txt``), 7, "M44, M45, M47, M48, M55", none
+   M56 and M57, the files of the ``kul_fme`` and ``kul_nal`` splits (``draw_split.txt``), 1, M56, none
+
+Every row runs in ``make ci`` once the test of its row has passed, and the run at
+85af604 had no failure. A survivor with a proof in ``dv/mutants/equivalent.tsv`` or a
+reason in ``dv/mutants/waivers.tsv`` is reported as a note, neither passed nor failed.
+``kul_stream_pass`` is compiled by no unit testbench, so its row M53 runs the intra-only
+case ``intra_width2``, which builds the top-level testbench in the copy. The rows of
+``kul_nal_stream`` run its own testbench.
+
+Five rows survived their test at first and are now killed by later tests: M21 and
+M22 by the ``kul_fme`` lane-count and reset-timing tests, M23 by the ``kul_rec``
+macroblock runs, M09 by the fetch bound of the ``kul_refwin`` testbench and M33 by
+``slice_limit_tail_emulation`` in the ``kul_nal`` testbench. That test ends every
+macroblock in ``1`` and zeros up to the seventh bit of a byte, so the closed slice ends
+in ``00 00 01`` and the size check must count an emulation-prevention byte in the
+closing bits.
+
+The rows that no test kills:
 
 .. list-table::
    :header-rows: 1
+   :widths: 8 57 35
 
    * - Row
      - Fault
      - Outcome
+   * - M03
+     - ``kul_rec_issue`` runs its residual loop one step past the array
+     - proved equivalent, ``mutant_m03_same_netlist``
+   * - M16
+     - ``kul_fme_search`` resets ``pair_y_q`` to ones
+     - proved equivalent, ``mutant_m16_prove``
+   * - M17
+     - ``kul_rec_seq`` resets ``up_q`` to ones
+     - proved equivalent, ``mutant_m17_prove``
+   * - M29
+     - ``kul_dbf`` resets ``commit_epoch_q`` to ones
+     - proved equivalent, ``mutant_m29_prove``
    * - M31
      - ``kul_regs_monitor`` reset loop runs one element past the stall counters
-     - proved equivalent, ``mutant_m31_same_netlist`` (the extra write is ignored and the
-       netlist is the original's)
-   * - M33
-     - ``kul_nal_size`` subtracts an emulation-prevention byte of the closing bits
-     - killed by ``slice_limit_tail_emulation`` in the ``kul_nal`` testbench
+     - proved equivalent, ``mutant_m31_same_netlist``
    * - M34
      - ``kul_dbf_chain`` builds a fifth luma stage
      - proved equivalent, ``mutant_m34_equiv_netlist``
+   * - M36
+     - ``kul_rec_seq`` loads ``count_q`` with ones when it takes a macroblock
+     - waived
    * - M38
      - ``kul_fme_neighbours`` resets ``left_mv_q`` to ones
      - waived
-
-``slice_limit_tail_emulation`` ends every macroblock in ``1`` and zeros up to the seventh
-bit of a byte, so the closed slice ends in ``00 00 01`` and the size check must count an
-emulation-prevention byte in the closing bits. It also found that ``kul_nal_size``
-counted those bytes on the wrong bytes of its accumulator when it flushed at a check,
-which made a slice restart one macroblock early. That is fixed.
-
-The M34 mutant indexes past the stage arrays with constants. Verilator only warns about
-this, while slang rejects it, so ``mutant_m34_equiv_netlist`` reads both versions with
-that error turned off. Their netlists differ in the numbering of internal nets, and
-a Yosys ``sat -tempinduct`` over a miter of the two proves the outputs equal from any
-register contents.
-
-M38 is waived because its reset value cannot be seen. ``left_mv_q`` reaches the motion
-vector predictor only through the left neighbour, which is used when it is available in
-the same slice. ``kul_fme`` writes ``left_mv_q`` at the end of every macroblock of a P
-picture, and every picture starts at macroblock 0, so the left neighbour has always
-written it first. A proof would need a model of the token order into ``kul_fme``, and
-none was written. The reasons of every waiver are in ``dv/mutants/waivers.tsv``. A
-survivor with a proof or a waiver is reported as a note, neither passed nor failed.
-
-Rows M44 to M55 come from a third draw over the files that still had no row
-(``dv/mutants/draw_remaining.txt``), and M56 and M57 from a fourth over the files that
-the ``kul_fme`` and ``kul_nal`` splits added (``dv/mutants/draw_split.txt``), each with
-seed 20261221 and one row a file. ``kul_stream_pass`` is compiled by no unit testbench,
-so its row M53 runs the intra-only case ``intra_width2``, which builds the top-level
-testbench in the copy. The rows of ``kul_nal_stream`` run its own testbench.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Fault
-     - Outcome
    * - M44
      - ``kul_rec_result`` writes one level too many
      - proved equivalent, ``mutant_m44_prove``
    * - M45
      - ``kul_rc_mb`` resets ``fixed_need_q`` to ones
      - proved equivalent, ``mutant_m45_prove``
-   * - M46
-     - ``kul_mb_slice`` inverts its reset condition
-     - killed by ``kul_mb_ctrl``
    * - M47
      - ``kul_rec_nbr`` copies a ninth chroma sample from past the row
      - proved equivalent, ``mutant_m47_same_netlist``
    * - M48
      - ``kul_rec_bits`` fills the levels above a chroma DC block with ones
      - proved equivalent, ``mutant_m48_prove``
-   * - M49
-     - ``kul_stream_in`` subtracts the line offset of a slot instead of adding it
-     - killed by ``kul_stream_in``
-   * - M50
-     - ``kul_dma_rd_track`` drops the data of a live request
-     - killed by ``kul_fetch``
-   * - M51
-     - ``kul_nal_stream`` clears ``tlast`` where it sets it
-     - killed by ``kul_nal_stream``
-   * - M52
-     - ``kul_dma_bursts`` queues a command without its valid
-     - killed by ``kul_dma``
-   * - M53
-     - ``kul_stream_pass`` counts beats that were not transferred
-     - killed by ``intra_width2``
-   * - M54
-     - ``kul_rec_pix`` predicts chroma outside its state
-     - killed by ``kul_rec``
    * - M55
      - the default arm of the chroma DC total_zeros table returns ones
      - proved equivalent, ``mutant_m55_prove``
    * - M56
      - ``kul_fme_region`` resets ``ret_frac_x_q`` to ones
      - proved equivalent, ``mutant_m56_prove``
-   * - M57
-     - ``kul_nal_out`` takes a filler beat without its valid
-     - killed by ``kul_nal``
+
+M03, M31 and M47 write one element past the end of an array in an extra loop step,
+which the language ignores, and Yosys elaborates each of them to the original's netlist.
+The M34 mutant indexes past the stage arrays with constants. Verilator only warns about
+this, while slang rejects it, so ``mutant_m34_equiv_netlist`` reads both versions with
+that error turned off. Their netlists differ in the numbering of internal nets, and a
+Yosys ``sat -tempinduct`` over a miter of the two proves the outputs equal from any
+register contents.
+
+M29 is overwritten before every read. M16 is the reset value of ``pair_y_q``, and the
+miter shows that the step sequencers of the original and the mutant agree from reset,
+with ``pair_y_q`` equal whenever a step issues. The lane registers that it feeds are
+loaded every cycle and read only with their valid bit, so they are not part of the
+miter. M17 is the reset value of ``up_q``. The proof runs ``kul_rec`` with its
+submodules and RAMs as black boxes and a copy of ``up_q`` that resets as in the mutant.
+It shows that the sequencer passes no state after ``StRowUpRight`` before ``up_q`` is
+first loaded there, and that the copy equals ``up_q`` from then on. That the readers of
+``up_q`` use it only in those later states was checked by reading the RTL.
+
+M44 also writes level entry 25 at count 24 of an I_PCM macroblock, one past its 24
+sample blocks. ``lvl_we`` drives only the write enable of the level RAM, so the mutant
+differs from the original only in that entry until it is written again. The coded mask
+of an I_PCM macroblock holds entries 1 to 24, and a later macroblock in the same slot
+codes entry 25 only when its chroma AC blocks are coded, which needs its own chroma AC
+pass, where all eight chroma AC blocks are written. ``mutant_m44_prove`` runs ``kul_rec``
+with ``kul_rec_lvl_checker``, which marks the entry of a slot at the extra write and
+clears the mark at the next write of it, and proves that ``kul_rec_out`` never reads a
+marked entry, through resets too. Its lemmas follow the Cr AC block 2 from its issue in
+the chroma AC pass through the engine to its write. The checker also runs in the
+``kul_rec`` testbench.
 
 M45 is a reset value that no state reads. ``mutant_m45_prove`` runs ``kul_rc_mb`` with a
-copy of ``fixed_need_q`` that resets to ones and loads where the register loads, and shows
-that the two agree whenever the sequencer is in ``MbDiff``, the only state that reads it.
-M48 writes ones above the four levels of the second chroma DC block. ``mutant_m48_prove``
-shows that a copy of ``dc_level_q`` that loads as in the mutant equals the register on
-every block that enters the DC length pipeline, apart from those twelve levels of a chroma
-block, and that ``kul_cavlc_scan`` at maxNumCoeff 4 does not read them. M55 changes a
-table arm that is never selected. ``mutant_m55_prove`` shows that a block scanned at
-maxNumCoeff 4 with TotalCoeff from 1 to 3 always has one of the nine pairs of the table.
-That both callers (``kul_cavlc_len`` and ``kul_ec_block``) ask for the chroma DC table only
-in that case was checked by reading the RTL.
-M56 is the reset value of a tag pipeline that loads every cycle. ``mutant_m56_prove``
-shows that a copy resetting to ones equals ``ret_frac_x_q`` whenever a chroma read
-returns, and ``kul_fme_chroma`` takes the fraction only with that valid.
+copy of ``fixed_need_q`` that resets to ones and loads where the register loads, and
+shows that the two agree whenever the sequencer is in ``MbDiff``, the only state that
+reads it. M48 writes ones above the four levels of the second chroma DC block.
+``mutant_m48_prove`` shows that a copy of ``dc_level_q`` that loads as in the mutant
+equals the register on every block that enters the DC length pipeline, apart from those
+twelve levels of a chroma block, and that ``kul_cavlc_scan`` at maxNumCoeff 4 does not
+read them. M55 changes a table arm that is never selected. ``mutant_m55_prove`` shows
+that a block scanned at maxNumCoeff 4 with TotalCoeff from 1 to 3 always has one of the
+nine pairs of the table. That both callers (``kul_cavlc_len`` and ``kul_ec_block``) ask
+for the chroma DC table only in that case was checked by reading the RTL. M56 is the
+reset value of a tag pipeline that loads every cycle. ``mutant_m56_prove`` shows that a
+copy resetting to ones equals ``ret_frac_x_q`` whenever a chroma read returns, and
+``kul_fme_chroma`` takes the fraction only with that valid.
 
-Up to now the ``kul_rec`` testbench added its end-of-run size count to the run's errors
-after it had reported them, and counted an I_PCM macroblock of an I picture twice. Its
-normal run passed, but with ``+stop_on_fail`` it stopped at cycle 559395 on the
-unchanged design, so every ``kul_rec`` mutant still alive there was reported killed. This
-is what happened to M03, M17 and M36 on earlier commits and to M44 here. The testbench is
-corrected, and its normal and ``+stop_on_fail`` runs both pass on the unchanged design.
-M17, M36, M44, M47, M48 and M54 were run with the corrected testbench. M17 and M44
-survive, as their proofs say, and so does M36, which is now the second waiver of the table.
-
-M44 also writes level entry 25 at count 24 of an I_PCM macroblock, one past its 24 sample
-blocks. ``lvl_we`` drives only the write enable of the level RAM, so the mutant differs
-from the original only in that entry until it is written again. The coded mask of an
-I_PCM macroblock holds entries 1 to 24, and a later macroblock in the same slot codes
-entry 25 only when its chroma AC blocks are coded, which needs its own chroma AC pass,
-where all eight chroma AC blocks are written. ``mutant_m44_prove`` runs ``kul_rec`` with
-``kul_rec_lvl_checker``, which marks the entry of a slot at the extra write and clears
-the mark at the next write of it, and proves that ``kul_rec_out`` never reads a marked
-entry, through resets too. Its lemmas follow the Cr AC block 2 from its issue in the
-chroma AC pass through the engine to its write. The checker also runs in the ``kul_rec``
-testbench.
-
-M36 loads ``count_q`` with ones when ``kul_rec_seq`` takes a macroblock. ``StDecide``
-clears it three states later, and the states in between (``StRowUp``, ``StRowUpRight``
-and ``StRowWait``) go on without reading it. Every reader of the count (``kul_rec_issue``,
+M36 and M38 are the two waivers that the table allows, and neither is proved. M36 loads
+``count_q`` with ones when ``kul_rec_seq`` takes a macroblock. ``StDecide`` clears it
+three states later, and the states in between (``StRowUp``, ``StRowUpRight`` and
+``StRowWait``) go on without reading it. Every reader of the count (``kul_rec_issue``,
 ``kul_rec_pix``, ``kul_rec_result``, the forced DC flag, and the registers of
-``kul_rec_ipred16``, which load every cycle) uses it only in states after ``StDecide``.
-This was checked by reading the RTL. No proof was written.
+``kul_rec_ipred16``, which load every cycle) uses it only in states after ``StDecide``,
+as a reading of the RTL shows. M38 cannot be seen either. ``left_mv_q`` reaches the
+motion vector predictor only through the left neighbour, which is used when it is
+available in the same slice. ``kul_fme`` writes ``left_mv_q`` at the end of every
+macroblock of a P picture, and every picture starts at macroblock 0, so the left
+neighbour has always written it first. A proof would need a model of the token order
+into ``kul_fme``, and none was written.
+
+A kill of a ``kul_rec`` row relies on the ``kul_rec`` testbench passing the unchanged
+design under ``+stop_on_fail``, where it ends at its first mismatch, as well as in its
+normal run. Both pass.
+
+A copy is cheap because the unit testbenches are built with one C++ file per generated
+file, so a copy compiles again only the files that its fault changes. Measured with
+``scripts/mutants.sh one``, two copies at a time, on 91f527f:
+
+.. csv-table::
+   :header-rows: 1
+
+   Rows, CPU-seconds a copy
+   "``kul_rec`` rows M01, M03, M47, M48, M54", "141, 165, 150, 153, 70"
+   Rows of the other units, 4 to 96
+   M53 (builds the intra-only testbench), 290
+
+Building the 15 unit testbenches that have rows took 1,733 CPU-seconds, 567 of them for
+``kul_rec`` (``make unit``, one job each, on 91f527f).
 
 Coverage
 --------
@@ -540,37 +536,61 @@ Coverage comes from the test builds themselves. With ``COVERAGE=1`` the testbenc
 built with Verilator's line and user coverage (``--coverage-line --coverage-user
 --coverage-per-instance``), every unit run and case writes its own data file
 (``coverage.dat`` in its unit build folder or in the case's ``rtl`` folder), and
-``scripts/run_tests.sh`` copies the files of the entries that passed to ``tests/coverage``
-of the build. ``make coverage``
-merges them with ``verilator_coverage``, writes the lcov file and annotated sources to
-``coverage/`` of the build, and prints line and branch figures for the whole RTL and per
-unit and build, and the count of every cover point. The testbench and model files are not
-instrumented (``dv/cover/coverage.vlt``). A test list entry ``coverage`` runs the same
-report after the pool and fails below either target or on a cover point that no test
-hits. ``make regress`` and ``make test COVERAGE=1`` build the unit testbenches and the
-intra-only testbench with the counters, and the frame encoder's testbench twice, plain and
-with the counters. The frame encoder cases named in ``dv/cover/cases.txt`` run on the
-counted build and the others on the plain one, because the counters make a frame encoder
-case three to four times slower. The mutant copies are always built without them.
+``scripts/run_tests.sh`` copies the files of the entries that passed to
+``tests/coverage`` of the build. ``make coverage`` merges them with
+``verilator_coverage``, writes the lcov file and annotated sources to ``coverage/`` of
+the build, and prints line and branch figures for the whole RTL and per unit and build,
+and the count of every cover point. ``coverage/files.txt`` lists every file with its
+unreached line numbers. The testbench and model files are not instrumented
+(``dv/cover/coverage.vlt``).
 
-Verilator writes no points for the bodies of functions declared in packages (for example
-``kul_cavlc_pkg``, ``kul_cavlc_tables_pkg`` and ``kul_rec_pkg``), so those lines are
-outside the figures. Their results are checked through the units that call them, against
-the model and, for the code tables, against the ``kul_ec`` testbench's own tables.
+``make regress`` and ``make test COVERAGE=1`` build the unit testbenches and the
+intra-only testbench with the counters, and the frame encoder's testbench twice, plain
+and with the counters (in ``top_cov``). The counters make a frame encoder case three to
+four times slower (the ``p720_fixed_qp`` entry takes 1,388 CPU-seconds against 346), so
+only the 19 frame encoder cases of ``dv/cover/cases.txt`` run on the counted build and
+the others on the plain one. The mutant copies are always built without them. Every
+counted entry that passes leaves its data file, and the last entry, ``coverage``, merges
+them and prints the report of ``make coverage``. It fails in any of these cases:
+
+- less than 90% of the lines or of the branches of the whole RTL are reached
+- a cover point of the plan is not hit, or has no point in the data
+- a data file is missing or empty, or holds a line that cannot be read
+- a unit, or the testbench of either build, left no data
+- the text of an exclusion no longer stands on its line
+
+``--coverage-per-instance`` is needed because without it Verilator merges the points of
+every pass of a generate loop into one, so the ``g_intra4x4[M]`` family and the other
+per-mode points could no longer be told apart. Note that the counters can change the
+order in which Verilator evaluates logic, so a result that depends on that order shows
+up as a difference between ``make ci``, which runs the testbenches without them, and
+``make regress``, which runs them with.
 
 Verilator 5.052 has no separate branch coverage. It counts each arm of an ``if``, a
 ``case`` and a ``?:`` as its own point, and we take these arms as the branches. A line
 counts as hit when any point on it is hit. The target is 90% of lines and 90% of branches
 of the whole RTL. An exclusion is allowed only for code that cannot be reached, and each
 one is a row of ``dv/cover/exclusions.tsv`` with the file, the line, the text that must
-still stand on that line, and the reason. A row whose text has moved fails the report.
-Code that ends in ``$error`` or ``$fatal`` and the concurrent assertions carry no points.
+still stand on that line, and the reason. Its rows are the default arms of ``case``
+statements over state types whose every value is named. A row whose text has moved fails
+the report. Code that ends in ``$error`` or ``$fatal`` and the concurrent assertions
+carry no points.
+
+Verilator gives no points to the functions of most packages (``kul_cavlc_pkg`` and
+``kul_cavlc_tables_pkg``, for example, though ``kul_rec_pkg`` has them) or to files that
+hold only instances and continuous assignments (``kul_enc_top``, ``kul_dma_bursts`` and
+``kul_nal_check``, for example), so those lines are outside the figures. The package
+functions are checked through the units that call them, against the model and, for the
+code tables, against the ``kul_ec`` testbench's own tables. Verilator also shows 0 for a
+``case`` arm of a function that ends in ``return``, even when the arm runs (``slot_code``
+in ``kul_ec_block``, ``pick_tc0`` in ``kul_dbf_chain`` and ``strength`` in
+``kul_dbf_params``), so such arms read as missed branches.
 
 The cover points are ``cover property`` statements in modules bound into the RTL
 (``dv/cover/kul_cover_bind.sv``), which read internal signals through the bind
-connections, so the RTL itself is unchanged. A cover point that no test hits fails the
-report, except the points of ``dv/cover/known.tsv``, which are reported as known failures
-with their reason.
+connections, so the RTL itself is unchanged. Their names are listed in
+``dv/cover/points.txt``. A cover point that no test hits fails the report, except the
+points of ``dv/cover/known.tsv``, which are reported as known failures with their reason.
 
 .. list-table::
    :header-rows: 1
@@ -631,12 +651,105 @@ with their reason.
    * - ``dma.read_slverr``
      - A read response with SLVERR, and ``read_decerr``, ``write_slverr``, ``write_decerr``
 
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The ``coverage`` entry of a whole counted run at cabb7d0, when ``make ci`` still ran
+the flow that ``make regress`` runs now, passed with 98.9% of 7,228 lines, 96.8% of 2,991
+branches and 105 of 105 cover points. That run took 18,775 CPU-seconds against 7,440
+without the counters: 7,886 for the mutant copies, whose unit objects no longer come
+from the compiler cache, 3,356 for the three testbench builds, 3,514 for the cases and
+2,533 for the unit entries.
+
+The figures per unit are the report of ``make coverage`` at de130b2, over testbenches
+built with the counters at 074ea38 and run one by one through ``scripts/run_tests.sh``
+and ``scripts/run_case.sh``. The data came from all 17 unit testbenches, every intra-only
+case of ``make ci`` and 42 frame encoder cases and stage runs. The cases of
+``dv/cover/cases.txt`` were chosen from those as the small frame encoder cases that, with
+the unit testbenches and the intra-only cases, hit every cover point, and the report over
+those 59 data files alone gives the same figures. ``nal.hd_1080_cropped`` is the one
+point that needs ``hd_1080_i``.
+
+.. csv-table::
+   :header-rows: 1
+
+   Unit, Lines, Branches
+   "``kul_fifo``, the RAM wrappers and ``kul_reset_sync``", 85 of 85 (100.0%), 43 of 43 (100.0%)
+   ``kul_dbf``, 525 of 530 (99.1%), 196 of 207 (94.7%)
+   ``kul_dma``, 117 of 117 (100.0%), 64 of 64 (100.0%)
+   ``kul_ec`` (with the CAVLC scan and length stage), 583 of 595 (98.0%), 220 of 229 (96.1%)
+   ``kul_fetch``, 306 of 308 (99.4%), 120 of 121 (99.2%)
+   ``kul_fme``, 668 of 673 (99.3%), 212 of 219 (96.8%)
+   ``kul_ime`` (with its search lanes), 311 of 311 (100.0%), 88 of 88 (100.0%)
+   ``kul_ipe``, 492 of 493 (99.8%), 165 of 167 (98.8%)
+   ``kul_mb_ctrl`` (with ``kul_mb_slice``), 281 of 282 (99.6%), 138 of 140 (98.6%)
+   ``kul_nal`` (with its stream writer), 740 of 740 (100.0%), 400 of 411 (97.3%)
+   ``kul_rc``, 452 of 462 (97.8%), 166 of 176 (94.3%)
+   ``kul_rec``, "1,750 of 1,778 (98.4%)", 687 of 732 (93.9%)
+   ``kul_refwin``, 273 of 277 (98.6%), 93 of 97 (95.9%)
+   ``kul_regs``, 324 of 324 (100.0%), 160 of 160 (100.0%)
+   ``kul_stream_in`` (with ``kul_stream_pass``), 172 of 172 (100.0%), 79 of 80 (98.8%)
+   Intra-only build (``rtl/kul_enc_intra.f``), "4,879 of 4,931 (98.9%)", "2,058 of 2,138 (96.3%)"
+   Frame encoder build (``rtl/kul_enc.f``), "6,907 of 6,975 (99.0%)", "2,752 of 2,854 (96.4%)"
+   Whole RTL, "7,079 of 7,147 (99.0%)", "2,831 of 2,934 (96.5%)"
+
+Every one of the 105 cover points is hit in these runs, so ``dv/cover/known.tsv`` is
+empty. The table groups the points as the list above does, with the lowest count of
+each group:
+
+.. csv-table::
+   :header-rows: 1
+
+   Cover point, Points, Hit, Fewest hits
+   ``cavlc.sixteen_coefficients``, 1, 1, "5,401"
+   ``cavlc.level_prefix_14_suffix_0``, 1, 1, "3,944"
+   ``cavlc.level_prefix_15_suffix_0``, 1, 1, "5,363"
+   ``cavlc.first_level_ones_N``, 3, 3, "8,292"
+   ``cavlc.nc_*`` (five coeff_token tables), 5, 5, "24,317"
+   ``mb.nbr_X_picture_edge``, 4, 4, "2,080"
+   ``mb.g_slice.nbr_X_slice_edge``, 4, 4, 315
+   ``mb.g_row_slice.nbr_X_row_slice``, 4, 4, 373
+   ``mb.g_intra4x4[M].in_i_picture``, 9, 9, 999
+   ``mb.g_intra4x4[M].in_p_picture``, 9, 9, 373
+   ``mb.g_intra8x8[M].in_i_picture``, 9, 9, 19
+   ``mb.g_intra8x8[M].in_p_picture``, 9, 9, 41
+   ``mb.g_intra16x16[M].in_i_picture``, 4, 4, 471
+   ``mb.g_intra16x16[M].in_p_picture``, 4, 4, 61
+   ``mb.g_chroma[M].in_i_picture``, 4, 4, 901
+   ``mb.g_chroma[M].in_p_picture``, 4, 4, 591
+   "``mb.p_16x16``, ``p_16x8``, ``p_8x16``, ``p_8x8``", 4, 4, 414
+   ``mb.p_skip``, 1, 1, "10,322"
+   ``mb.i_pcm_in_i_picture``, 1, 1, 92
+   ``mb.i_pcm_in_p_picture``, 1, 1, 101
+   ``mb.qp_0``, 1, 1, 397
+   ``mb.qp_51``, 1, 1, 578
+   ``mb.skip_run_picture_end``, 1, 1, 79
+   ``mb.skip_run_slice_end``, 1, 1, 106
+   ``nal.skip_run_restart``, 1, 1, 24
+   ``nal.hd_1080_cropped``, 1, 1, 1
+   ``ring.ring_full``, 1, 1, "31,447"
+   ``ring.ring_full_after_stop``, 1, 1, 2
+   "``regs.abort_while_busy``, ``_idle``, ``_stopping``", 3, 3, 1
+   ``regs.error_stop``, 1, 1, 6
+   ``regs.irq_*`` (seven IRQ_STATUS events), 7, 7, 1
+   "``dma.read_slverr``, ``read_decerr``, ``write_slverr``, ``write_decerr``", 4, 4, 3
+
 Not yet run
 -----------
 
 The layout target (``make pnr``) and the netlist checks (``make gate``) are not part of
-``make ci``. The netlist checks run in ``make regress``. They take the synthesized netlists
-of both tops at the reduced configurations of ``kul_pkg`` (``IntraSmallCfg`` and
+``make ci``, and the netlist checks run in ``make regress``. They take the synthesized
+netlists of both tops at the reduced configurations of ``kul_pkg`` (``IntraSmallCfg`` and
 ``EncSmallCfg``, 64 pixels wide), start every flop and RAM output at X in Icarus and
 require every control output to be known after reset, and run the ``intra_gate`` case on
-the intra-only netlist against the model. The README gives their outcome.
+the intra-only netlist against the model. The synthesis document ("Synthesis and
+timing", sections Layout and Netlist checks) gives their results.
+
+These have not been run: a layout of any unit but ``kul_mb_ctrl`` and
+``kul_stream_pass``, a timing run of either top, the netlist checks of the frame encoder,
+and one whole ``make regress``. The figures of the ``regress`` cases come from single
+runs of those cases with ``scripts/run_case.sh``. The 3840x2160 model runs of
+``make regress`` (``selfcheck.sh BUILD uhd``) were made one or two at a time, because one
+takes 25 to 30 CPU-minutes of the model. At 1 Mbit/s the underflow guard forces every
+picture of the pan and every P picture of the cut from its first macroblocks, so those
+runs show the guard and the filler rather than the picture QP control.
