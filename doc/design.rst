@@ -317,6 +317,44 @@ result without an inter candidate. ``kul_nal_stream`` cuts the byte stream into 
 units at each start code, at every slice end and at every flush, four bytes a beat.
 
 
+Integer search stage
+--------------------
+
+``kul_ime_sad`` holds the last 16 window rows in a shift array ``L + 15`` pixels wide,
+where ``L`` is the lane count, ``ime_candidates`` of the configuration. Every cycle one
+window row moves in, and the ``L`` instances of ``kul_ime_lane`` sum the nine partition
+SADs of ``L`` horizontally adjacent candidates. The 128 candidate columns form four bands
+of 32, the columns that one read of three strips covers, and each band is searched in
+``32 / L`` passes. A pass streams 79 window rows. The first 15 fill the array and each of
+the other 64 completes one candidate row, from ``dy = -32`` to ``dy = 31``. Pass ``p`` of
+a band keeps bytes ``p L`` to ``p L + L + 14`` of the 48 that each read returns.
+
+With an immediate lock and no backpressure, a macroblock takes ``316 * 32 / L`` window
+rows plus 5 cycles: the lock, three cycles in which the last reads return, and one
+cycle back in idle.
+
+====================  ===========  ===========  ============================
+Configuration         Lanes        Window rows  Cycles a macroblock
+====================  ===========  ===========  ============================
+``EncCfg``            32           316          321
+``EncSmallCfg``       4            2528         2533
+====================  ===========  ===========  ============================
+
+The unit testbench measures the first figure (``make unit U=kul_ime``) against the stage
+budget of 330 and the second one (``make unit U=kul_ime_small``) against 330 times the
+pass count. With fewer lanes the stages behind the search simply wait on its output
+handshake, and the fetch waits on its input. The reduced configuration exists for the
+netlist checks, so its rate is not a target.
+
+The running minimum compares keys of cost, ``|dx| + |dy|``, ``dy`` and ``dx``. No two
+candidates share a key, so the minimum does not depend on the order in which the
+candidates arrive, and a search with fewer lanes picks exactly the vectors and costs of
+the 32-lane search, ties included. The minimum tree keeps its three stages at every lane
+count (32 to 8 to 2 to 1 at 32 lanes, 4 to 1 in its first stage at 4 lanes), so the
+pipeline depth, and with it the overlap of one macroblock's drain with the next one's
+feed, does not change.
+
+
 Reconstruction stage
 --------------------
 
@@ -442,7 +480,7 @@ Item                                          Figure
 Cycles per macroblock at 3840x2160, 30 fps    395
 Average cycles per macroblock, 720p P         at most 370
 Design budget of every stage                  330
-Search stage                                  316 plus pipeline
+Search stage, 32 lanes                        321
 Coder, largest non-I_PCM macroblock           about 230
 Reconstruction, Intra4x4 macroblock (bound)   256
 ============================================  =============

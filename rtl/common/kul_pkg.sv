@@ -92,7 +92,7 @@ package kul_pkg;
     cmd_depth: EncCfg.cmd_depth,
     done_depth: EncCfg.done_depth,
     win_slots: 12,
-    ime_candidates: EncCfg.ime_candidates,
+    ime_candidates: 4,
     rd_outstanding: EncCfg.rd_outstanding,
     wr_outstanding: EncCfg.wr_outstanding,
     rc_lag: EncCfg.rc_lag,

@@ -1,8 +1,9 @@
-// Integer motion estimation. Each P macroblock locks the search window, streams 316
-// window rows (four bands of 79) into kul_ime_sad and gets back the best candidate of
-// each of the nine partitions, from which the mode of lowest cost is chosen. The next
-// macroblock starts feeding while the previous one drains, because its predictor needs
-// the left result only by the time its first candidate row reaches the cost stage.
+// Integer motion estimation. Each P macroblock locks the search window, streams window
+// rows into kul_ime_sad in passes of 79 (four bands of 32 columns, each band split into
+// 32 / ime_candidates passes) and gets back the best candidate of each of the nine
+// partitions, from which the mode of lowest cost is chosen. The next macroblock starts
+// feeding while the previous one drains, because its predictor needs the left result only
+// by the time its first candidate row reaches the cost stage.
 module kul_ime
   import kul_pkg::*;
   import kul_motion_pkg::*;
@@ -35,6 +36,13 @@ module kul_ime
       Cfg.max_width_mbs
   )) : 32'd1;
   localparam int unsigned DrainCycles = WinRdLatency + 1;
+
+  // Search lanes and the column passes of each band
+  localparam int unsigned Lanes = Cfg.ime_candidates;
+  localparam int unsigned Passes = ImeLanes / Lanes;
+  localparam int unsigned PassWidth = (Passes > 1) ? unsigned'($clog2(Passes)) : 32'd1;
+  localparam int unsigned SadCols = ImeCols - ImeLanes + Lanes;
+  localparam int unsigned RowsPerMb = ImeBands * Passes * ImeRows;
 
   typedef enum logic [1:0] {
     FeedIdle,
@@ -112,6 +120,7 @@ module kul_ime
   // Feed sequencer
   feed_state_e feed_q;
   logic [1:0] band_q;
+  logic [PassWidth-1:0] pass_q;
   logic [6:0] row_q;
   logic [1:0] drain_q;
   logic slot_q;
@@ -120,18 +129,21 @@ module kul_ime
   logic res_in_ready;
   logic credit_ok;
   logic feed_last;
+  logic pass_last;
   logic mode_push;
 
   assign credit_ok = (32'(res_count) + 32'(inflight_q)) < 32'd2;
   assign start = (feed_q == FeedLock) && win_rsp_i.lock_ready;
   assign bypass = (feed_q == FeedIdle) && next_full_q && !pic_i.p_pic && (inflight_q == '0) &&
       res_in_ready && !pic_start_i;
-  assign feed_last = (band_q == 2'(ImeBands - 1)) && (row_q == 7'(ImeRows - 1));
+  assign pass_last = (pass_q == PassWidth'(Passes - 1));
+  assign feed_last = (band_q == 2'(ImeBands - 1)) && pass_last && (row_q == 7'(ImeRows - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       feed_q <= FeedIdle;
       band_q <= '0;
+      pass_q <= '0;
       row_q <= '0;
       drain_q <= '0;
       slot_q <= 1'b0;
@@ -147,6 +159,7 @@ module kul_ime
           if (win_rsp_i.lock_ready) begin
             feed_q <= FeedRun;
             band_q <= '0;
+            pass_q <= '0;
             row_q  <= '0;
             slot_q <= !slot_q;
           end
@@ -156,8 +169,13 @@ module kul_ime
             feed_q  <= FeedDrain;
             drain_q <= 2'(DrainCycles - 1);
           end else if (row_q == 7'(ImeRows - 1)) begin
-            row_q  <= '0;
-            band_q <= band_q + 2'd1;
+            row_q <= '0;
+            if (pass_last) begin
+              pass_q <= '0;
+              band_q <= band_q + 2'd1;
+            end else begin
+              pass_q <= pass_q + PassWidth'(1);
+            end
           end else begin
             row_q <= row_q + 7'd1;
           end
@@ -210,7 +228,7 @@ module kul_ime
   assign issue_tag.slot = slot_q;
   assign issue_tag.band = band_q;
   assign issue_tag.dy_index = 6'(row_q - 7'd15);
-  assign issue_tag.first = (band_q == '0) && (row_q == 7'd15);
+  assign issue_tag.first = (band_q == '0) && (pass_q == '0) && (row_q == 7'd15);
   assign issue_tag.last = feed_last;
 
   always_comb begin
@@ -227,17 +245,37 @@ module kul_ime
   // Read data alignment
   logic [WinRdLatency-1:0] rd_issued_q;
   ime_tag_t [WinRdLatency-1:0] rd_tag_q;
+  logic [WinRdLatency-1:0][PassWidth-1:0] rd_pass_q;
+  logic [PassWidth-1:0] sad_pass;
+  logic [4:0] sad_column;
+  logic [SadCols-1:0][7:0] sad_row;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_issued_q <= '0;
       rd_tag_q <= '0;
+      rd_pass_q <= '0;
     end else begin
       rd_issued_q[0] <= win_req_o.rd_valid;
       rd_tag_q[0] <= issue_tag;
+      rd_pass_q[0] <= pass_q;
       for (int unsigned i = 1; i < WinRdLatency; i++) begin
         rd_issued_q[i] <= rd_issued_q[i-1];
         rd_tag_q[i] <= rd_tag_q[i-1];
+        rd_pass_q[i] <= rd_pass_q[i-1];
+      end
+    end
+  end
+
+  // A pass reads the three strips of its band and keeps the columns of its own lanes
+  assign sad_pass   = rd_pass_q[WinRdLatency-1];
+  assign sad_column = 5'(32'(sad_pass) * Lanes);
+
+  always_comb begin
+    sad_row = win_rsp_i.rd_data[SadCols-1:0];
+    for (int unsigned p = 1; p < Passes; p++) begin
+      if (sad_pass == PassWidth'(p)) begin
+        sad_row = win_rsp_i.rd_data[p*Lanes+:SadCols];
       end
     end
   end
@@ -249,12 +287,15 @@ module kul_ime
   ime_key_t [ImeParts-1:0] best;
   logic sad_busy;
 
-  kul_ime_sad u_sad (
+  kul_ime_sad #(
+    .Lanes(Lanes)
+  ) u_sad (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .load_i      (rd_issued_q[WinRdLatency-1]),
-    .row_i       (win_rsp_i.rd_data[ImeCols-1:0]),
+    .row_i       (sad_row),
     .tag_i       (rd_tag_q[WinRdLatency-1]),
+    .column_i    (sad_column),
     .src_i       (cur_luma_q),
     .pest_i      (pest_q),
     .lambda_i    (lambda_q),
@@ -507,6 +548,23 @@ module kul_ime
 
 // verilog_format: off
 `ifndef SYNTHESIS
+  if ((Lanes == 0) || (ImeLanes % Lanes != 0)) begin : g_lanes_check
+    $error("kul_ime: ime_candidates of %0d does not divide %0d", Lanes, ImeLanes);
+  end
+
+  // Window rows issued since the lock, for the pass count
+  int unsigned rows_issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_issued_q <= 0;
+    end else if (start) begin
+      rows_issued_q <= 0;
+    end else if (win_req_o.rd_valid) begin
+      rows_issued_q <= rows_issued_q + 1;
+    end
+  end
+
   input_last_on_final_beat : assert property (@(posedge clk_i) disable iff (!rst_ni) in_fire |->
       (in_beat_i.last == (in_count_q == 5'(SearchBeats - 1))))
     else $error("kul_ime: input macroblock is not %0d beats", SearchBeats);
@@ -537,6 +595,12 @@ module kul_ime
   beat_count_bound : assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(beat_count) <=
       BeatDepth)
     else $error("kul_ime: beat FIFO count out of range");
+  pass_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pass_q) < Passes)
+    else $error("kul_ime: pass %0d of %0d", pass_q, Passes);
+  rows_per_macroblock : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      win_req_o.rd_valid && feed_last |-> (rows_issued_q == RowsPerMb - 1))
+    else $error("kul_ime: %0d window rows in a macroblock, expected %0d", rows_issued_q + 1,
+                RowsPerMb);
   idle_at_picture_start : assert property (@(posedge clk_i) disable iff (!rst_ni) pic_start_i |->
       (feed_q == FeedIdle) && (inflight_q == '0) && !sad_busy)
     else $error("kul_ime: picture started with a macroblock in flight");

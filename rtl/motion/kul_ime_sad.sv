@@ -1,16 +1,20 @@
-// Search datapath of kul_ime. A 16 by 47 register array shifts in one window row a
-// cycle and presents 32 horizontally adjacent candidates to 32 kul_ime_lane instances,
-// each of which sums its nine partition SADs. The vector cost is added, and a two-stage
-// minimum per partition feeds the running best of the macroblock.
+// Search datapath of kul_ime. A 16 by (Lanes + 15) register array shifts in one window
+// row a cycle and presents Lanes horizontally adjacent candidates, starting at column_i
+// of the band, to as many kul_ime_lane instances, each of which sums its nine partition
+// SADs. The vector cost is added, and a two-stage minimum per partition feeds the running
+// best of the macroblock.
 module kul_ime_sad
   import kul_pkg::*;
   import kul_motion_pkg::*;
-(
+#(
+  parameter int unsigned Lanes = ImeLanes
+) (
   input  logic                         clk_i,
   input  logic                         rst_ni,
   input  logic                         load_i,
-  input  logic     [ ImeCols-1:0][7:0] row_i,
+  input  logic     [  Lanes+14:0][7:0] row_i,
   input  ime_tag_t                     tag_i,
+  input  logic     [         4:0]      column_i,
   input  beat_t    [        15:0]      src_i,
   input  mv_t      [         1:0]      pest_i,
   input  logic     [         1:0][6:0] lambda_i,
@@ -20,9 +24,11 @@ module kul_ime_sad
   output logic                         busy_o
 );
 
-  localparam int unsigned Lanes = ImeLanes;
-  localparam int unsigned Groups = 8;
+  localparam int unsigned Columns = ImeCols - ImeLanes + Lanes;
+  localparam int unsigned Groups = (Lanes > 4) ? Lanes / 4 : 1;
   localparam int unsigned GroupLanes = Lanes / Groups;
+  localparam int unsigned Pairs = (Groups > 4) ? Groups / 4 : 1;
+  localparam int unsigned PairGroups = Groups / Pairs;
 
   typedef logic [15:0] sad_t;
   typedef logic [12:0] mv_cost_t;
@@ -30,8 +36,9 @@ module kul_ime_sad
   // Reference array
   // Every loop of this module carries an unroll_full pragma, so that Verilator selects the
   // packed arrays at constant offsets. Rolled, they simulate about three times slower.
-  logic [15:0][ImeCols-1:0][7:0] array_q;
+  logic [15:0][Columns-1:0][7:0] array_q;
   ime_tag_t tag0_q;
+  logic [4:0] column0_q;
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
@@ -46,9 +53,11 @@ module kul_ime_sad
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag0_q <= '0;
+      column0_q <= '0;
     end else begin
       tag0_q <= tag_i;
       tag0_q.valid <= load_i && tag_i.valid;
+      column0_q <= column_i;
     end
   end
 
@@ -90,7 +99,7 @@ module kul_ime_sad
     for (int unsigned k = 0; k < Lanes; k++) begin
       logic [6:0] dx_offset;
       logic signed [13:0] dx4;
-      dx_offset = {tag0_q.band, 5'(k)};
+      dx_offset = {tag0_q.band, column0_q + 5'(k)};
       dx4 = signed'(14'({dx_offset, 2'b00})) - 14'sd256;
       len_x_d[k] = mvd_bitlen(dx4 - 14'(pest.x));
     end
@@ -108,6 +117,10 @@ module kul_ime_sad
   ime_tag_t tag3_q;
   mv_cost_t [Lanes-1:0] mv_cost4_q;
   ime_tag_t tag4_q;
+  logic [4:0] column1_q;
+  logic [4:0] column2_q;
+  logic [4:0] column3_q;
+  logic [4:0] column4_q;
 
   always_ff @(posedge clk_i) begin
     /* verilator unroll_full */
@@ -128,7 +141,7 @@ module kul_ime_sad
       logic [6:0] dx_offset;
       logic [6:0] abs_dx;
       logic [6:0] abs_dy;
-      dx_offset = {tag4_q.band, 5'(k)};
+      dx_offset = {tag4_q.band, column4_q + 5'(k)};
       abs_dx = dx_offset[6] ? {1'b0, dx_offset[5:0]} : 7'd64 - dx_offset;
       abs_dy = tag4_q.dy_index[5] ? {2'b0, tag4_q.dy_index[4:0]} : 7'd32 - {1'b0, tag4_q.dy_index};
       /* verilator unroll_full */
@@ -141,45 +154,87 @@ module kul_ime_sad
     end
   end
 
-  // Minimum over the lanes: 32 to 8, 8 to 2, then 2 to 1 with the running best
-  ime_key_t [Groups-1:0][ImeParts-1:0] group_min_q;
-  ime_key_t [1:0][ImeParts-1:0] pair_min_q;
+  // Minimum over the lanes, for 32 lanes 32 to 8, 8 to 2, then 2 to 1 with the running
+  // best. Fewer lanes take the same three stages with narrower trees.
+  ime_key_t [Groups-1:0][ImeParts-1:0] group_min;
+  ime_key_t [Pairs-1:0][ImeParts-1:0] pair_min;
   ime_tag_t tag6_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The last stage needs only the flags of its tag
   ime_tag_t tag7_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk_i) begin
-    /* verilator unroll_full */
-    for (int unsigned p = 0; p < ImeParts; p++) begin
-      /* verilator unroll_full */
-      for (int unsigned g = 0; g < Groups; g++) begin
-        group_min_q[g][p] <= key_min(
-            key_min(
-                key_q[GroupLanes*g][p], key_q[GroupLanes*g+1][p]
-            ),
-            key_min(
-                key_q[GroupLanes*g+2][p], key_q[GroupLanes*g+3][p])
-        );
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    ime_key_t [ImeParts-1:0] min_q;
+
+    if (GroupLanes == 4) begin : g_four
+      always_ff @(posedge clk_i) begin
+        /* verilator unroll_full */
+        for (int unsigned p = 0; p < ImeParts; p++) begin
+          min_q[p] <= key_min(key_min(key_q[4*g][p], key_q[4*g+1][p]),
+                              key_min(key_q[4*g+2][p], key_q[4*g+3][p]));
+        end
+      end
+    end else if (GroupLanes == 2) begin : g_two
+      always_ff @(posedge clk_i) begin
+        /* verilator unroll_full */
+        for (int unsigned p = 0; p < ImeParts; p++) begin
+          min_q[p] <= key_min(key_q[2*g][p], key_q[2*g+1][p]);
+        end
+      end
+    end else begin : g_one
+      always_ff @(posedge clk_i) begin
+        min_q <= key_q[g];
       end
     end
+
+    assign group_min[g] = min_q;
   end
 
-  always_ff @(posedge clk_i) begin
-    /* verilator unroll_full */
-    for (int unsigned p = 0; p < ImeParts; p++) begin
-      /* verilator unroll_full */
-      for (int unsigned h = 0; h < 2; h++) begin
-        pair_min_q[h][p] <= key_min(
-            key_min(
-                group_min_q[4*h][p], group_min_q[4*h+1][p]
-            ),
-            key_min(
-                group_min_q[4*h+2][p], group_min_q[4*h+3][p])
-        );
+  for (genvar h = 0; h < Pairs; h++) begin : g_pair
+    ime_key_t [ImeParts-1:0] min_q;
+
+    if (PairGroups == 4) begin : g_four
+      always_ff @(posedge clk_i) begin
+        /* verilator unroll_full */
+        for (int unsigned p = 0; p < ImeParts; p++) begin
+          min_q[p] <= key_min(
+              key_min(
+                  group_min[4*h][p], group_min[4*h+1][p]
+              ),
+              key_min(
+                  group_min[4*h+2][p], group_min[4*h+3][p])
+          );
+        end
+      end
+    end else if (PairGroups == 2) begin : g_two
+      always_ff @(posedge clk_i) begin
+        /* verilator unroll_full */
+        for (int unsigned p = 0; p < ImeParts; p++) begin
+          min_q[p] <= key_min(group_min[2*h][p], group_min[2*h+1][p]);
+        end
+      end
+    end else begin : g_one
+      always_ff @(posedge clk_i) begin
+        min_q <= group_min[h];
       end
     end
+
+    assign pair_min[h] = min_q;
+  end
+
+  // Minimum of the row
+  ime_key_t [ImeParts-1:0] row_min;
+
+  if (Pairs == 2) begin : g_row_two
+    always_comb begin
+      /* verilator unroll_full */
+      for (int unsigned p = 0; p < ImeParts; p++) begin
+        row_min[p] = key_min(pair_min[0][p], pair_min[1][p]);
+      end
+    end
+  end else begin : g_row_one
+    assign row_min = pair_min[0];
   end
 
   // Running best of the macroblock
@@ -189,9 +244,7 @@ module kul_ime_sad
     if (tag7_q.valid) begin
       /* verilator unroll_full */
       for (int unsigned p = 0; p < ImeParts; p++) begin
-        ime_key_t row_min;
-        row_min = key_min(pair_min_q[0][p], pair_min_q[1][p]);
-        best_q[p] <= tag7_q.first ? row_min : key_min(best_q[p], row_min);
+        best_q[p] <= tag7_q.first ? row_min[p] : key_min(best_q[p], row_min[p]);
       end
     end
   end
@@ -206,6 +259,10 @@ module kul_ime_sad
       tag5_q <= '0;
       tag6_q <= '0;
       tag7_q <= '0;
+      column1_q <= '0;
+      column2_q <= '0;
+      column3_q <= '0;
+      column4_q <= '0;
       best_valid_o <= 1'b0;
       best_slot_o <= 1'b0;
     end else begin
@@ -216,6 +273,10 @@ module kul_ime_sad
       tag5_q <= tag4_q;
       tag6_q <= tag5_q;
       tag7_q <= tag6_q;
+      column1_q <= column0_q;
+      column2_q <= column1_q;
+      column3_q <= column2_q;
+      column4_q <= column3_q;
       best_valid_o <= tag7_q.valid && tag7_q.last;
       best_slot_o <= tag7_q.slot;
     end
@@ -227,6 +288,13 @@ module kul_ime_sad
 
 // verilog_format: off
 `ifndef SYNTHESIS
+  if ((Lanes == 0) || (ImeLanes % Lanes != 0)) begin : g_lanes_check
+    $error("kul_ime_sad: %0d lanes do not divide %0d", Lanes, ImeLanes);
+  end
+
+  column_in_band : assert property (@(posedge clk_i) disable iff (!rst_ni) load_i && tag_i.valid
+      |-> (32'(column_i) % Lanes == 0) && (32'(column_i) + Lanes <= ImeLanes))
+    else $error("kul_ime_sad: first lane at column %0d of the band", column_i);
   first_before_last : assert property (@(posedge clk_i) disable iff (!rst_ni) tag7_q.valid &&
       tag7_q.last |-> !tag7_q.first)
     else $error("kul_ime_sad: a macroblock with a single candidate row");

@@ -1,14 +1,22 @@
 // Unit testbench of the integer search
 `include "kul_dpi.svh"
 
-module tb_kul_ime;
+module tb_kul_ime
   import kul_pkg::*;
+#(
+  parameter cfg_t  Cfg  = EncCfg,
+  parameter string Name = "ime"
+);
 
-  localparam cfg_t Cfg = EncCfg;
   localparam int MaxW = 10;
   localparam int MaxH = 6;
   localparam int MaxMbs = MaxW * MaxH;
-  localparam int Watchdog = 2_000_000;
+
+  // Fewer lanes search the 128 candidate columns in more passes of the window rows, so
+  // every time of the search scales with the pass count
+  localparam int Passes = 32 / int'(Cfg.ime_candidates);
+  localparam int CyclesPerMbTarget = 330 * Passes;
+  localparam int Watchdog = 2_000_000 * Passes;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -704,75 +712,76 @@ module tb_kul_ime;
     out_stall_pct = 0;
     in_gap_pct = 0;
     final_delay_max = 0;
-    run_picture("ime_throughput", 6, 3, 1, ContentRandom, 20, 30, one_slice, 0);
+    run_picture({Name, "_throughput"}, 6, 3, 1, ContentRandom, 20, 30, one_slice, 0);
     cycles_per_mb = (mb_first_beat_cycle[num_mbs-1] - mb_first_beat_cycle[1]) / (num_mbs - 2);
-    $display("INFO kul_ime cycles per macroblock: %0d", cycles_per_mb);
-    if (cycles_per_mb <= 330) $display("TEST ime_cycles_per_mb PASS");
-    else $display("TEST ime_cycles_per_mb FAIL");
-    if (cycles_per_mb > 330) errors++;
+    $display("INFO kul_ime cycles per macroblock with %0d lanes: %0d, target %0d",
+             Cfg.ime_candidates, cycles_per_mb, CyclesPerMbTarget);
+    if (cycles_per_mb <= CyclesPerMbTarget) $display("TEST %s_cycles_per_mb PASS", Name);
+    else $display("TEST %s_cycles_per_mb FAIL", Name);
+    if (cycles_per_mb > CyclesPerMbTarget) errors++;
 
     // Random content with backpressure, lock delays and slices
     lock_delay_max = 6;
     out_stall_pct = 30;
     in_gap_pct = 20;
     final_delay_max = 40;
-    run_picture("ime_random", 5, 4, 1, ContentRandom, 0, 51, three_slices, 30);
+    run_picture({Name, "_random"}, 5, 4, 1, ContentRandom, 0, 51, three_slices, 30);
 
     // Every candidate ties on SAD, so the predictor and the tie rule decide
-    run_picture("ime_flat_ties", 5, 4, 1, ContentFlat, 30, 51, two_slices, 50);
+    run_picture({Name, "_flat_ties"}, 5, 4, 1, ContentFlat, 30, 51, two_slices, 50);
 
     // Right-column macroblocks issued only after the left one's final record
     final_delay_max = 3;
-    run_picture("ime_upper_left", 4, 4, 1, ContentFlat, 36, 51, one_slice, 100);
+    run_picture({Name, "_upper_left"}, 4, 4, 1, ContentFlat, 36, 51, one_slice, 100);
 
     // Best match at the limits of the range and beyond the picture edges
-    run_picture("ime_range_edges", 6, 4, 1, ContentEdge, 0, 4, one_slice, 20);
-    run_picture("ime_range_edges_more", 7, 5, 1, ContentEdge, 0, 4, three_slices, 20);
+    run_picture({Name, "_range_edges"}, 6, 4, 1, ContentEdge, 0, 4, one_slice, 20);
+    run_picture({Name, "_range_edges_more"}, 7, 5, 1, ContentEdge, 0, 4, three_slices, 20);
     $display("INFO search limits reached: left %0d right %0d top %0d bottom %0d", limit_seen[0],
              limit_seen[1], limit_seen[2], limit_seen[3]);
     if (limit_seen[0] && limit_seen[1] && limit_seen[2] && limit_seen[3]) begin
-      $display("TEST ime_range_limits_covered PASS");
+      $display("TEST %s_range_limits_covered PASS", Name);
     end else begin
-      $display("TEST ime_range_limits_covered FAIL");
+      $display("TEST %s_range_limits_covered FAIL", Name);
       errors++;
     end
 
     // Reset under traffic, twice at different points
-    run_reset("ime_reset_mid_search", 700);
-    run_reset("ime_reset_mid_output", 1390);
+    run_reset({Name, "_reset_mid_search"}, 700 * Passes);
+    run_reset({Name, "_reset_mid_output"}, 1390 * Passes);
 
     // I picture passes through, then P again
-    run_picture("ime_i_bypass", 4, 3, 0, ContentRandom, 10, 40, one_slice, 0);
-    run_picture("ime_p_after_i", 3, 2, 1, ContentRandom, 10, 40, two_slices, 0);
+    run_picture({Name, "_i_bypass"}, 4, 3, 0, ContentRandom, 10, 40, one_slice, 0);
+    run_picture({Name, "_p_after_i"}, 3, 2, 1, ContentRandom, 10, 40, two_slices, 0);
 
     // Narrow pictures
-    run_picture("ime_width_one", 1, 3, 1, ContentRandom, 20, 30, one_slice, 50);
-    run_picture("ime_width_two", 2, 3, 1, ContentFlat, 40, 51, one_slice, 100);
+    run_picture({Name, "_width_one"}, 1, 3, 1, ContentRandom, 20, 30, one_slice, 50);
+    run_picture({Name, "_width_two"}, 2, 3, 1, ContentFlat, 40, 51, one_slice, 100);
 
     // Halves that move apart, so the 8x16 partition wins
     split_seen = 0;
-    run_picture("ime_split_halves", 4, 3, 1, ContentSplit, 0, 10, one_slice, 20);
+    run_picture({Name, "_split_halves"}, 4, 3, 1, ContentSplit, 0, 10, one_slice, 20);
     $display("INFO macroblocks coded as 8x16: %0d", split_seen);
     if (split_seen > 0) begin
-      $display("TEST ime_split_8x16_chosen PASS");
+      $display("TEST %s_split_8x16_chosen PASS", Name);
     end else begin
-      $display("TEST ime_split_8x16_chosen FAIL");
+      $display("TEST %s_split_8x16_chosen FAIL", Name);
       errors++;
     end
 
     $display("INFO predictors with an intra C beside an inter D: %0d", intra_c_seen);
     if (intra_c_seen > 0) begin
-      $display("TEST ime_intra_c_kept PASS");
+      $display("TEST %s_intra_c_kept PASS", Name);
     end else begin
-      $display("TEST ime_intra_c_kept FAIL");
+      $display("TEST %s_intra_c_kept FAIL", Name);
       errors++;
     end
 
     if (errors == 0) begin
-      $display("TEST ime_all PASS");
+      $display("TEST %s_all PASS", Name);
       $finish;
     end else begin
-      $display("TEST ime_all FAIL");
+      $display("TEST %s_all FAIL", Name);
       $fatal(1, "%0d errors", errors);
     end
   end
