@@ -307,14 +307,19 @@ and the stream writer drops all bytes after a stop, so nothing has to be taken b
 macroblock's bytes then leave while the macroblock is still being coded, instead of
 waiting in the item queue for its check while a slow sink stands idle.
 
-``kul_stream_in`` writes the pixel lines into two macroblock rows of one
-``kul_ram_1r1w`` (192 KB at 4096 wide), so row ``r`` is coded while row ``r + 1``
-arrives, and answers every issued token with the 28 beats that ``kul_fetch`` would give,
-with the last column and line replicated. Its upper-row beats are zero. ``tready`` comes
-from flops and a one-beat skid register. ``kul_stream_pass`` stands in for ``kul_fme`` on
-I pictures: it buffers two macroblocks and hands ``kul_rec`` the source beats and a
-result without an inter candidate. ``kul_nal_stream`` cuts the byte stream into NAL
-units at each start code, at every slice end and at every flush, four bytes a beat.
+``kul_stream_in`` writes the pixel lines into a line buffer of two macroblock rows
+(192 KB at 4096 wide), so row ``r`` is coded while row ``r + 1`` arrives, and answers
+every issued token with the 28 beats that ``kul_fetch`` would give, with the last column
+and line replicated. Its upper-row beats are zero. The line buffer is split by lines
+into banks of ``kul_ram_1r1w`` of at most 1,024 words, which gives twelve banks of four
+lines and 16 macros each at 4096 wide. Each bank has its own register for the read
+address, because a single address net to all 192 macros would not close in a layout.
+The copies are loaded with the address of the next read step, so a read takes no extra
+cycle. ``tready`` comes from flops and a one-beat skid register. ``kul_stream_pass``
+stands in for ``kul_fme`` on I pictures: it buffers two macroblocks and hands ``kul_rec``
+the source beats and a result without an inter candidate. ``kul_nal_stream`` cuts the
+byte stream into NAL units at each start code, at every slice end and at every flush,
+four bytes a beat.
 
 
 Reconstruction stage

@@ -41,8 +41,9 @@ module kul_stream_in
   localparam int unsigned WordWidth = $clog2(WordsPerLine);
   localparam int unsigned LineWidth = $clog2(NumSlots * SlotLines);
   localparam int unsigned BeatWidth = WordWidth + 2;
-  localparam int unsigned RamDepth = NumSlots * SlotLines * WordsPerLine;
   localparam int unsigned RamAddrWidth = LineWidth + WordWidth;
+  localparam int unsigned NumLines = NumSlots * SlotLines;
+  localparam int unsigned BankWords = 1024;
   localparam int unsigned MbBeats = 28;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned CountWidth = $clog2(OutDepth + 1);
@@ -52,6 +53,25 @@ module kul_stream_in
   typedef logic [RamAddrWidth-1:0] ram_addr_t;
   typedef logic signed [13:0] column_t;
   typedef logic signed [12:0] row_t;
+
+  // The line buffer is split into banks of at most BankWords words, a power of two lines
+  // each, or kept whole when it is that small. At 4096 pixels wide that is 12 banks of
+  // four lines in 16 macros each.
+  function automatic int unsigned lines_per_bank();
+    int unsigned lines;
+    lines = 16;
+    if (NumLines * WordsPerLine <= BankWords) return NumLines;
+    for (int i = 0; i < 4; i++) begin
+      if (lines * WordsPerLine > BankWords) lines = lines / 2;
+    end
+    return lines;
+  endfunction
+
+  localparam int unsigned LinesPerBank = lines_per_bank();
+  localparam int unsigned NumBanks = NumLines / LinesPerBank;
+  localparam int unsigned BankDepth = LinesPerBank * WordsPerLine;
+  localparam int unsigned BankAddrWidth = (NumBanks > 1) ? $clog2(BankDepth) : RamAddrWidth;
+  localparam int unsigned BankWidth = (NumBanks > 1) ? $clog2(NumBanks) : 1;
 
   typedef enum logic [1:0] {
     InReset,
@@ -323,7 +343,9 @@ module kul_stream_in
   logic rd_line_slot_q;
   logic step_fire;
   logic rd_en;
-  ram_addr_t rd_addr;
+  logic [4:0] step_next;
+  logic read_load;
+  ram_addr_t read_next;
   beat_t rd_data;
   logic stage_valid_q;
   logic stage_read_q;
@@ -343,20 +365,27 @@ module kul_stream_in
   assign last_row = row_t'(pic_i.cmd.seq.height) - row_t'({token_q.y, 4'd0}) - 13'sd1;
   assign last_chroma_row = row_t'(pic_i.cmd.seq.height[11:1]) - row_t'({token_q.y, 3'd0}) - 13'sd1;
 
-  // Lines past the picture read its last line
+  // Line of the next step. Lines past the picture read its last line.
+  assign step_next = step_q + 5'd1;
   always_comb begin
-    luma_line   = step_q[3:0];
-    chroma_line = step_q[2:0];
-    if (last_row < $signed({9'd0, step_q[3:0]})) luma_line = last_row[3:0];
-    if (last_chroma_row < $signed({10'd0, step_q[2:0]})) chroma_line = last_chroma_row[2:0];
-    slot_line = (step_q < 5'd16) ? {2'b00, luma_line} : 6'(LumaLines) + {3'd0, chroma_line};
+    luma_line   = step_next[3:0];
+    chroma_line = step_next[2:0];
+    if (last_row < $signed({9'd0, step_next[3:0]})) luma_line = last_row[3:0];
+    if (last_chroma_row < $signed({10'd0, step_next[2:0]})) chroma_line = last_chroma_row[2:0];
+    slot_line = (step_next < 5'd16) ? {2'b00, luma_line} : 6'(LumaLines) + {3'd0, chroma_line};
     if (rd_line_slot_q) slot_line = slot_line + 6'(SlotLines);
   end
 
   assign room = (32'(out_count) + 32'(stage_valid_q) + 1) < OutDepth;
   assign step_fire = busy_q && room;
   assign rd_en = step_fire && (step_q < 5'(SlotLines));
-  assign rd_addr = {line_t'(slot_line), word_t'(token_q.x)};
+
+  // The read address is registered, loaded with the address of the step that comes next.
+  // Step 0 reads luma line 0, which lies inside the picture in every row, so the start
+  // needs no line limit.
+  assign read_load = start || (step_fire && !pic_start_i);
+  assign read_next = start ? {line_t'(rd_slot_q ? 6'(SlotLines) : 6'd0), word_t'(token.x)} :
+      {line_t'(slot_line), word_t'(token_q.x)};
   assign free_head = (step_fire && consume_q && (step_q == 5'(SlotLines - 1))) ||
       (token_valid && !busy_q && !pic_start_i && head_stale);
 
@@ -393,18 +422,60 @@ module kul_stream_in
     end
   end
 
-  kul_ram_1r1w #(
-    .Depth(RamDepth),
-    .Width(AxiDataWidth)
-  ) u_lines (
-    .clk_i  (clk_i),
-    .we_i   (write_en && !release_writer),
-    .waddr_i(write_addr),
-    .wdata_i(write_data),
-    .re_i   (rd_en),
-    .raddr_i(rd_addr),
-    .rdata_o(rd_data)
-  );
+  // Line buffer banks
+  beat_t bank_data[NumBanks];
+  logic [BankWidth-1:0] read_bank_q;
+
+  // Every bank registers its own copy of the read address and of the write, so that a net
+  // drives one bank's macros. Yosys would merge the equal copies into one flop without
+  // keep. Writes land a cycle after their beat, and a line is read two cycles after its
+  // last beat at the earliest (the full flag or line count, then the start), so every read
+  // still finds its line written.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    ram_addr_t read_addr_q;
+    logic [BankAddrWidth-1:0] write_addr_q;
+    beat_t write_data_q;
+    logic write_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_addr_q <= '0;
+        write_addr_q <= '0;
+        write_data_q <= '0;
+        write_q <= 1'b0;
+      end else begin
+        if (read_load) read_addr_q <= read_next;
+        write_q <= write_en && !release_writer && ((32'(write_addr) >> BankAddrWidth) == b);
+        write_addr_q <= write_addr[BankAddrWidth-1:0];
+        write_data_q <= write_data;
+      end
+    end
+
+    kul_ram_1r1w #(
+      .Depth(BankDepth),
+      .Width(AxiDataWidth)
+    ) u_lines (
+      .clk_i  (clk_i),
+      .we_i   (write_q),
+      .waddr_i(write_addr_q),
+      .wdata_i(write_data_q),
+      .re_i   (rd_en && ((32'(read_addr_q) >> BankAddrWidth) == b)),
+      .raddr_i(read_addr_q[BankAddrWidth-1:0]),
+      .rdata_o(bank_data[b])
+    );
+  end
+
+  // The banks hold their output between reads, so the bank select does too
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_bank_q <= '0;
+    end else if (rd_en) begin
+      read_bank_q <= BankWidth'(32'(g_bank[0].read_addr_q) >> BankAddrWidth);
+    end
+  end
+
+  assign rd_data = bank_data[read_bank_q];
 
   // Replication of the last column. Each byte lane of the staged beat takes its source byte
   // from a register set in the read cycle, because the column limit depends only on the
@@ -490,6 +561,13 @@ module kul_stream_in
   width_supported : assert property (@(posedge clk_i) disable iff (!rst_ni)
       token_valid |-> (32'(pic_i.width_mbs) <= Cfg.max_width_mbs))
     else $error("kul_stream_in: picture wider than the configuration");
+  for (genvar b = 1; b < NumBanks; b++) begin : g_copies
+    copies_agree : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_bank[b].read_addr_q == g_bank[0].read_addr_q &&
+        g_bank[b].write_addr_q == g_bank[0].write_addr_q &&
+        g_bank[b].write_data_q == g_bank[0].write_data_q)
+      else $error("kul_stream_in: address copy %0d differs from copy 0", b);
+  end
 `endif
 // verilog_format: on
 
