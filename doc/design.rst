@@ -89,7 +89,9 @@ checkpoint of its own.
 tracker, the queue and the packer. ``kul_nal_out`` holds the ring writer and the filler
 body, which bypasses the packer at sixteen bytes a cycle once the filler's header bytes
 have left it. The filler start is registered, so the queue's empty flag never reaches
-the ring writer's pointers.
+the ring writer's pointers. The body therefore starts one cycle after the sequencer finds
+the queue and the packer empty, which adds one cycle to each filler NAL unit and leaves
+the bytes as they are.
 
 At ``FieldMbEnd`` the tracker packs out the whole bytes and builds the closing bits of
 the slice: the partial byte, the pending ``mb_skip_run`` when the macroblock is skipped,
