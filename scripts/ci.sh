@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# CI: lint, elab, the test list, the proofs and the mutants in one job pool; the release
-# regression adds the long cases, the netlist checks and coverage
+# CI: lint, elab, the test list, the proofs, the mutants and coverage in one job pool; the
+# release regression adds the long cases and the netlist checks
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -13,11 +13,9 @@ export CCACHE_DIR=$build/ccache
 # the full time.
 export KUL_CASE_TIMEOUT=${KUL_CASE_TIMEOUT:-2400}
 export KUL_KNOWN_TIMEOUT=${KUL_KNOWN_TIMEOUT:-900}
-# The regression builds the testbenches with the coverage counters, and its coverage entry
-# merges the data of every counted entry that passed. CI leaves them out, because with them
-# a two-core run takes well over two hours.
-export KUL_COVERAGE=0
-[ "$mode" = regress ] && KUL_COVERAGE=1
+# The testbenches are built with the coverage counters, and the coverage entry merges the
+# data of every counted entry that passed
+export KUL_COVERAGE=1
 [ "$mode" = regress ] && KUL_KNOWN_TIMEOUT=$KUL_CASE_TIMEOUT
 [ "$mode" = regress ] && export KUL_KNOWN_PROOF_TIMEOUT=1200
 
@@ -59,7 +57,7 @@ list=$build/$mode.list
     grep -q "^$id\b" dv/mutants/known.txt 2>/dev/null && known="known "
     grep -qx "$unit" dv/mutants/units.txt && echo "$rank ${known}mutant $id"
   done | sort -s -n -k1,1 | cut -d' ' -f2-
-  [ "$mode" = regress ] && echo "coverage"
+  echo "coverage"
 } > "$list"
 
 scripts/run_tests.sh "$build" "$list" 2>&1 | tee "$build/$mode.log"

@@ -116,6 +116,9 @@ run_one() {
   local copy=$out/$id result=$out/$id.result
   rm -rf "$copy" && mkdir -p "$copy"
   git ls-files -z | xargs -0 cp --parents -t "$copy"
+  # The cache matches a copy's objects to the tree's own only by paths relative to the
+  # base folder, so the copy is its own base and builds in build/ as the tree does
+  export CCACHE_BASEDIR=$copy
   # The drawn line is found by its text when earlier edits moved it
   local at
   at=$(python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
@@ -136,18 +139,21 @@ print(at + 1)
 PY
 )
   # A unit row stops its testbench at the first mismatch. A case row builds the top-level
-  # testbench in the copy, and a case stopped by the wall clock is no kill.
-  local status=1 cut=0
+  # testbench in the copy with the job count of the tested build, because Verilator groups
+  # its C++ files by that count. A build error or a stop by the wall clock is no kill.
+  local status=1 cut=0 unit_test=${test#unit }
   if [ "$at" != 0 ]; then
     case $test in
       unit\ *)
-        (cd "$copy" && timeout 1800 make unit U="${test#unit }" BUILD=build NPROC=1 ARGS=+stop_on_fail) \
+        (cd "$copy" && timeout 1800 make unit U="$unit_test" BUILD=build NPROC=1 ARGS=+stop_on_fail) \
           > "$out/$id.log" 2>&1
         status=$?
+        [ "$status" = 124 ] && cut=1
+        [ -x "$copy/build/unit/$unit_test/Vtb_$unit_test" ] || cut=1
         ;;
       case\ *)
-        (cd "$copy" && NPROC=1 KUL_CASE_TIMEOUT=1800 scripts/run_case.sh "dv/tests/cases/${test#case }.case" build) \
-          > "$out/$id.log" 2>&1
+        (cd "$copy" && NPROC=${KUL_JOBS:-1} KUL_CASE_TIMEOUT=1800 \
+          scripts/run_case.sh "dv/tests/cases/${test#case }.case" build) > "$out/$id.log" 2>&1
         status=$?
         grep -q 'status 124\|testbench not built\|model not built\|model failed' "$out/$id.log" && cut=1
         ;;

@@ -198,9 +198,10 @@ run_entry() {
         sleep 5
       done
       if [ "$(cat "$out/${test_kind}_$test_name.status")" = PASS ]; then
-        # Mutant copies are built without the coverage counters, whatever the caller asked for
-        env -u MAKEFLAGS -u MFLAGS COVERAGE=0 scripts/mutants.sh one "$build/mutants" "$argument" \
-          > "$result" 2>&1
+        # A copy is built with the flags of the tested build, so that the compiler cache
+        # serves every object that the fault leaves unchanged
+        env -u MAKEFLAGS -u MFLAGS COVERAGE="$coverage" KUL_JOBS="$jobs" \
+          scripts/mutants.sh one "$build/mutants" "$argument" > "$result" 2>&1
         grep -q '^TEST \|^NOTE ' "$result" || echo "TEST mutant_$argument FAIL" >> "$result"
         # An equivalence stands only on a proof that this run makes and expects to pass
         local proof
