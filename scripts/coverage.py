@@ -138,20 +138,33 @@ def main():
             return 1
     print(f"coverage: {len(inputs)} data files merged into {merged}")
 
-    # Exclusions: file, line, text on that line, reason
+    # Exclusions: file, line, text on that line, reason. Edits elsewhere in a file move its
+    # lines, so the rows of one text in one file take the lines that hold that text, in
+    # order, when there are exactly as many. Otherwise each row must still stand on its line.
     excluded = set()
     stale = []
+    moved = []
+    groups = collections.defaultdict(list)
     for path, line, text, _reason in read_tsv(EXCLUSIONS, 4):
+        groups[(path, text.strip())].append(line)
+    for (path, text), rows in groups.items():
         try:
             with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
                 source = handle.read().split("\n")
-            found = text.strip() in source[int(line) - 1]
-        except (OSError, ValueError, IndexError):
-            found = False
-        if found:
-            excluded.add((path, int(line)))
-        else:
-            stale.append(f"{path}:{line}")
+            numbers = sorted(int(line) for line in rows)
+        except (OSError, ValueError):
+            stale += [f"{path}:{line}" for line in rows]
+            continue
+        hits = [number for number, row in enumerate(source, 1) if text in row]
+        if len(hits) == len(numbers):
+            moved += [f"{path}:{old}->{new}" for old, new in zip(numbers, hits) if old != new]
+            excluded |= {(path, number) for number in hits}
+            continue
+        for number in numbers:
+            if number in hits:
+                excluded.add((path, number))
+            else:
+                stale.append(f"{path}:{number}")
 
     # Lines from the lcov data, branches and cover points from the raw points
     lines = collections.defaultdict(dict)
@@ -308,6 +321,8 @@ def main():
     if stale:
         print(f"TEST coverage_exclusions FAIL (text not found at {', '.join(stale)})")
         failed = True
+    if moved:
+        print(f"NOTE exclusions found on moved lines: {', '.join(moved)}")
     hit = len(plan) - len(absent) - len(unhit) - len(known_unhit)
     if absent or unhit or unlisted:
         reasons = ([f"no data for {', '.join(absent)}"] if absent else []) + \
