@@ -183,13 +183,19 @@ Checks that run in CI
 
 ``make ci`` runs lint and elaboration of both builds, every entry of
 ``dv/tests/tests.list``, the SymbiYosys proofs of ``scripts/formal.sh`` and the mutants
-of the units whose own tests pass, as one pool of ``nproc`` jobs started longest first.
+of the units whose own tests pass, as one pool of ``nproc`` jobs started longest first,
+and then the coverage report over the data of the passing entries (see Coverage).
 A mutant starts only after the test named in its row has passed. A test that cannot run
 is a failure. Entries marked ``known`` stand in the known-issues list of the README; they
 run and are reported, and are not counted. Testbench builds go through ``ccache`` when it
 is installed. The unit testbenches are built with one C++ file for every file that
 Verilator writes (``--output-groups 0``), so a mutant copy compiles again only the files
 that its fault changes and takes every other object from the cache of the unit build.
+For that the copy is built with the unit build's flags, the coverage counters included,
+in a ``build`` folder of its own with the same ``-Mdir`` names, and with the copy as the
+cache's base folder (``CCACHE_BASEDIR``), so the paths that the cache compares are the
+same as the unit build's. A cache hit needs the default build folder ``build``. Each
+mutant's result notes how many of the copy's compiles the cache served.
 
 The elaboration reads each build with Yosys, turns its processes into cells, counts the
 latches and runs ``check`` for combinational loops and for nets with no driver or more
@@ -210,7 +216,26 @@ more rate settings or longer runs. They run in ``make regress``, which adds them
 same pool and is run before every release. A case of the known-issues list is stopped
 after 15 minutes in CI, any other case after 40 minutes. A planted-fault run passes
 ``+stop_on_fail`` to its unit testbench, and the ``kul_rec`` and ``kul_fme`` testbenches
-then end at their first mismatch.
+then end at their first mismatch. The other testbenches end with the first test that
+reports a failure, because the copy stops reading their output there and the next line
+they print ends the run.
+
+To keep a two-core ``make ci`` within its time with the coverage counters, three cases
+that only repeat the ground of other CI cases run in ``make regress``:
+
+==================  ===================================================================
+Moved case          Covered in ``make ci`` by
+==================  ===================================================================
+``cif``             ``slice_done_cif``, the same ``testsrc2`` content at 352x288 with a
+                    slice limit, and ``p_intra_cut_cif``
+``slice_cif_640``   ``slice_640``, the 640-byte limit with the early close and the
+                    restart, and ``p_intra_slice_640``
+``slice_cif_1500``  ``slice_done_cif``, the 1500-byte limit at 352x288, and
+                    ``slice_1500`` on the same bars with noise patches
+==================  ===================================================================
+
+None of them is in ``dv/cover/cases.txt``, so they ran on the plain build and the
+coverage data is the same without them.
 
 Proofs
 ------
@@ -547,11 +572,13 @@ merges them with ``verilator_coverage``, writes the lcov file and annotated sour
 unit and build, and the count of every cover point. The testbench and model files are not
 instrumented (``dv/cover/coverage.vlt``). A test list entry ``coverage`` runs the same
 report after the pool and fails below either target or on a cover point that no test
-hits. ``make regress`` and ``make test COVERAGE=1`` build the unit testbenches and the
-intra-only testbench with the counters, and the frame encoder's testbench twice, plain and
-with the counters. The frame encoder cases named in ``dv/cover/cases.txt`` run on the
-counted build and the others on the plain one, because the counters make a frame encoder
-case three to four times slower. The mutant copies are always built without them.
+hits, and ``make ci`` and ``make regress`` end with it. Both of them, and ``make test
+COVERAGE=1``, build the unit testbenches and the intra-only testbench with the counters,
+and the frame encoder's testbench twice, plain and with the counters. The frame encoder
+cases named in ``dv/cover/cases.txt`` run on the counted build and the others on the plain
+one, because the counters make a frame encoder case three to four times slower. Each unit
+testbench is built once, and its mutant copies are built with the same counters, so the
+compiler cache serves them from the unit build.
 
 Verilator writes no points for the bodies of functions declared in packages (for example
 ``kul_cavlc_pkg``, ``kul_cavlc_tables_pkg`` and ``kul_rec_pkg``), so those lines are
@@ -563,7 +590,11 @@ Verilator 5.052 has no separate branch coverage. It counts each arm of an ``if``
 counts as hit when any point on it is hit. The target is 90% of lines and 90% of branches
 of the whole RTL. An exclusion is allowed only for code that cannot be reached, and each
 one is a row of ``dv/cover/exclusions.tsv`` with the file, the line, the text that must
-still stand on that line, and the reason. A row whose text has moved fails the report.
+still stand on that line, and the reason. Edits elsewhere in a file move its lines, so
+the rows of one text in one file take the lines that now hold that text, in order,
+when the file holds it exactly as many times as there are rows, and the report notes
+the new lines. Otherwise each row's text must stand on its own line, and a row whose
+text is gone fails the report.
 Code that ends in ``$error`` or ``$fatal`` and the concurrent assertions carry no points.
 
 The cover points are ``cover property`` statements in modules bound into the RTL

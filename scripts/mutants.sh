@@ -118,7 +118,8 @@ run_one() {
   git ls-files -z | xargs -0 cp --parents -t "$copy"
   # The cache matches a copy's objects to the tree's own only by paths relative to the
   # base folder, so the copy is its own base and builds in build/ as the tree does
-  export CCACHE_BASEDIR=$copy
+  export CCACHE_BASEDIR=$copy CCACHE_STATSLOG=$out/$id.ccache
+  rm -f "$CCACHE_STATSLOG"
   # The drawn line is found by its text when earlier edits moved it
   local at
   at=$(python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
@@ -138,16 +139,19 @@ open(path, 'w').write('\n'.join(lines))
 print(at + 1)
 PY
 )
-  # A unit row stops its testbench at the first mismatch. A case row builds the top-level
-  # testbench in the copy with the job count of the tested build, because Verilator groups
-  # its C++ files by that count. A build error or a stop by the wall clock is no kill.
+  # A unit row stops its testbench at the first mismatch, and the testbenches without
+  # +stop_on_fail at the end of the first failing test, where the closed pipe ends the run
+  # on its next line of output. A case row builds the top-level testbench in the copy with
+  # the job count of the tested build, because Verilator groups its C++ files by that
+  # count. A build error or a stop by the wall clock is no kill.
   local status=1 cut=0 unit_test=${test#unit }
   if [ "$at" != 0 ]; then
     case $test in
       unit\ *)
-        (cd "$copy" && timeout 1800 make unit U="$unit_test" BUILD=build NPROC=1 ARGS=+stop_on_fail) \
-          > "$out/$id.log" 2>&1
-        status=$?
+        (cd "$copy" && timeout 1800 stdbuf -oL \
+          make unit U="$unit_test" BUILD=build NPROC=1 ARGS=+stop_on_fail 2>&1) |
+          sed -u '/^TEST .* FAIL/q' > "$out/$id.log"
+        status=${PIPESTATUS[0]}
         [ "$status" = 124 ] && cut=1
         [ -x "$copy/build/unit/$unit_test/Vtb_$unit_test" ] || cut=1
         ;;
@@ -165,6 +169,9 @@ PY
   fi
   if [ "$at" = 0 ]; then
     echo "TEST mutant_$id FAIL (line $file:$line not found)" > "$result"
+  elif [ "$cut" = 0 ] && { [ "$status" != 0 ] || grep -q '^TEST .* FAIL' "$out/$id.log"; } &&
+    grep -q '^TEST .* FAIL\|Assertion failed\|watchdog' "$out/$id.log"; then
+    echo "TEST mutant_$id PASS (killed by ${test#* })" > "$result"
   elif [ "$status" = 0 ] && [ "$cut" = 0 ]; then
     # A survivor proved equivalent or waived is reported with its proof or reason and
     # counts as neither pass nor fail
@@ -178,10 +185,16 @@ PY
     else
       echo "TEST mutant_$id FAIL (survived: $file:$at)" > "$result"
     fi
-  elif [ "$cut" = 0 ] && grep -q '^TEST .* FAIL\|Assertion failed\|watchdog' "$out/$id.log"; then
-    echo "TEST mutant_$id PASS (killed by ${test#* })" > "$result"
   else
     echo "TEST mutant_$id FAIL (no kill: it did not build or the test did not finish)" > "$result"
+  fi
+
+  # Compiler cache hits of the copy
+  if [ -f "$CCACHE_STATSLOG" ]; then
+    local compiles hits
+    compiles=$(grep -c '^# ' "$CCACHE_STATSLOG")
+    hits=$(grep -cx 'direct_cache_hit\|preprocessed_cache_hit' "$CCACHE_STATSLOG")
+    echo "NOTE mutant_$id took $hits of its $compiles compiles from the cache" >> "$result"
   fi
   rm -rf "$copy"
 }
