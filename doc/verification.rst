@@ -183,13 +183,19 @@ Checks that run in CI
 
 ``make ci`` runs lint and elaboration of both builds, every entry of
 ``dv/tests/tests.list``, the SymbiYosys proofs of ``scripts/formal.sh`` and the mutants
-of the units whose own tests pass, as one pool of ``nproc`` jobs started longest first.
+of the units whose own tests pass, as one pool of ``nproc`` jobs started longest first,
+and then the coverage report over the data of the passing entries (see Coverage).
 A mutant starts only after the test named in its row has passed. A test that cannot run
 is a failure. Entries marked ``known`` stand in the known-issues list of the README; they
 run and are reported, and are not counted. Testbench builds go through ``ccache`` when it
 is installed. The unit testbenches are built with one C++ file for every file that
 Verilator writes (``--output-groups 0``), so a mutant copy compiles again only the files
 that its fault changes and takes every other object from the cache of the unit build.
+For that the copy is built with the unit build's flags, the coverage counters included,
+in a ``build`` folder of its own with the same ``-Mdir`` names, and with the copy as the
+cache's base folder (``CCACHE_BASEDIR``), so the paths that the cache compares are the
+same as the unit build's. A cache hit needs the default build folder ``build``. Each
+mutant's result notes how many of the copy's compiles the cache served.
 
 The elaboration reads each build with Yosys, turns its processes into cells, counts the
 latches and runs ``check`` for combinational loops and for nets with no driver or more
@@ -210,7 +216,26 @@ more rate settings or longer runs. They run in ``make regress``, which adds them
 same pool and is run before every release. A case of the known-issues list is stopped
 after 15 minutes in CI, any other case after 40 minutes. A planted-fault run passes
 ``+stop_on_fail`` to its unit testbench, and the ``kul_rec`` and ``kul_fme`` testbenches
-then end at their first mismatch.
+then end at their first mismatch. The other testbenches end with the first test that
+reports a failure, because the copy stops reading their output there and the next line
+they print ends the run.
+
+To keep a two-core ``make ci`` within its time with the coverage counters, three cases
+that only repeat the ground of other CI cases run in ``make regress``:
+
+==================  ===================================================================
+Moved case          Covered in ``make ci`` by
+==================  ===================================================================
+``cif``             ``slice_done_cif``, the same ``testsrc2`` content at 352x288 with a
+                    slice limit, and ``p_intra_cut_cif``
+``slice_cif_640``   ``slice_640``, the 640-byte limit with the early close and the
+                    restart, and ``p_intra_slice_640``
+``slice_cif_1500``  ``slice_done_cif``, the 1500-byte limit at 352x288, and
+                    ``slice_1500`` on the same bars with noise patches
+==================  ===================================================================
+
+None of them is in ``dv/cover/cases.txt``, so they ran on the plain build and the
+coverage data is the same without them.
 
 Proofs
 ------
@@ -536,22 +561,22 @@ Coverage comes from the test builds themselves. With ``COVERAGE=1`` the testbenc
 built with Verilator's line and user coverage (``--coverage-line --coverage-user
 --coverage-per-instance``), every unit run and case writes its own data file
 (``coverage.dat`` in its unit build folder or in the case's ``rtl`` folder), and
-``scripts/run_tests.sh`` copies the files of the entries that passed to
-``tests/coverage`` of the build. ``make coverage`` merges them with
-``verilator_coverage``, writes the lcov file and annotated sources to ``coverage/`` of
-the build, and prints line and branch figures for the whole RTL and per unit and build,
-and the count of every cover point. ``coverage/files.txt`` lists every file with its
-unreached line numbers. The testbench and model files are not instrumented
-(``dv/cover/coverage.vlt``).
+``scripts/run_tests.sh`` copies the files of the entries that passed to ``tests/coverage``
+of the build. ``make coverage`` merges them with ``verilator_coverage``, writes the lcov
+file and annotated sources to ``coverage/`` of the build, and prints line and branch
+figures for the whole RTL and per unit and build, and the count of every cover point.
+``coverage/files.txt`` lists every file with its unreached line numbers. The testbench
+and model files are not instrumented (``dv/cover/coverage.vlt``).
 
-``make regress`` and ``make test COVERAGE=1`` build the unit testbenches and the
-intra-only testbench with the counters, and the frame encoder's testbench twice, plain
+``make ci``, ``make regress`` and ``make test COVERAGE=1`` build the unit testbenches and
+the intra-only testbench with the counters, and the frame encoder's testbench twice, plain
 and with the counters (in ``top_cov``). The counters make a frame encoder case three to
 four times slower (the ``p720_fixed_qp`` entry takes 1,388 CPU-seconds against 346), so
-only the 19 frame encoder cases of ``dv/cover/cases.txt`` run on the counted build and
-the others on the plain one. The mutant copies are always built without them. Every
-counted entry that passes leaves its data file, and the last entry, ``coverage``, merges
-them and prints the report of ``make coverage``. It fails in any of these cases:
+only the frame encoder cases of ``dv/cover/cases.txt`` run on the counted build and the
+others on the plain one. Each unit testbench is built once, and its mutant copies are
+built with the same counters, so the compiler cache serves them from the unit build.
+Every counted entry that passes leaves its data file, and the last entry, ``coverage``,
+merges them and prints the report of ``make coverage``. It fails in any of these cases:
 
 - less than 90% of the lines or of the branches of the whole RTL are reached
 - a cover point of the plan is not hit, or has no point in the data
@@ -563,8 +588,7 @@ them and prints the report of ``make coverage``. It fails in any of these cases:
 every pass of a generate loop into one, so the ``g_intra4x4[M]`` family and the other
 per-mode points could no longer be told apart. Note that the counters can change the
 order in which Verilator evaluates logic, so a result that depends on that order shows
-up as a difference between ``make ci``, which runs the testbenches without them, and
-``make regress``, which runs them with.
+up as a difference between a counted run and a plain one (``make test``).
 
 Verilator 5.052 has no separate branch coverage. It counts each arm of an ``if``, a
 ``case`` and a ``?:`` as its own point, and we take these arms as the branches. A line
@@ -572,9 +596,12 @@ counts as hit when any point on it is hit. The target is 90% of lines and 90% of
 of the whole RTL. An exclusion is allowed only for code that cannot be reached, and each
 one is a row of ``dv/cover/exclusions.tsv`` with the file, the line, the text that must
 still stand on that line, and the reason. Its rows are the default arms of ``case``
-statements over state types whose every value is named. A row whose text has moved fails
-the report. Code that ends in ``$error`` or ``$fatal`` and the concurrent assertions
-carry no points.
+statements over state types whose every value is named. Edits elsewhere in a file move
+its lines, so the rows of one text in one file take the lines that now hold that text, in
+order, when the file holds it exactly as many times as there are rows, and the report
+notes the new lines. Otherwise each row's text must stand on its own line, and a row
+whose text is gone fails the report. Code that ends in ``$error`` or ``$fatal`` and the
+concurrent assertions carry no points.
 
 Verilator gives no points to the functions of most packages (``kul_cavlc_pkg`` and
 ``kul_cavlc_tables_pkg``, for example, though ``kul_rec_pkg`` has them) or to files that
