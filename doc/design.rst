@@ -341,7 +341,7 @@ seven-stage engine alone. Counted from the take cycle, with the engine stages of
 Step                                                        Cycles
 ==========================================================  ======
 Take, upper and upper-right row store reads, decision       5
-Sixteen 4x4 blocks: predict, store, issue, 7 engine stages  160
+Sixteen 4x4 blocks: select, predict, issue, seven stages    160
 Chroma prediction                                           10
 Chroma DC pass, one block a cycle                           8
 Chroma DC Hadamard, quantization and scaling                24
@@ -353,12 +353,22 @@ Commit                                                      1
 Total, take to the next possible take                       256
 ==========================================================  ======
 
+Every Intra4x4 and Intra8x8 block spends three cycles in front of the engine. In
+``StBlockPred`` the upper, upper-right, left and corner samples of the block are taken
+from the reconstruction and the neighbour entries, with the upper-right substitution,
+and ``kul_rec_nbr`` registers them with their availability and the block's mode. In
+``StBlockStore`` the predictors work from that register, the 8x8 one through its
+reference filter, and ``kul_rec_pix`` stores the prediction. ``StBlockIssue`` issues the
+block. The register lies in front of the reference filter because the availability
+comes from the slice and picture edges of the macroblock, and the selection, the filter
+and the prediction together do not fit in one cycle.
+
 The chroma DC step waits 4 cycles for the three forward stages of the last DC block to
 drain, starts the DC unit, and takes 8 cycles each to quantize and to scale the eight
 DC coefficients, plus a cycle each to register the forward and the inverse Hadamard
 (so that neither adder tree lies in front of the quantizer or the scaling lane) and a
 cycle for the done pulse. The next macroblock can be taken in the cycle in which the final record is published.
-An Intra8x8 macroblock needs 100 cycles for its luma blocks (predict, store and issue,
+An Intra8x8 macroblock needs 100 cycles for its luma blocks (select, predict and issue,
 then 22 cycles in the engine for each 8x8 block) and an Intra16x16 macroblock 88. An
 inter macroblock spends 16 cycles feeding the transform size check and waits 6 more for
 its result. Its luma blocks then take 16 cycles as 4x4 blocks, or 68 cycles as 8x8

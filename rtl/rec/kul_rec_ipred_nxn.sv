@@ -1,11 +1,10 @@
 // Intra4x4 and Intra8x8 sample prediction of 8.3.1.2 and 8.3.2.2 for one block. The
 // caller supplies the neighbours with the upper-right samples already substituted, and
-// the 8x8 instance applies the reference filter of 8.3.2.2.1 first. The output is
-// registered.
+// the 8x8 instance applies the reference filter of 8.3.2.2.1 first. The inputs come
+// from registers and the output is combinational.
 module kul_rec_ipred_nxn #(
     parameter int unsigned N = 4
 ) (
-    input  logic                clk_i,
     input  logic [    3:0]      mode_i,
     input  logic [2*N-1:0][7:0] top_i,
     input  logic [  N-1:0][7:0] left_i,
@@ -109,10 +108,8 @@ module kul_rec_ipred_nxn #(
   end
 
   // Directional modes
-  logic [N*N-1:0][7:0] pred;
-
   always_comb begin
-    pred = '0;
+    pred_o = '0;
     for (int y = 0; y < N; y++) begin
       for (int x = 0; x < N; x++) begin
         int z;
@@ -159,13 +156,9 @@ module kul_rec_ipred_nxn #(
           end
           default: p = dc;
         endcase
-        pred[N*y+x] = p;
+        pred_o[N*y+x] = p;
       end
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    pred_o <= pred;
   end
 
 endmodule

@@ -1,4 +1,7 @@
-// Intra neighbours of the current block or macroblock, and the intra predictors fed from them
+// Intra neighbours of the current block or macroblock, and the intra predictors fed from
+// them. The 4x4 and 8x8 neighbours, their availability and the block mode are selected
+// in StBlockPred and registered, and the Intra4x4 and Intra8x8 predictors work on the
+// registers in StBlockStore, where kul_rec_pix stores their outputs.
 module kul_rec_nbr
   import kul_pkg::*;
   import kul_rec_pkg::*;
@@ -34,6 +37,11 @@ module kul_rec_nbr
   logic [7:0][7:0] nb_left;
   logic [7:0] nb_corner;
   logic nb_top_avail, nb_left_avail, nb_corner_avail, nb_top_right_avail;
+  logic [3:0] nb_mode_q;
+  logic [15:0][7:0] nb_top_q;
+  logic [7:0][7:0] nb_left_q;
+  logic [7:0] nb_corner_q;
+  logic nb_top_avail_q, nb_left_avail_q, nb_corner_avail_q;
 
   assign blk_x0   = block8_i ? {blk_i[0], 3'b000} : blk4_pos(blk_i) [3:0];
   assign blk_y0   = block8_i ? {blk_i[1], 3'b000} : blk4_pos(blk_i) [7:4];
@@ -97,31 +105,40 @@ module kul_rec_nbr
     else nb_corner = rec_luma_i[blk_y0-4'd1][blk_x0-4'd1];
   end
 
+  // Selected neighbours
+  always_ff @(posedge clk_i) begin
+    nb_mode_q <= blk_mode;
+    nb_top_q <= nb_top;
+    nb_left_q <= nb_left;
+    nb_corner_q <= nb_corner;
+    nb_top_avail_q <= nb_top_avail;
+    nb_left_avail_q <= nb_left_avail;
+    nb_corner_avail_q <= nb_corner_avail;
+  end
+
   kul_rec_ipred_nxn #(
       .N(4)
   ) u_ipred4 (
-      .clk_i         (clk_i),
-      .mode_i        (blk_mode),
-      .top_i         (nb_top[7:0]),
-      .left_i        (nb_left[3:0]),
-      .corner_i      (nb_corner),
-      .top_avail_i   (nb_top_avail),
-      .left_avail_i  (nb_left_avail),
-      .corner_avail_i(nb_corner_avail),
+      .mode_i        (nb_mode_q),
+      .top_i         (nb_top_q[7:0]),
+      .left_i        (nb_left_q[3:0]),
+      .corner_i      (nb_corner_q),
+      .top_avail_i   (nb_top_avail_q),
+      .left_avail_i  (nb_left_avail_q),
+      .corner_avail_i(nb_corner_avail_q),
       .pred_o        (pred4_o)
   );
 
   kul_rec_ipred_nxn #(
       .N(8)
   ) u_ipred8 (
-      .clk_i         (clk_i),
-      .mode_i        (blk_mode),
-      .top_i         (nb_top),
-      .left_i        (nb_left),
-      .corner_i      (nb_corner),
-      .top_avail_i   (nb_top_avail),
-      .left_avail_i  (nb_left_avail),
-      .corner_avail_i(nb_corner_avail),
+      .mode_i        (nb_mode_q),
+      .top_i         (nb_top_q),
+      .left_i        (nb_left_q),
+      .corner_i      (nb_corner_q),
+      .top_avail_i   (nb_top_avail_q),
+      .left_avail_i  (nb_left_avail_q),
+      .corner_avail_i(nb_corner_avail_q),
       .pred_o        (pred8_o)
   );
 
