@@ -246,7 +246,7 @@ module tb_kul_nal;
       if (mb % per_slice == 0) begin
         int qp;
         qp = $urandom_range(0, 51);
-        fields.push_back('{kind: FieldSliceStart, bits: {10'd0, 6'(qp), 16'(mb)}, len: 0});
+        fields.push_back('{kind: FieldSliceStart, bits: {7'd0, epoch, 6'(qp), 16'(mb)}, len: 0});
         slice_bits.push_back("");
         slice_first_mb.push_back(mb);
         slice_qp.push_back(qp);
@@ -265,7 +265,7 @@ module tb_kul_nal;
         fields.push_back('{kind: FieldData, bits: value, len: len});
         slice_bits[$] = {slice_bits[$], bits_of(value, len)};
       end
-      fields.push_back('{kind: FieldMbEnd, bits: 32'(mb), len: 0});
+      fields.push_back('{kind: FieldMbEnd, bits: {13'd0, epoch, 16'(mb)}, len: 0});
       slice_bits[$] = {slice_bits[$], "M"};
       if (mb % per_slice == per_slice - 1 || mb == mbs - 1) begin
         fields.push_back('{kind: FieldSliceEnd, bits: 0, len: 0});
@@ -354,6 +354,12 @@ module tb_kul_nal;
     end
   endtask
 
+  // SPS size fields as last parsed
+  int sps_width_mbs_minus1;
+  int sps_height_map_units_minus1;
+  int sps_cropping;
+  int sps_crop[4];
+
   task automatic check_sps(int width, int height, bit rc);
     int w_mbs;
     int h_mbs;
@@ -374,17 +380,22 @@ module tb_kul_nal;
     expect_value("pic_order_cnt_type", read_ue(), 2);
     expect_value("max_num_ref_frames", read_ue(), 1);
     expect_value("gaps", read_bits(1), 0);
-    expect_value("width in mbs minus 1", read_ue(), w_mbs - 1);
-    expect_value("height in map units minus 1", read_ue(), h_mbs - 1);
+    sps_width_mbs_minus1 = read_ue();
+    expect_value("width in mbs minus 1", sps_width_mbs_minus1, w_mbs - 1);
+    sps_height_map_units_minus1 = read_ue();
+    expect_value("height in map units minus 1", sps_height_map_units_minus1, h_mbs - 1);
     expect_value("frame_mbs_only", read_bits(1), 1);
     expect_value("direct_8x8_inference", read_bits(1), 1);
     crop = (width % 16 != 0) || (height % 16 != 0);
-    expect_value("frame_cropping_flag", read_bits(1), crop);
-    if (crop) begin
-      expect_value("crop left", read_ue(), 0);
-      expect_value("crop right", read_ue(), (16 * w_mbs - width) / 2);
-      expect_value("crop top", read_ue(), 0);
-      expect_value("crop bottom", read_ue(), (16 * h_mbs - height) / 2);
+    sps_cropping = read_bits(1);
+    expect_value("frame_cropping_flag", sps_cropping, crop);
+    sps_crop = '{0, 0, 0, 0};
+    if (sps_cropping != 0) begin
+      foreach (sps_crop[i]) sps_crop[i] = read_ue();
+      expect_value("crop left", sps_crop[0], 0);
+      expect_value("crop right", sps_crop[1], (16 * w_mbs - width) / 2);
+      expect_value("crop top", sps_crop[2], 0);
+      expect_value("crop bottom", sps_crop[3], (16 * h_mbs - height) / 2);
     end
     expect_value("vui present", read_bits(1), 1);
     expect_value("vui flags", read_bits(4), 0);
@@ -1109,6 +1120,22 @@ module tb_kul_nal;
 
     run_limited(40, 150, 30, pass);
     report("picture_after_stops", pass);
+
+    // 1080p is coded as 68 macroblock rows (1088 lines), and the SPS crops the last 8
+    // lines in chroma units of 2. Only the parameter sets depend on the size, so a few
+    // macroblocks are enough.
+    pic.cmd.seq.width = 13'd1920;
+    pic.cmd.seq.height = 12'd1080;
+    pic.width_mbs = 9'd120;
+    pic.height_mbs = 9'd68;
+    sps_cropping = -1;
+    run_picture(1'b1, 1'b0, 1'b1, 4, 1, 1'b0, 0, pass);
+    expect_value("1080p pic_width_in_mbs_minus1", sps_width_mbs_minus1, 119);
+    expect_value("1080p pic_height_in_map_units_minus1", sps_height_map_units_minus1, 67);
+    expect_value("1080p frame_cropping_flag", sps_cropping, 1);
+    expect_value("1080p frame_crop_right_offset", sps_crop[1], 0);
+    expect_value("1080p frame_crop_bottom_offset", sps_crop[3], 4);
+    report("hd_1080_cropping", pass && errors == 0);
 
     if (failures != 0) $fatal(1, "tb_kul_nal: %0d tests failed", failures);
     $finish;
