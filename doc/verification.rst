@@ -694,8 +694,11 @@ and ``scripts/run_case.sh``. The data came from all 17 unit testbenches, every i
 case of ``make ci`` and 42 frame encoder cases and stage runs. The cases of
 ``dv/cover/cases.txt`` were chosen from those as the small frame encoder cases that, with
 the unit testbenches and the intra-only cases, hit every cover point, and the report over
-those 59 data files alone gives the same figures. ``nal.hd_1080_cropped`` is the one
-point that needs ``hd_1080_i``.
+those 59 data files alone gives the same figures. ``nal.hd_1080_cropped`` was the one
+point that needed ``hd_1080_i``, which was more than half of the counted frame encoder
+macroblocks. The ``hd_1080_cropping`` test of the ``kul_nal`` testbench now hits it with an
+IDR picture of four macroblocks, so ``hd_1080_i`` runs on the plain build. The figures
+below were taken while ``hd_1080_i`` was still counted.
 
 .. csv-table::
    :header-rows: 1
