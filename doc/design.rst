@@ -358,6 +358,18 @@ drain, starts the DC unit, and takes 8 cycles each to quantize and to scale the 
 DC coefficients, plus a cycle each to register the forward and the inverse Hadamard
 (so that neither adder tree lies in front of the quantizer or the scaling lane) and a
 cycle for the done pulse. The next macroblock can be taken in the cycle in which the final record is published.
+
+The bit count needs the residual size, which ``kul_rec_bits`` measures while the levels
+leave the quantizer. Every block passes a CAVLC length pipeline (``kul_cavlc_len``) that
+takes a block every cycle and gives its length five cycles later, in time for the count
+step. The first stage scans the block. The second works out the levelCode of every level
+and, for each of the seven suffixLength values, whether the level raises suffixLength,
+together with the lengths of coeff_token, total_zeros and run_before. The third walks
+suffixLength through the levels and picks each level's code length for the suffixLength
+it meets, and the last two sum the lengths. The walk keeps suffixLength as a thermometer
+code, so a level costs it one gate and no stage chains a length computation behind
+another. For example, suffixLength 2 is ``000011``, and a level of magnitude 7 (above 6)
+turns it into ``000111``. The header fields are measured from the frozen record.
 An Intra8x8 macroblock needs 100 cycles for its luma blocks (predict, store and issue,
 then 22 cycles in the engine for each 8x8 block) and an Intra16x16 macroblock 88. An
 inter macroblock spends 16 cycles feeding the transform size check and waits 6 more for
