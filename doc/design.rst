@@ -370,6 +370,7 @@ it meets, and the last two sum the lengths. The walk keeps suffixLength as a the
 code, so a level costs it one gate and no stage chains a length computation behind
 another. For example, suffixLength 2 is ``000011``, and a level of magnitude 7 (above 6)
 turns it into ``000111``. The header fields are measured from the frozen record.
+
 An Intra8x8 macroblock needs 100 cycles for its luma blocks (predict, store and issue,
 then 22 cycles in the engine for each 8x8 block) and an Intra16x16 macroblock 88. An
 inter macroblock spends 16 cycles feeding the transform size check and waits 6 more for
