@@ -182,6 +182,14 @@ wait_parts() {
 }
 
 mkdir -p "$work"
+
+# Take the commit before synthesis reads the sources, because the checkout can move
+# during the hours of a layout
+if [ "$layout" = pnr ]; then
+  source_commit=$(git -C "$repo" describe --always --dirty --abbrev=7 2>/dev/null) \
+    || source_commit="no commit"
+fi
+
 if [ "$layout" = netlist ]; then
   key=$(cache_key) || fail "could not list the sources of $unit, see $work/deps.log"
   mkdir -p "$cache/$unit"
@@ -310,7 +318,7 @@ if [ -n "$parts" ]; then
     || fail "could not count the cells by submodule"
 fi
 
-read -r warnings problems latches < "$work/checks"
+read -r warnings problems latches < "$work/checks" || fail "no check counts in $work/checks"
 echo "yosys warnings $warnings, check problems $problems, latches $latches"
 echo "reports in $work/reports/asap7/$unit/base"
 
@@ -318,9 +326,13 @@ echo "reports in $work/reports/asap7/$unit/base"
 
 # Floorplan to detailed route, then timing on the extracted parasitics. With "report"
 # the last layout is read again.
-if [ "$layout" = pnr ] && ! flow "$work" finish > "$work/pnr.log" 2>&1; then
-  grep -E '\[ERROR' "$work/pnr.log" | head -20
-  fail "place and route failed, see $work/pnr.log"
+if [ "$layout" = pnr ]; then
+  rm -f "$work/commit"
+  if ! flow "$work" finish > "$work/pnr.log" 2>&1; then
+    grep -E '\[ERROR' "$work/pnr.log" | head -20
+    fail "place and route failed, see $work/pnr.log"
+  fi
+  echo "$source_commit" > "$work/commit"
 fi
 [ -f "$results/6_final.odb" ] || fail "no routed design in $results"
 if ! KUL_SUMMARY="$summary" flow "$work" run RUN_SCRIPT="$repo/syn/sta_route.tcl" \
@@ -351,7 +363,8 @@ echo "every net routed: $routed"
 echo "router DRC violations $drc"
 
 # Row of the README layout table
-commit=$(git -C "$repo" describe --always --dirty --abbrev=7 2>/dev/null) || commit="no commit"
+# The commit that the layout was made from, not the one checked out now
+commit=$(cat "$work/commit" 2>/dev/null) || commit="not recorded"
 group() {
   sed ':a;s/\B[0-9]\{3\}\>/,&/;ta'
 }
