@@ -176,7 +176,10 @@ Unit testbenches
 
 Each unit has a testbench in ``dv/unit/<unit>``, run by ``make unit U=<unit>``. The
 expected values come from the model's DPI-C functions or from an implementation of the
-standard inside the testbench. Each prints one ``TEST`` line per case.
+standard inside the testbench. Each prints one ``TEST`` line per case. The ``kul_ime``
+testbench also runs as ``kul_ime_small``, with the four search lanes of ``EncSmallCfg``
+and the picture width of ``EncCfg``, so that the search in several passes is checked
+against the same model vectors as the 32-lane search.
 
 Checks that run in CI
 ---------------------

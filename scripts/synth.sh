@@ -362,7 +362,7 @@ echo "routed cell area without fill $(field routed_area) um^2"
 echo "every net routed: $routed"
 echo "router DRC violations $drc"
 
-# Row of the README layout table
+# Row of the layout table of syn/README.rst
 # The commit that the layout was made from, not the one checked out now
 commit=$(cat "$work/commit" 2>/dev/null) || commit="not recorded"
 group() {

@@ -84,7 +84,7 @@ package kul_pkg;
 
   // Reduced configurations for the netlist checks, 64 pixels wide with the fewest window
   // slots that the refine reach allows. The logic of every unit is the same, only the
-  // line buffers and the window shrink.
+  // line buffers and the window shrink and the frame encoder searches with four lanes.
   localparam cfg_t EncSmallCfg = '{
     max_width_mbs: 4,
     max_height_mbs: 144,

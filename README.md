@@ -137,9 +137,10 @@ from single runs of their cases with `scripts/run_case.sh`, not from one whole r
 | The same, 32x48 at fixed QP 22, sink ready in 30% of cycles (`intra_width2_slow`, known) | 1,580 | 1,606 (best 1,604), missed | `make test` | |
 | Slice restart cost, 176x144, SLICE_MAX 640 and 700 (`slice_640`, `slice_700`) | | about 2,500 to 3,200 cycles | `make test` | |
 | Slice restart cost, 1280x720, SLICE_MAX 1500 (`slice_720p_1500`) | | at most 3,350 cycles (P picture), 1,680 (I picture) | `make regress` | d98b007 |
-| Integer search, cycles per macroblock | 330 | 321 | `make unit U=kul_ime` | |
+| Integer search, cycles per macroblock, 32 lanes | 330 | 321 | `make unit U=kul_ime` | 080a463 |
+| The same with the 4 lanes of the reduced configuration | | 2,533 | `make unit U=kul_ime_small` | 080a463 |
 | Refinement, cycles per macroblock (16x16 to 8x8) | 330 | 242 to 317 | `make unit U=kul_fme` | |
-| Reconstruction, cycles per macroblock (worst) | 330 | 256 | `make unit U=kul_rec` | |
+| Reconstruction, cycles per macroblock (worst) | 330 | 256 | `make unit U=kul_rec` | c056d1e, 0b8a5e7 |
 | Intra estimation, cycles per macroblock | 330 | 236 to 246 | `make unit U=kul_ipe` | |
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` | |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` | |
@@ -148,7 +149,8 @@ from single runs of their cases with `scripts/run_case.sh`, not from one whole r
 | Proofs | all pass | every entry passes | `make formal` (in `make ci`) | 85af604 |
 | Planted faults | killed or proved equivalent, at most two waived | 57 rows: 43 killed, 12 proved equivalent, 2 waived | `make mutants` (in `make ci`) | 85af604 |
 | Coverage of the whole RTL | 90% of lines and branches, every cover point | 98.9% of 7,228 lines, 96.8% of 2,991 branches, 105 of 105 cover points | `make regress` (then part of `make ci`) | cabb7d0 |
-| Worst setup slack of the units after buffering, slow corner | no negative slack | every unit positive except `kul_rec` (-1333.8 ps), and `kul_ime` not buffered | `make synth U=<unit>` | 590c62d (`kul_rec`) |
+| Worst setup slack of the units after buffering, slow corner | no negative slack | every unit timed is positive, the smallest `kul_fme` (+69.0 ps); the linked `kul_rec` not timed since its fixes, and `kul_ime` not buffered | `make synth U=<unit>` | see `syn/README.rst` |
+| The same, the parts of `kul_rec` that held its failing paths, timed alone | no negative slack | `kul_rec_result` +626.0 ps, `kul_rec_nbr` +18.7 ps, `kul_rec_xform` +15.2 ps | `make synth U=<part>` | c056d1e, 0b8a5e7 |
 | Layouts, every net routed, no DRC violation, setup and hold at both corners | no negative slack | `kul_mb_ctrl` and `kul_stream_pass` pass | `make pnr U=<unit>` | 37bc0e1, 074ea38 |
 | Intra-only netlist from unknown state, control outputs after reset | all known | pass | `make gate` | e88e45e (checks of 711f541) |
 | Intra-only netlist, case `intra_gate` | passes | fails | `make gate` | e88e45e |
@@ -164,15 +166,12 @@ and the netlist checks.
 - At 61,440 bit/s with a CPB of one second or less the underflow guard forces about 95% of the macroblocks, because eight macroblocks in flight at 3,300 bits each exceed two thirds of the fullness.
 - `intra_width2_slow` misses the intra-only latency by 26 cycles, because a picture starts only once the previous one has been written and reported, which `kul_nal` alone cannot change.
 - The `intra_latency_*_sink2` cases miss the latency with a sink below the specified bound, because rate control lets the first pictures through at several times the average and such a sink drains a picture only within the CPB delay.
-- The linked `kul_rec` misses timing by 901.1 ps (1333.8 ps after buffering, 590c62d) in the level length walks of `kul_rec_bits`, 70 logic levels in one cycle that must be split.
-- `kul_rec_nbr` timed alone misses by 138.3 ps (320.7 ps after buffering, 1601d7f) from `block8_i` into the Intra8x8 predictor, and the path through the neighbour availability logic also fails in the linked `kul_rec`.
-- `kul_rec_xform` timed alone missed by 0.6 ps at `in_ready_o` (1ad5706), and its ready now comes from a flop in a version that has not been synthesized.
+- The linked `kul_rec` has not been timed since the level length walk and the neighbour register changed, because its parts were not all mapped in time; it missed by 1333.8 ps after buffering before (590c62d), and the parts that held those paths now meet timing alone.
 - `kul_ime` has no slack after buffering (+492.7 ps before, 01fea52), because the resizer did not finish on its 1,171,794 cells.
 - Neither top has been timed, because the frame encoder has over two million cells (about 12 GB in OpenROAD) and the intra-only link still lacks `kul_rec` at `IntraCfg`, `kul_regs`, `kul_stream_in` and `kul_nal`.
-- Only `kul_mb_ctrl` and `kul_stream_pass` have a layout, because the units above 60,000 cells need a reduced size or a layout by submodule and the smaller ones have not been laid out or did not finish.
-- `intra_gate` fails on the intra-only netlist with bitstream `tvalid`, pixel `tready` and some APB read data unknown after reset, for a cause not yet known.
-- The intra-only netlist of `make gate` is from the RTL of 0e74138, before the registered ready of `kul_rec_xform` (80ba5b2) and the `kul_ec` output change (5efa1c4).
-- The frame encoder's netlist checks have not run, because `kul_ime` and the parts of `kul_rec` alone need at least 18.8 GB to compile in Icarus.
+- Only `kul_mb_ctrl` and `kul_stream_pass` have a layout, because the layouts of `kul_nal_stream`, `kul_fetch`, `kul_rc` and `kul_regs` did not finish detailed routing (f89249a), the other units have not been laid out, and those above 60,000 cells need a reduced size or a layout by submodule.
+- `intra_gate` fails on the intra-only netlist of 0e74138 with bitstream `tvalid`, pixel `tready` and some APB read data unknown after reset, for a cause not yet known; no register of the build that decides control lacks a reset, and the netlist of the current RTL has not been synthesized.
+- The frame encoder's netlist checks have not run: `kul_ime` now searches with 4 lanes at the reduced configuration, but that netlist has not been synthesized, and the parts of `kul_rec` alone (about 470,000 cells) need about 5.6 GB to compile in Icarus.
 - The `kul_refwin` release bound (43 cycles) is proved only at 4 slots for a DMA that takes a command within 2 cycles and ends each within 2 cycles of the one before, and the testbench checks a looser bound (3,491 cycles, waits of 16 and 192 cycles) but skips the fetches during which its memory was slower still (44 of 331 on seed 1).
 - The `kul_dma` read path is proved for routing and order only, and its command-level checks are bounded at 12 cycles.
 - Planted faults M36 and M38 are waived and not proved, because the values they plant are overwritten before any read, which was checked by reading the RTL.
