@@ -779,8 +779,9 @@ the intra-only netlist against the model. The synthesis document ("Synthesis and
 timing", sections Layout and Netlist checks) gives their results.
 
 These have not been run: a layout of any unit but ``kul_mb_ctrl`` and
-``kul_stream_pass``, a timing run of either top, the netlist checks of the frame encoder,
-and one whole ``make regress``. The figures of the ``regress`` cases come from single
+``kul_stream_pass``, a timing run of either top or of the linked ``kul_rec`` since its
+level length walk and neighbour register changed, a synthesis of either netlist from the
+current RTL, the netlist checks of the frame encoder, and one whole ``make regress``. The figures of the ``regress`` cases come from single
 runs of those cases with ``scripts/run_case.sh``. The 3840x2160 model runs of
 ``make regress`` (``selfcheck.sh BUILD uhd``) were made one or two at a time, because one
 takes 25 to 30 CPU-minutes of the model. At 1 Mbit/s the underflow guard forces every

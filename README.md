@@ -78,10 +78,12 @@ is installed.
 
 The test command is `make ci`. It runs the work of `make lint`, `make elab`, `make test`,
 `make formal` and the planted faults of the units whose own tests pass as one pool of
-`nproc` jobs, and ends with a line `N passed, N failed`. Cases that repeat a CI
-measurement on further rates, longer runs or larger pictures are marked `regress` in
-`dv/tests/tests.list` and run only in `make regress`, which also runs coverage and the
-netlist checks before a release.
+`nproc` jobs, with the testbenches built with the coverage counters, then the coverage
+report, and ends with a line `N passed, N failed`. Cases that repeat a CI measurement on
+further rates, longer runs or larger pictures are marked `regress` in
+`dv/tests/tests.list` and run only in `make regress`, which also runs the netlist checks
+before a release. `doc/verification.rst` lists the cases that moved there and the CI case
+that covers the same ground.
 
 | Target | What it does |
 | --- | --- |
@@ -89,13 +91,13 @@ netlist checks before a release.
 | `make elab` | Yosys reads each build and checks for latches, loops and driver faults |
 | `make test` | Every entry of `dv/tests/tests.list` not marked `regress`, in parallel |
 | `make ci` | The test command above |
-| `make regress` | `make ci` with the `regress` cases, coverage and the netlist checks |
+| `make regress` | `make ci` with the `regress` cases and the netlist checks |
 | `make unit U=kul_dma` | One unit testbench |
 | `make top`, `make top_intra` | The testbench binaries of the two builds |
 | `make model` | The reference model's command-line encoder |
 | `make formal` | The SymbiYosys proofs |
 | `make mutants` | The planted-fault table, each fault on a copy of the RTL |
-| `make coverage` | Line, branch and cover-point report of the last `make test COVERAGE=1` or `make regress` |
+| `make coverage` | Line, branch and cover-point report of the last `make ci`, `make regress` or `make test COVERAGE=1` |
 | `make synth` | Synthesis and timing on ASAP7 (`make synth U=<unit>` for one unit) |
 | `make pnr U=<unit>` | Layout of one unit with the OpenROAD flow |
 | `make gate` | Netlist checks of both builds at the reduced configuration |
@@ -103,7 +105,8 @@ netlist checks before a release.
 ## Measured results
 
 Targets are those of the requirements. Every figure is from the fixed seeds of the test
-list. A commit is given where the run recorded one. The cycle figures give the worst
+list. A commit is given where the run recorded one, and the `make ci` rows are from one
+`.ci/run` of 3c79332. The cycle figures give the worst
 picture and the average, and the rate figures give the two 30-picture windows of a
 60-picture run. A rate marked "model" is measured on the reference model's stream of the
 case, which the top-level stream must equal byte for byte. The `make regress` rows come
@@ -111,14 +114,14 @@ from single runs of their cases with `scripts/run_case.sh`, not from one whole r
 
 | Figure | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Cycles per macroblock, 1280x720 P pictures, full search, 200-cycle read latency (`p720_fixed_qp`) | at most 370 | 331.2 and 331.2 | `make test` | |
-| The same, P picture after a scene cut, 3,590 of 3,600 macroblocks intra (`p_intra_cut_720p`) | at most 370 | 331.2 and 331.2 | `make test` | |
+| Cycles per macroblock, 1280x720 P pictures, full search, 200-cycle read latency (`p720_fixed_qp`) | at most 370 | 331.2 and 331.2 | `make ci` | 3c79332 |
+| The same, P picture after a scene cut, 3,590 of 3,600 macroblocks intra (`p_intra_cut_720p`) | at most 370 | 331.2 and 331.2 | `make ci` | 3c79332 |
 | The same, two more P pictures of the new scene (`p_intra_cut_720p_perf`) | at most 370 | 331.2 and 331.2 | `make regress` | d98b007 |
 | The same at 100 Mbit/s (`p720_perf`) | at most 370 | 337.6 and 337.5 | `make regress` | d98b007 |
 | The same, vectors at the search limits, backpressure on every AXI channel (`p720_pan_limits`) | at most 370 | 332.0 and 332.0 | `make regress` | d98b007 |
 | The same at 1 Mbit/s with backpressure (`p720_1mbps`) | at most 370 | 332.0 and 332.0 | `make regress` | d98b007 |
 | Cycles per macroblock, 1920x1080 P picture (`hd_1080`) | | 328.1 | `make regress` | d98b007 |
-| CBR rate, 176x144 at 1 Mbit/s (`rc_1mbps`) | within 3% | +0.35% and +0.11% | `make test` | 4105b57 |
+| CBR rate, 176x144 at 1 Mbit/s (`rc_1mbps`) | within 3% | +0.35% and +0.11% | `make ci` | 3c79332 |
 | The same, `static_1mbps`, `rc_20mbps`, `rc_100mbps` and `rc_61440_pan` (model) | within 3% | 0.00% and 0.00% each | `make regress` | |
 | The same, `rc_61440_cut` (model) | within 3% | 0.00% and +0.09% | `make regress` | |
 | The same, `rc_306048_pan` (model) | within 3% | +0.71% and +0.27% | `make regress` | |
@@ -127,14 +130,14 @@ from single runs of their cases with `scripts/run_case.sh`, not from one whole r
 | CBR rate, 3840x2160 pan at 100, 20 and 1 Mbit/s (model) | within 3% | +0.94% and -0.40%, +0.90% and +0.05%, 0.00% and 0.00% | `make regress` (`model uhd`) | 81e325c |
 | The same pan cut at picture 20 to a zooming fractal (model) | within 3% | +0.55% and +0.32%, +0.52% and +0.14%, 0.00% and 0.00% | `make regress` (`model uhd`) | 81e325c, 8d34d09, 4105b57 |
 | CBR rate, intra-only build at 733,312 bit/s and 122,880 bit/s (`intra_rc_733k`, `intra_rc_122k`, model) | within 3% | +0.71% and +0.31%, 0.00% and +0.55% | `make regress` | |
-| Average cycles per macroblock, 176x144 with rate control (`rc_1mbps`) | | 368.7 | `make test` | 4105b57 |
+| Average cycles per macroblock, 176x144 with rate control (`rc_1mbps`) | | 368.5 | `make ci` | 3c79332 |
 | The same, `static_1mbps`, `rc_20mbps` (filler included), `rc_61440_pan`, `rc_306048_pan` | | 370.9, 439.3, 367.7, 368.4 | `make regress` | d98b007 |
-| Intra-only latency, row's last input beat to its slice's last byte, 176x144 (`intra_rc_low`, `intra_rc_high`) | at most 8,690 | 5,541 and 5,287 | `make test` | |
+| Intra-only latency, row's last input beat to its slice's last byte, 176x144 (`intra_rc_low`, `intra_rc_high`) | at most 8,690 | 5,595 and 5,324 | `make ci` | 3c79332 |
 | The same over 60 pictures (`intra_rc_733k`, `intra_rc_122k`) | at most 8,690 | 5,689 and 4,540 | `make regress` | d98b007 |
-| The same, sink ready in 25% of cycles, the specified bound, at 32x48, 48x48 and 176x144 (`intra_latency_*_sink25`) | 1,580, 2,370 and 8,690 | 837, 1,134 and 4,287 | `make test` | |
-| The same, sink ready in 30% and 50% of cycles (`intra_latency_*_sink30`, `_sink50`) | 1,580, 2,370 and 8,690 | 755 and 735, 1,038 and 1,008, 3,901 and 3,898 | `make test` | |
-| The same, sink ready in 2% of cycles (`intra_latency_*_sink2`, known) | | 7,126, 10,138 and 119,849 | `make test` | |
-| The same, 32x48 at fixed QP 22, sink ready in 30% of cycles (`intra_width2_slow`, known) | 1,580 | 1,606 (best 1,604), missed | `make test` | |
+| The same, sink ready in 25% of cycles, the specified bound, at 32x48, 48x48 and 176x144 (`intra_latency_*_sink25`) | 1,580, 2,370 and 8,690 | 837, 1,173 and 4,338 | `make ci` | 3c79332 |
+| The same, sink ready in 30% and 50% of cycles (`intra_latency_*_sink30`, `_sink50`) | 1,580, 2,370 and 8,690 | 760 and 739, 1,055 and 1,011, 3,810 and 3,810 | `make ci` | 3c79332 |
+| The same, sink ready in 2% of cycles (`intra_latency_*_sink2`, known) | | 7,251, 10,152 and 119,873 | `make ci` | 3c79332 |
+| The same, 32x48 at fixed QP 22, sink ready in 30% of cycles (`intra_width2_slow`, known) | 1,580 | 1,623 (best 1,604 at an earlier commit), missed | `make ci` | 3c79332 |
 | Slice restart cost, 176x144, SLICE_MAX 640 and 700 (`slice_640`, `slice_700`) | | about 2,500 to 3,200 cycles | `make test` | |
 | Slice restart cost, 1280x720, SLICE_MAX 1500 (`slice_720p_1500`) | | at most 3,350 cycles (P picture), 1,680 (I picture) | `make regress` | d98b007 |
 | Integer search, cycles per macroblock, 32 lanes | 330 | 321 | `make unit U=kul_ime` | 080a463 |
@@ -145,10 +148,11 @@ from single runs of their cases with `scripts/run_case.sh`, not from one whole r
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` | |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` | |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` | |
-| CI run, eight cores | half an hour | 22.9 minutes, 538 passed, 0 failed (the four known intra-only latency cases apart) | `make ci` | 85af604 |
-| Proofs | all pass | every entry passes | `make formal` (in `make ci`) | 85af604 |
-| Planted faults | killed or proved equivalent, at most two waived | 57 rows: 43 killed, 12 proved equivalent, 2 waived | `make mutants` (in `make ci`) | 85af604 |
-| Coverage of the whole RTL | 90% of lines and branches, every cover point | 98.9% of 7,228 lines, 96.8% of 2,991 branches, 105 of 105 cover points | `make regress` (then part of `make ci`) | cabb7d0 |
+| CI run with coverage, eight cores, `.ci/run` on a clean clone | half an hour | 27.3 minutes in the test pool (1,635 s), 557 passed, 0 failed (the four known intra-only latency cases apart); 12,112 CPU-seconds: planted faults 4,264, testbench builds 2,287, unit entries 2,061, cases 2,523, proofs 676, elaboration 191, model 55, lint 41, coverage 5 | `make ci` | 3c79332 |
+| The same on two cores (`taskset -c 0,1`), other cores idle | 100 minutes, 120 at most | 100.0 minutes (6,001 s for `.ci/run`, 5,997 s in the test pool), 557 passed, 0 failed; 11,822 CPU-seconds: planted faults 4,380, cases 2,616, testbench builds 2,011, unit entries 1,908, proofs 646, elaboration 158, model 56, lint 42, coverage 5 | `make ci` | 1451b75 |
+| Proofs | all pass | 43 of 43 entries pass | `make formal` (in `make ci`) | 3c79332 |
+| Planted faults | killed or proved equivalent, at most two waived | 57 rows: 43 killed, 12 proved equivalent, 2 waived | `make mutants` (in `make ci`) | 3c79332 |
+| Coverage of the whole RTL | 90% of lines and branches, every cover point | 98.9% of 7,339 lines, 96.7% of 3,022 branches, 105 of 105 cover points | `make ci` | 3c79332 |
 | Worst setup slack of the units after buffering, slow corner | no negative slack | every unit timed is positive, the smallest `kul_fme` (+69.0 ps); the linked `kul_rec` not timed since its fixes, and `kul_ime` not buffered | `make synth U=<unit>` | see `syn/README.rst` |
 | The same, the parts of `kul_rec` that held its failing paths, timed alone | no negative slack | `kul_rec_result` +626.0 ps, `kul_rec_nbr` +18.7 ps, `kul_rec_xform` +15.2 ps | `make synth U=<part>` | c056d1e, 0b8a5e7 |
 | Layouts, every net routed, no DRC violation, setup and hold at both corners | no negative slack | `kul_mb_ctrl` and `kul_stream_pass` pass | `make pnr U=<unit>` | 37bc0e1, 074ea38 |
@@ -161,7 +165,7 @@ and the netlist checks.
 
 ## Known issues
 
-- Coverage runs in `make regress` and not in `make ci`, because the counters raise the CPU time of a CI run from 7,440 to 18,775 CPU-seconds (cabb7d0).
+- `.ci/run` on two cores takes 6,001 s (1451b75), one second over the 100-minute aim, because the planted-fault copies and the counted builds and runs take most of its 11,822 CPU-seconds.
 - `rc_3072_pan` and `rc_3072_cut` miss the 3% window, because at 3,072 bit/s the smallest P access unit (200 bits) exceeds the 102 bits a picture and the CPB underflows from picture 26.
 - At 61,440 bit/s with a CPB of one second or less the underflow guard forces about 95% of the macroblocks, because eight macroblocks in flight at 3,300 bits each exceed two thirds of the fullness.
 - `intra_width2_slow` misses the intra-only latency by 26 cycles, because a picture starts only once the previous one has been written and reported, which `kul_nal` alone cannot change.
