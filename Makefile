@@ -18,9 +18,10 @@ VBASE := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # COVERAGE=1 builds the testbenches with line, branch and cover-point counters, and each
 # run writes its own data file for make coverage.
 COVERAGE ?= 0
-# Folder of the frame encoder testbench, so that a build with the counters can stand beside
-# a plain one
+# Folders of the two top-level testbenches, so that a build with the counters or at the
+# reduced configuration can stand beside a plain one
 TOP_DIR ?= $(BUILD)/top
+INTRA_DIR ?= $(BUILD)/top_intra
 # Extra testbench defines, for example +define+KUL_SMALL_CFG for the reduced configuration
 TB_DEFINES ?=
 ifeq ($(COVERAGE),1)
@@ -28,8 +29,10 @@ VBASE += --coverage-line --coverage-user --coverage-per-instance dv/cover/covera
 COVER_FILES := -f dv/cover/cover.f
 endif
 
-# The code that runs once at start-up is compiled without optimization
-VFLAGS := $(VBASE) -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0
+# The code that runs once at start-up is compiled without optimization. TB_OPT=-O0 does
+# the same for the rest of a top-level testbench that runs only short cases.
+TB_OPT ?= -O2
+VFLAGS := $(VBASE) -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_SLOW=-O0
 # Unit testbenches run for seconds, while optimizing their generated C++ takes many
 # minutes, so they compile without optimization. Their C++ files are not grouped, so that
 # the compiler cache reuses every file that a planted fault leaves unchanged.
@@ -70,10 +73,10 @@ top:
 
 # Intra-only build's testbench binary
 top_intra:
-	@mkdir -p $(BUILD)/top_intra
+	@mkdir -p $(INTRA_DIR)
 	$(VERILATOR) $(VFLAGS) $(TB_DEFINES) -f dv/tb_intra/files.f $(COVER_FILES) --top-module tb_enc_intra_top \
-	  -Mdir $(BUILD)/top_intra -o Vtb_enc_intra_top $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/top_intra/build.log 2>&1 \
-	  || (tail -40 $(BUILD)/top_intra/build.log; exit 1)
+	  -Mdir $(INTRA_DIR) -o Vtb_enc_intra_top $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(INTRA_DIR)/build.log 2>&1 \
+	  || (tail -40 $(INTRA_DIR)/build.log; exit 1)
 
 # Reference model command-line encoder
 model:

@@ -23,7 +23,8 @@ export KUL_COVERAGE=1
 regress=""
 [ "$mode" = regress ] && regress='(regress )?'
 cases() {
-  grep -E "^$regress(known )?(case|stages) " dv/tests/tests.list | sed 's/^regress //'
+  grep -E "^$regress(known )?(case|stages|xinit|xinit_small) " dv/tests/tests.list |
+    sed 's/^regress //'
 }
 models() {
   grep -E "^$regress(known )?model " dv/tests/tests.list | sed 's/^regress //'

@@ -13,6 +13,21 @@ seed=${SEED:-1}
 name=$(basename "$case_file" .case)
 # A run with the stage monitor keeps its own folder and result name
 [ -n "${KUL_STAGES:-}" ] && name=${name}_stages
+# KUL_SMALL=1 runs the testbench built at the reduced configuration, in a folder of its own.
+# It runs only short cases, so its C++ is compiled without optimization.
+small_args=()
+if [ -n "${KUL_SMALL:-}" ]; then
+  small_args=(TB_DEFINES=+define+KUL_SMALL_CFG TB_OPT=-O0)
+  name=${name}_small
+fi
+# Initial values come from the stimulus seed, or from a named seed of their own
+# (INIT_SEED=init_a) that leaves the stimulus as it is. The name is hashed to a nonzero
+# seed, because Verilator takes seed 0 from the clock.
+init_seed=$seed
+if [ -n "${INIT_SEED:-}" ]; then
+  init_seed=$(($(printf '%s' "$INIT_SEED" | cksum | cut -d' ' -f1) % 2147483646 + 1))
+  name=${name}_$INIT_SEED
+fi
 dir=$build/cases/$name
 rm -rf "$dir"
 mkdir -p "$dir/model" "$dir/rtl"
@@ -34,9 +49,14 @@ value() {
 # reconstruction output, so the decoder is checked against the model's reconstruction
 run_intra_case() {
   local model=$build/model/kul_model
-  local sim=$build/top_intra/Vtb_enc_intra_top
+  local intra_dir=$build/top_intra
+  if [ -n "${KUL_SMALL:-}" ]; then
+    intra_dir=$build/top_intra_small
+    small_args+=(INTRA_DIR="$intra_dir")
+  fi
+  local sim=$intra_dir/Vtb_enc_intra_top
   local checker=$build/tb/kul_stream_check
-  mkdir -p "$build/tb" "$build/top_intra"
+  mkdir -p "$build/tb" "$intra_dir"
   (
     flock 9
     if [ ! -x "$checker" ] || [ "$root/dv/tb/kul_stream_check.c" -nt "$checker" ]; then
@@ -45,7 +65,7 @@ run_intra_case() {
     [ -x "$model" ] || make -C "$root" model BUILD="$make_build"
 
     if [ -z "${KUL_NO_BUILD:-}" ]; then
-      make -C "$root" top_intra BUILD="$make_build" || tail -40 "$build/top_intra/build.log"
+      make -C "$root" top_intra BUILD="$make_build" "${small_args[@]}" || tail -40 "$intra_dir/build.log"
     fi
   ) 9> "$build/.build.lock" >> "$log" 2>&1
   if [ ! -x "$sim" ]; then
@@ -73,7 +93,7 @@ run_intra_case() {
 
   local status
   timeout "${KUL_CASE_TIMEOUT:-3600}" "$sim" +case="$case_file" +input="$input" \
-    +outdir="$dir/rtl" +seed="$seed" +axis_seed="$seed" +verilator+seed+"$seed" \
+    +outdir="$dir/rtl" +seed="$seed" +axis_seed="$seed" +verilator+seed+"$init_seed" \
     +verilator+rand+reset+2 +verilator+coverage+file+"$dir/rtl/coverage.dat" > "$dir/rtl/sim.log" 2>&1
   status=$?
   grep -h '^LATENCY' "$dir/rtl/tb.log" 2>/dev/null | sed "s/^/  $name: /"
@@ -177,7 +197,12 @@ fi
 
 # Tools, built once and shared by parallel cases
 model=$build/model/kul_model
-sim=${KUL_TOP_SIM:-$build/top/Vtb_enc_top}
+top_dir=$build/top
+if [ -n "${KUL_SMALL:-}" ]; then
+  top_dir=$build/top_small
+  small_args+=(TOP_DIR="$top_dir")
+fi
+sim=${KUL_TOP_SIM:-$top_dir/Vtb_enc_top}
 checker=$build/tb/kul_stream_check
 mkdir -p "$build/tb"
 (
@@ -187,7 +212,7 @@ mkdir -p "$build/tb"
   fi
   if [ -z "${KUL_NO_BUILD:-}" ]; then
     [ -x "$model" ] || make -C "$root" model BUILD="$make_build"
-    [ -x "$sim" ] || make -C "$root" top BUILD="$make_build"
+    [ -x "$sim" ] || make -C "$root" top BUILD="$make_build" "${small_args[@]}"
   fi
 ) 9> "$build/.build.lock" >> "$log" 2>&1
 
@@ -227,7 +252,7 @@ fi
 abort_cycle=()
 if [ "$(value abort_on)" = restart ]; then
   timeout "${KUL_CASE_TIMEOUT:-3600}" "$sim" +case="$case_file" +input="$input" \
-    +outdir="$dir/rtl" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +outdir="$dir/rtl" +seed="$seed" +verilator+seed+"$init_seed" +verilator+rand+reset+2 \
     +restart_probe +verilator+coverage+file+"$dir/rtl/probe_coverage.dat" > "$dir/rtl/probe.log" 2>&1
   restart_cycle=$(awk '/^PROBE restart_cycle/ { print $3; exit }' "$dir/rtl/tb.log" 2>/dev/null)
   if [ -z "$restart_cycle" ]; then
@@ -240,7 +265,7 @@ fi
 
 # RTL testbench
 timeout "${KUL_CASE_TIMEOUT:-3600}" "$sim" +case="$case_file" +input="$input" \
-  +outdir="$dir/rtl" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 "${trace[@]}" \
+  +outdir="$dir/rtl" +seed="$seed" +verilator+seed+"$init_seed" +verilator+rand+reset+2 "${trace[@]}" \
   "${abort_cycle[@]}" +verilator+coverage+file+"$dir/rtl/coverage.dat" > "$dir/rtl/sim.log" 2>&1
 status=$?
 grep -E 'P pictures average|first divergence' "$dir/rtl/sim.log" | sed "s/^/  $name: /"

@@ -17,6 +17,8 @@ jobs=${KUL_JOBS:-$(nproc)}
 # dv/cover/cases.txt, which run on the counted build in top_cov.
 coverage=${KUL_COVERAGE:-0}
 cover_cases=$root/dv/cover/cases.txt
+# Named initial-value seeds of the "xinit" entries
+init_seeds=${KUL_INIT_SEEDS:-init_a init_b init_c}
 out=$build/tests
 rm -rf "$out"
 mkdir -p "$out/coverage"
@@ -42,7 +44,8 @@ done < "$list"
 
 # The model and the top-level testbench are shared by every case. Without a "top" entry
 # they are built here, before the pool starts.
-if printf '%s\n' "${entries[@]}" | grep -qE ' (case|stages) ' && ! printf '%s\n' "${entries[@]}" | grep -q ' top '; then
+if printf '%s\n' "${entries[@]}" | grep -qE ' (case|stages|xinit|xinit_small) ' &&
+    ! printf '%s\n' "${entries[@]}" | grep -q ' top '; then
   make model BUILD="$make_build" > "$out/model_build.log" 2>&1 || tail -20 "$out/model_build.log"
   make top BUILD="$make_build" NPROC="$jobs" > "$out/top_build.log" 2>&1 ||
     tail -20 "$out/top_build.log"
@@ -154,6 +157,62 @@ run_entry() {
         fi
       fi
       ;;
+    xinit | xinit_small)
+      # The case once at each named initial-value seed, with the same stimulus seed. Every
+      # run must pass as a case, and the runs must agree on the stream, the reconstruction
+      # and the whole testbench log, which holds every record with its cycle. An
+      # "xinit_small" entry builds the testbench at the reduced configuration first.
+      local limit=${KUL_CASE_TIMEOUT:-3600} small="" name run file folder=top target=top
+      [ "$known" = 1 ] && limit=${KUL_KNOWN_TIMEOUT:-900}
+      name=$(basename "$argument" .case)
+      grep -qE '^build[[:space:]]+intra' "$argument" && folder=top_intra && target=top_intra
+      : > "$result"
+      wait_for_top
+      # The reduced configuration runs only short cases, so its C++ is not optimized
+      if [ "$kind" = xinit_small ]; then
+        small=1
+        name=${name}_small
+        folder=${folder}_small
+        local dir_variable=TOP_DIR
+        [ "$target" = top_intra ] && dir_variable=INTRA_DIR
+        if ! make --no-print-directory "$target" BUILD="$make_build" NPROC=1 COVERAGE=0 \
+            TB_OPT=-O0 TB_DEFINES=+define+KUL_SMALL_CFG "$dir_variable=$build/$folder" \
+            > "$out/${folder}_build.log" 2>&1; then
+          tail -20 "$out/${folder}_build.log" | sed 's/^/  /' >> "$result"
+        fi
+      fi
+      for run in $init_seeds; do
+        KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=$limit KUL_SMALL=$small INIT_SEED=$run \
+          scripts/run_case.sh "$argument" "$build" >> "$result" 2>&1
+        grep -q "^TEST ${name}_$run " "$result" || echo "TEST ${name}_$run FAIL" >> "$result"
+      done
+
+      # Each run against the first, file by file
+      local files="stream.264 tb.log" first="" differ=""
+      [ "$target" = top ] && files="stream.264 recon.yuv tb.log"
+      for run in $init_seeds; do
+        if [ -z "$first" ]; then
+          first=$run
+          continue
+        fi
+        for file in $files; do
+          if ! cmp "$build/cases/${name}_$first/rtl/$file" "$build/cases/${name}_$run/rtl/$file" \
+              > "$out/$index.cmp" 2>&1; then
+            differ="$differ $run:$file"
+            if [ "$file" = tb.log ]; then
+              diff "$build/cases/${name}_$first/rtl/$file" "$build/cases/${name}_$run/rtl/$file" |
+                head -8 > "$out/$index.cmp"
+            fi
+            sed "s/^/  /" "$out/$index.cmp" >> "$result"
+          fi
+        done
+      done
+      if [ -n "$differ" ]; then
+        echo "TEST xinit_$name FAIL (differs from $first in$differ)" >> "$result"
+      else
+        echo "TEST xinit_$name PASS" >> "$result"
+      fi
+      ;;
     coverage)
       scripts/coverage.py "$build/coverage" "$out"/coverage/*.dat > "$result" 2>&1
       grep -q '^TEST ' "$result" || echo "TEST coverage FAIL" >> "$result"
@@ -228,7 +287,7 @@ run_timed() {
   fi
 }
 export -f run_entry run_timed wait_for_top keep_coverage
-export out build make_build jobs list coverage cover_cases
+export out build make_build jobs list coverage cover_cases init_seeds
 
 start=$(date +%s)
 for index in "${!entries[@]}"; do

@@ -1354,6 +1354,7 @@ module tb_enc_top;
       end
       $fdisplay(log_fd, "AXI read bursts %0d, write bursts %0d", u_mem.read_bursts,
                 u_mem.write_bursts);
+      $fdisplay(log_fd, "end at cycle %0d", cycle);
       $fdisplay(log_fd, "TB %s %0d errors", errors == 0 ? "PASS" : "FAIL", errors);
       $fclose(log_fd);
     end

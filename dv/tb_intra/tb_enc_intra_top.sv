@@ -558,8 +558,8 @@ module tb_enc_intra_top;
     end
     commands_queued--;
     if (info[2]) fail($sformatf("CPB underflow reported for picture %0d", accounted));
-    $fdisplay(log_fd, "DONE pic %0d status %0d bytes %0d avg_qp %0d", accounted, info[1:0], bytes,
-              info[13:8]);
+    $fdisplay(log_fd, "DONE pic %0d status %0d bytes %0d avg_qp %0d cycle %0d", accounted,
+              info[1:0], bytes, info[13:8], cycle);
     case (info[1:0])
       2'd0: begin
         take_access_unit(accounted, longint'(bytes), 1'b1);
@@ -661,6 +661,7 @@ module tb_enc_intra_top;
                 stream_bytes, record_bytes, u_monitor.nal_units, u_monitor.cut_units);
       $fdisplay(log_fd, "LATENCY worst %0d cycles (%s) over %0d rows, target %0d", worst_latency,
                 worst_where, rows_measured, latency_target);
+      $fdisplay(log_fd, "end at cycle %0d", cycle);
       $fdisplay(log_fd, "TB %s %0d errors", errors == 0 ? "PASS" : "FAIL", errors);
       $fclose(log_fd);
     end
