@@ -32,6 +32,7 @@ module tb_kul_mb_ctrl;
     if (enc_errors + intra_errors != 0) begin
       $fatal(1, "tb_kul_mb_ctrl: %0d errors", enc_errors + intra_errors);
     end
+    $display("tb_kul_mb_ctrl: end at %0t", $time);
     $finish;
   end
 

@@ -15,10 +15,11 @@ module tb_mb_ctrl_bench
   localparam int Lag = int'(Cfg.rc_lag);
   localparam bit IntraOnly = (Cfg.intra_only != 0);
 
-  logic clk;
+  // Set at its declaration, because a random start of 1 and a later write of 0 would give a
+  // falling edge at time 0 and an extra $urandom draw that shifts the stimulus
+  logic clk = 1'b0;
   logic rst_n;
 
-  initial clk = 1'b0;
   always #5 clk = ~clk;
 
   // DUT ports

@@ -7,7 +7,9 @@ module tb_kul_nal;
   localparam int RingSize = 256;
   localparam int Watchdog = 400_000;
 
-  logic clk;
+  // Set at its declaration, because a random start of 1 and a later write of 0 would give a
+  // falling edge at time 0 and an extra $urandom draw that shifts the stimulus
+  logic clk = 1'b0;
   logic rst_n;
   pic_t pic;
   logic pic_start;
@@ -82,7 +84,6 @@ module tb_kul_nal;
         !dut.u_out.g_ring.u_ring.can_push) full_stalls++;
   end
 
-  initial clk = 1'b0;
   always #1 clk = ~clk;
 
   int unsigned cycle;
@@ -1138,6 +1139,7 @@ module tb_kul_nal;
     report("hd_1080_cropping", pass && errors == 0);
 
     if (failures != 0) $fatal(1, "tb_kul_nal: %0d tests failed", failures);
+    $display("tb_kul_nal: end at %0t", $time);
     $finish;
   end
 

@@ -8,7 +8,9 @@ module tb_kul_nal_stream;
   localparam logic [2:0] CtlSliceEnd = 3'd4;
   localparam int Watchdog = 2_000_000;
 
-  logic clk;
+  // Set at its declaration, because a random start of 1 and a later write of 0 would give a
+  // falling edge at time 0 and an extra $urandom draw that shifts the stimulus
+  logic clk = 1'b0;
   logic rst_n;
   logic pic_start;
   logic in_valid;
@@ -52,7 +54,6 @@ module tb_kul_nal_stream;
     .flush_bytes_o(flush_bytes)
   );
 
-  initial clk = 1'b0;
   always #1 clk = ~clk;
 
   int unsigned cycle;
@@ -499,7 +500,10 @@ module tb_kul_nal_stream;
   endtask
 
   initial begin
+    // This process forks, so Verilator gives it a generator of its own, seeded from
+    // +verilator+seed, which $urandom(7) leaves alone
     void'($urandom(7));
+    process::self().srandom(7);
     rst_n = 1'b0;
     pic_start = 1'b0;
     in_valid = 1'b0;
@@ -523,6 +527,7 @@ module tb_kul_nal_stream;
 
     if (errors != 0) $fatal(1, "tb_kul_nal_stream: %0d errors", errors);
     $display("tb_kul_nal_stream: %0d beats", beats_total);
+    $display("tb_kul_nal_stream: end at %0t", $time);
     $finish;
   end
 

@@ -1967,6 +1967,12 @@ module tb_kul_regs;
 
   // Sequence
   initial begin
+    int unsigned seed = 1;
+
+    // Stimulus seed of its own, so that +verilator+seed changes only the initial values
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -2000,6 +2006,7 @@ module tb_kul_regs;
                 "APB protocol");
     end_case("regs_apb_protocol");
     if (failures != 0) $fatal(1, "tb_kul_regs: %0d tests failed", failures);
+    $display("tb_kul_regs: end at %0t", $time);
     $finish;
   end
 

@@ -6,7 +6,9 @@ module tb_kul_stream_in;
   localparam int Watchdog = 3_000_000;
   localparam int MbBeats = 28;
 
-  logic clk;
+  // Set at its declaration, because a random start of 1 and a later write of 0 would give a
+  // falling edge at time 0 and an extra $urandom draw that shifts the stimulus
+  logic clk = 1'b0;
   logic rst_n;
   pic_t pic;
   logic pic_start;
@@ -42,7 +44,6 @@ module tb_kul_stream_in;
     .out_beat_o   (out_beat)
   );
 
-  initial clk = 1'b0;
   always #1 clk = ~clk;
 
   int unsigned cycle;
@@ -419,6 +420,7 @@ module tb_kul_stream_in;
     run_reset("stream_in_reset");
 
     if (errors != 0) $fatal(1, "tb_kul_stream_in: %0d errors", errors);
+    $display("tb_kul_stream_in: end at %0t", $time);
     $finish;
   end
 
