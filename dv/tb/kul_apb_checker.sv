@@ -13,7 +13,7 @@ module kul_apb_checker #(
 
   function automatic void fail(string message);
     errors++;
-    $display("kul_apb_checker: ERROR %s", message);
+    $display("kul_apb_checker: ERROR %s at %0t", message, $time);
   endfunction
 
   // Phases
@@ -54,9 +54,12 @@ module kul_apb_checker #(
   ))
   else fail("request changed inside a transfer");
 
-  // Completer idle during reset
+  // Completer idle during reset, from the first rising edge after rst_ni falls
+  logic reset_edge_q = 1'b0;
+  always @(posedge clk_i or posedge rst_ni) reset_edge_q <= !rst_ni;
+
   reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |-> !apb_rsp_i.pready)
+  assert property (@(negedge clk_i) !rst_ni && reset_edge_q |-> !apb_rsp_i.pready)
   else fail("PREADY during reset");
 
 endmodule

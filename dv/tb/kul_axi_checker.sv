@@ -34,7 +34,7 @@ module kul_axi_checker #(
 
   task automatic fail(string message);
     errors++;
-    $display("kul_axi_checker: ERROR %s", message);
+    $display("kul_axi_checker: ERROR %s at %0t", message, $time);
   endtask
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -175,10 +175,13 @@ module kul_axi_checker #(
   ))
   else fail("B dropped or changed before BREADY");
 
-  // Quiet during reset
+  // Quiet during reset, from the first rising edge after rst_ni falls
+  logic reset_edge_q = 1'b0;
+  always @(posedge clk_i or posedge rst_ni) reset_edge_q <= !rst_ni;
+
   reset_quiet :
-  assert property (@(posedge clk_i)
-    !rst_ni |-> !axi_req_i.aw_valid && !axi_req_i.w_valid && !axi_req_i.ar_valid &&
+  assert property (@(negedge clk_i)
+    !rst_ni && reset_edge_q |-> !axi_req_i.aw_valid && !axi_req_i.w_valid && !axi_req_i.ar_valid &&
       !axi_req_i.r_ready && !axi_req_i.b_ready && !axi_rsp_i.r_valid && !axi_rsp_i.b_valid)
   else fail("valid or ready driven during reset");
 

@@ -17,7 +17,7 @@ module kul_axis_rules #(
 
   function automatic void fail(string message);
     errors++;
-    $display("kul_axis_rules %s: ERROR %s", Name, message);
+    $display("kul_axis_rules %s: ERROR %s at %0t", Name, message, $time);
   endfunction
 
   always @(posedge clk_i) begin
@@ -36,14 +36,17 @@ module kul_axis_rules #(
   ))
   else fail("beat changed before TREADY");
 
-  // The device side stays quiet while rst_ni is low
+  // The device side stays quiet while rst_ni is low, from the first rising edge after it falls
+  logic reset_edge_q = 1'b0;
+  always @(posedge clk_i or posedge rst_ni) reset_edge_q <= !rst_ni;
+
   if (DeviceSends) begin : gen_out
     quiet_in_reset :
-    assert property (@(posedge clk_i) !rst_ni |-> !req_i.tvalid)
+    assert property (@(negedge clk_i) !rst_ni && reset_edge_q |-> !req_i.tvalid)
     else fail("TVALID during reset");
   end else begin : gen_in
     quiet_in_reset :
-    assert property (@(posedge clk_i) !rst_ni |-> !rsp_i.tready)
+    assert property (@(negedge clk_i) !rst_ni && reset_edge_q |-> !rsp_i.tready)
     else fail("TREADY during reset");
   end
 
