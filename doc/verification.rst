@@ -181,6 +181,106 @@ testbench also runs as ``kul_ime_small``, with the four search lanes of ``EncSma
 and the picture width of ``EncCfg``, so that the search in several passes is checked
 against the same model vectors as the 32-lane search.
 
+Initial values
+--------------
+
+No flop or RAM word may matter before it is written or reset, because the netlist starts
+from unknown values and the flow drops declared initial values. Every testbench therefore
+starts from random values (``--x-initial unique`` and ``+verilator+rand+reset+2``), and
+the explicit X assignments of the RTL take random values too (``--x-assign unique``).
+Both come from Verilator's seed. The stimulus has seeds of its own, so we can draw new
+initial values and keep the stimulus exactly as it was:
+
+- ``tb_enc_top`` draws the memory latencies and backpressure from ``+seed``, and
+  ``tb_enc_intra_top`` draws the pixel gaps and the sink backpressure from
+  ``+axis_seed``. Neither calls ``$urandom``.
+- The unit testbenches seed ``$urandom`` at time 0 with a constant of their own, or with
+  ``+seed`` (1 by default) in the ``kul_regs`` testbench.
+
+Two details of Verilator matter here. ``$urandom(seed)`` reseeds the generator of the
+thread, which the ``always`` blocks use, but a process that forks has a generator of its
+own, seeded from Verilator's seed, so the ``kul_nal_stream`` testbench also calls
+``process::self().srandom()``. A clock that starts at a random 1 and is then set to 0 in
+an ``initial`` block falls at time 0 and adds a draw to every ``always @(negedge clk)``
+block, so the testbench clocks are set where they are declared.
+
+``INIT_SEED=init_b scripts/run_case.sh CASE`` runs a case with the stimulus of ``SEED``
+and initial values from the named seed (a hash of the name), under the name
+``CASE_init_b``. ``KUL_SMALL=1`` runs it on the testbench built at the reduced
+configuration (``top_intra_small`` or ``top_small`` in the build folder, with its C++
+not optimized). For a unit testbench, ``make unit U=<unit> SEED=<n>`` changes only the
+initial values.
+
+A test list entry ``xinit CASE`` runs the case at ``init_a``, ``init_b`` and ``init_c``
+(``KUL_INIT_SEEDS`` sets others). Every run must pass as the case does, against the
+model byte for byte, and the runs must give the same stream, the same reconstruction
+and the same testbench log. The log holds every done record with its cycle count (for
+the intra-only build, the cycle it was read in) and the cycle at which the run ended, so
+a picture that takes one cycle longer at one seed fails the entry even when its bytes
+are right. ``xinit_small CASE`` builds the reduced configuration first and runs the
+case on it, as the netlist check runs ``intra_gate``.
+
+Reset in simulation
+~~~~~~~~~~~~~~~~~~~
+
+In silicon the asynchronous reset is level-sensitive and acts at once. In an event
+simulation the output of ``kul_reset_sync`` can start at 0, and then the core's reset
+net has no falling edge when ``rst_ni`` falls. Its flops keep their initial values up to
+the first rising clock edge, where the reset branch runs. The protocol checkers (APB,
+AXI and the AXI4-Stream rules) therefore apply their rules for the time in reset from
+the first rising edge after ``rst_ni`` falls, and they sample the ports at the falling
+edge after it. Before this, 5 of 15 seeds of ``intra_gate`` reported ``pready``, pixel
+``tready`` or bitstream ``tvalid`` high in reset, always at that first edge and never at
+a later one, and none did with every initial value 0 or every one 1.
+
+Limits
+~~~~~~
+
+A random start gives every bit a 0 or a 1, never X. A run therefore shows only a
+dependence that changes the outcome at one of its seeds, and a few seeds are a sample.
+It cannot see a dependence on a declared initial value either, because Verilator applies
+it. ``kul_stream_pass`` has no testbench of its own and is checked only through the
+intra-only cases.
+
+Results
+~~~~~~~
+
+The entries of the test list, run with ``scripts/run_tests.sh`` on two jobs without the
+coverage counters and with the compiler cache off, on 9edbcea:
+
+.. csv-table::
+   :header-rows: 1
+
+   Entry, init_a, init_b, init_c, CPU-seconds
+   ``xinit intra_gate``, pass, pass, pass, 2
+   ``xinit_small intra_gate``, pass, pass, pass, "89, about 86 of them the build"
+   ``known xinit width2``, pass, stops at the first clock edge, pass, 4
+   ``known xinit p_intra_width2``, pass, stops at the first clock edge, pass, 8
+   ``xinit intra_latency_w2_sink25``, pass, pass, pass, 2
+
+The five entries take 106 CPU-seconds. The two frame encoder cases will take about 8 more
+once ``init_b`` runs to the end. At ``init_b`` the frame encoder stops at the first rising
+edge (time 5, with ``rst_ni`` low since time 1) on the ``read_in_range`` assertion of the
+RAM wrapper in the ``kul_fme`` output FIFO, because the FIFO's read address has not
+been reset yet at that edge. Apart from that stop, every run passes and gives the same files as
+``init_a``.
+
+By hand, with ``scripts/run_case.sh`` as above, ``intra_gate`` passes at the 15 seeds
+``init_a`` to ``init_o`` at both configurations, and the stream and the whole testbench
+log are the same at all of them. The unit testbenches of the units on the intra-only
+data path, run at ``init_a``, ``init_b`` and ``init_c`` (``+verilator+seed`` of the
+hashed name), print the same lines and end at the same time:
+
+====================  ==========  ==========================
+Unit testbench        TEST lines  End time (testbench units)
+====================  ==========  ==========================
+``kul_stream_in``     6 pass      82,166
+``kul_nal_stream``    6 pass      13,764
+``kul_nal``           15 pass     59,304
+``kul_mb_ctrl``       32 pass     597,885
+``kul_regs``          25 pass     101,690
+====================  ==========  ==========================
+
 Checks that run in CI
 ---------------------
 
