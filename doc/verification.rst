@@ -239,7 +239,10 @@ Limits
 A random start gives every bit a 0 or a 1, never X. A run therefore shows only a
 dependence that changes the outcome at one of its seeds, and a few seeds are a sample.
 It cannot see a dependence on a declared initial value either, because Verilator applies
-it. ``kul_stream_pass`` has no testbench of its own and is checked only through the
+it. For those we read each build with Yosys as the elaboration does, run ``proc`` and
+``opt_clean`` and list the wires that still carry an initial value (``select -list
+a:init``). None is left in either build or in ``kul_ime_lane`` read on its own (on
+9edbcea). ``kul_stream_pass`` has no testbench of its own and is checked only through the
 intra-only cases.
 
 Results
