@@ -207,7 +207,9 @@ run_entry() {
           fi
         done
       done
-      if [ -n "$differ" ]; then
+      if [ "$(wc -w <<< "$init_seeds")" -lt 2 ]; then
+        echo "TEST xinit_$name FAIL (fewer than two initial-value seeds)" >> "$result"
+      elif [ -n "$differ" ]; then
         echo "TEST xinit_$name FAIL (differs from $first in$differ)" >> "$result"
       else
         echo "TEST xinit_$name PASS" >> "$result"
