@@ -1,6 +1,7 @@
 rtl/motion/kul_motion_pkg.sv
 rtl/motion/kul_mv_rowstore.sv
 rtl/motion/kul_ime_lane.sv
+rtl/motion/kul_ime_min.sv
 rtl/motion/kul_ime_sad.sv
 rtl/motion/kul_ime.sv
 rtl/motion/kul_fme_interp.sv

@@ -157,84 +157,43 @@ module kul_ime_sad
   // Minimum over the lanes, for 32 lanes 32 to 8, 8 to 2, then 2 to 1 with the running
   // best. Fewer lanes take the same three stages with narrower trees.
   ime_key_t [Groups-1:0][ImeParts-1:0] group_min;
+  ime_key_t [Groups-1:0][ImeParts-1:0] group_min_q;
   ime_key_t [Pairs-1:0][ImeParts-1:0] pair_min;
+  ime_key_t [Pairs-1:0][ImeParts-1:0] pair_min_q;
+  ime_key_t [ImeParts-1:0] row_min;
   ime_tag_t tag6_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The last stage needs only the flags of its tag
   ime_tag_t tag7_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  for (genvar g = 0; g < Groups; g++) begin : g_group
-    ime_key_t [ImeParts-1:0] min_q;
+  kul_ime_min #(
+    .Keys(Lanes),
+    .Ways(GroupLanes)
+  ) u_group_min (
+    .keys_i(key_q),
+    .min_o (group_min)
+  );
 
-    if (GroupLanes == 4) begin : g_four
-      always_ff @(posedge clk_i) begin
-        /* verilator unroll_full */
-        for (int unsigned p = 0; p < ImeParts; p++) begin
-          min_q[p] <= key_min(key_min(key_q[4*g][p], key_q[4*g+1][p]),
-                              key_min(key_q[4*g+2][p], key_q[4*g+3][p]));
-        end
-      end
-    end else if (GroupLanes == 2) begin : g_two
-      always_ff @(posedge clk_i) begin
-        /* verilator unroll_full */
-        for (int unsigned p = 0; p < ImeParts; p++) begin
-          min_q[p] <= key_min(key_q[2*g][p], key_q[2*g+1][p]);
-        end
-      end
-    end else begin : g_one
-      always_ff @(posedge clk_i) begin
-        min_q <= key_q[g];
-      end
-    end
+  kul_ime_min #(
+    .Keys(Groups),
+    .Ways(PairGroups)
+  ) u_pair_min (
+    .keys_i(group_min_q),
+    .min_o (pair_min)
+  );
 
-    assign group_min[g] = min_q;
-  end
+  kul_ime_min #(
+    .Keys(Pairs),
+    .Ways(Pairs)
+  ) u_row_min (
+    .keys_i(pair_min_q),
+    .min_o (row_min)
+  );
 
-  for (genvar h = 0; h < Pairs; h++) begin : g_pair
-    ime_key_t [ImeParts-1:0] min_q;
-
-    if (PairGroups == 4) begin : g_four
-      always_ff @(posedge clk_i) begin
-        /* verilator unroll_full */
-        for (int unsigned p = 0; p < ImeParts; p++) begin
-          min_q[p] <= key_min(
-              key_min(
-                  group_min[4*h][p], group_min[4*h+1][p]
-              ),
-              key_min(
-                  group_min[4*h+2][p], group_min[4*h+3][p])
-          );
-        end
-      end
-    end else if (PairGroups == 2) begin : g_two
-      always_ff @(posedge clk_i) begin
-        /* verilator unroll_full */
-        for (int unsigned p = 0; p < ImeParts; p++) begin
-          min_q[p] <= key_min(group_min[2*h][p], group_min[2*h+1][p]);
-        end
-      end
-    end else begin : g_one
-      always_ff @(posedge clk_i) begin
-        min_q <= group_min[h];
-      end
-    end
-
-    assign pair_min[h] = min_q;
-  end
-
-  // Minimum of the row
-  ime_key_t [ImeParts-1:0] row_min;
-
-  if (Pairs == 2) begin : g_row_two
-    always_comb begin
-      /* verilator unroll_full */
-      for (int unsigned p = 0; p < ImeParts; p++) begin
-        row_min[p] = key_min(pair_min[0][p], pair_min[1][p]);
-      end
-    end
-  end else begin : g_row_one
-    assign row_min = pair_min[0];
+  always_ff @(posedge clk_i) begin
+    group_min_q <= group_min;
+    pair_min_q <= pair_min;
   end
 
   // Running best of the macroblock
