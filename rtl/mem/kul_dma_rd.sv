@@ -26,7 +26,6 @@ module kul_dma_rd
 );
 
   localparam int unsigned NumClients = 2;
-  localparam logic [3:0] AxiCacheBufferable = 4'b0011;
   localparam int unsigned Outstanding = Cfg.rd_outstanding;
   localparam int unsigned OutWidth = $clog2(Outstanding + 1);
   localparam int unsigned DataDepth = 4;
@@ -50,7 +49,6 @@ module kul_dma_rd
   logic [NumClients-1:0] burst_err_q;
   logic [NumClients-1:0] request;
   logic [NumClients-1:0] grant;
-  logic priority_q;
   logic ar_in_ready;
   logic ar_push;
   axi_ax_t ar_next;
@@ -118,36 +116,21 @@ module kul_dma_rd
   end
 
   // Round-robin arbitration per burst
-  always_comb begin
-    grant = '0;
-    if (ar_in_ready && (32'(outstanding_q) < Outstanding)) begin
-      if (request[priority_q]) begin
-        grant[priority_q] = 1'b1;
-      end else if (request[!priority_q]) begin
-        grant[!priority_q] = 1'b1;
-      end
-    end
-  end
+  kul_dma_arb #(
+    .Id0(ArIdSource),
+    .Id1(ArIdReference)
+  ) u_arb (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .enable_i    (ar_in_ready && (32'(outstanding_q) < Outstanding)),
+    .request_i   (request),
+    .burst_addr_i(burst_addr),
+    .burst_len_i (burst_len),
+    .grant_o     (grant),
+    .ax_o        (ar_next)
+  );
 
   assign ar_push = |grant;
-
-  always_comb begin
-    ar_next = '0;
-    ar_next.id = grant[1] ? ArIdReference : ArIdSource;
-    ar_next.addr = grant[1] ? burst_addr[1] : burst_addr[0];
-    ar_next.len = grant[1] ? burst_len[1] : burst_len[0];
-    ar_next.size = 3'($clog2(AxiDataWidth / 8));
-    ar_next.burst = AxiBurstIncr;
-    ar_next.cache = AxiCacheBufferable;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      priority_q <= 1'b0;
-    end else if (ar_push) begin
-      priority_q <= !grant[1];
-    end
-  end
 
   kul_fifo #(
     .data_t(axi_ax_t),
@@ -201,9 +184,6 @@ module kul_dma_rd
   outstanding_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(outstanding_q) <= Outstanding)
     else $error("kul_dma_rd: too many reads outstanding");
-  grant_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0(grant))
-    else $error("kul_dma_rd: more than one grant");
 `endif
 // verilog_format: on
 

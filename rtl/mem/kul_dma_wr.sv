@@ -29,7 +29,6 @@ module kul_dma_wr
 );
 
   localparam int unsigned NumClients = 2;
-  localparam logic [3:0] AxiCacheBufferable = 4'b0011;
   localparam int unsigned Outstanding = Cfg.wr_outstanding;
   localparam int unsigned OutWidth = $clog2(Outstanding + 1);
   localparam int unsigned DataDepth = 16;
@@ -64,7 +63,6 @@ module kul_dma_wr
   wr_beat_t data_head [NumClients];
   fill_t level [NumClients];
   fill_t reserved_q [NumClients];
-  logic priority_q;
   logic aw_in_ready;
   logic order_in_ready;
   logic order_valid;
@@ -168,39 +166,24 @@ module kul_dma_wr
   end
 
   // Round-robin arbitration per burst
-  always_comb begin
-    grant = '0;
-    if (aw_in_ready && order_in_ready && (32'(outstanding_q) < Outstanding)) begin
-      if (request[priority_q]) begin
-        grant[priority_q] = 1'b1;
-      end else if (request[!priority_q]) begin
-        grant[!priority_q] = 1'b1;
-      end
-    end
-  end
+  kul_dma_arb #(
+    .Id0(AwIdRecon),
+    .Id1(AwIdBitstream)
+  ) u_arb (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .enable_i    (aw_in_ready && order_in_ready && (32'(outstanding_q) < Outstanding)),
+    .request_i   (request),
+    .burst_addr_i(burst_addr),
+    .burst_len_i (burst_len),
+    .grant_o     (grant),
+    .ax_o        (aw_next)
+  );
 
   assign aw_push = |grant;
 
-  always_comb begin
-    aw_next = '0;
-    aw_next.id = grant[1] ? AwIdBitstream : AwIdRecon;
-    aw_next.addr = grant[1] ? burst_addr[1] : burst_addr[0];
-    aw_next.len = grant[1] ? burst_len[1] : burst_len[0];
-    aw_next.size = 3'($clog2(AxiDataWidth / 8));
-    aw_next.burst = AxiBurstIncr;
-    aw_next.cache = AxiCacheBufferable;
-  end
-
   assign order_next.client = grant[1];
   assign order_next.len = grant[1] ? burst_len[1][3:0] : burst_len[0][3:0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      priority_q <= 1'b0;
-    end else if (aw_push) begin
-      priority_q <= !grant[1];
-    end
-  end
 
   kul_fifo #(
     .data_t(axi_ax_t),
@@ -311,9 +294,6 @@ module kul_dma_wr
   outstanding_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(outstanding_q) <= Outstanding)
     else $error("kul_dma_wr: too many writes outstanding");
-  grant_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0(grant))
-    else $error("kul_dma_wr: more than one grant");
 `endif
 // verilog_format: on
 

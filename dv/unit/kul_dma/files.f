@@ -1,6 +1,7 @@
 -f rtl/common.f
 rtl/mem/kul_dma_split.sv
 rtl/mem/kul_dma_bursts.sv
+rtl/mem/kul_dma_arb.sv
 rtl/mem/kul_dma_rd.sv
 rtl/mem/kul_dma_wr.sv
 rtl/mem/kul_dma.sv
