@@ -209,9 +209,22 @@ module kul_ram_1r1w #(
 `endif
 
 `ifndef SYNTHESIS
-  write_in_range : assert property (@(posedge clk_i) we_i |-> (32'(waddr_i) < Depth))
+  // Addresses are not checked at the first clock edge. When the core reset is already low
+  // as a two-state simulation starts, the flops that drive them see no reset edge and keep
+  // their power-up values until that edge.
+  bit clocked;
+
+  initial begin
+    clocked = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    clocked <= 1'b1;
+  end
+
+  write_in_range : assert property (@(posedge clk_i) clocked && we_i |-> (32'(waddr_i) < Depth))
     else $error("kul_ram_1r1w: write address %0d out of range", waddr_i);
-  read_in_range : assert property (@(posedge clk_i) re_i |-> (32'(raddr_i) < Depth))
+  read_in_range : assert property (@(posedge clk_i) clocked && re_i |-> (32'(raddr_i) < Depth))
     else $error("kul_ram_1r1w: read address %0d out of range", raddr_i);
 `endif
 

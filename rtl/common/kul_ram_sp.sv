@@ -53,7 +53,20 @@ module kul_ram_sp #(
 `endif
 
 `ifndef SYNTHESIS
-  address_in_range : assert property (@(posedge clk_i) req_i |-> (32'(addr_i) < Depth))
+  // Addresses are not checked at the first clock edge. When the core reset is already low
+  // as a two-state simulation starts, the flops that drive them see no reset edge and keep
+  // their power-up values until that edge.
+  bit clocked;
+
+  initial begin
+    clocked = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    clocked <= 1'b1;
+  end
+
+  address_in_range : assert property (@(posedge clk_i) clocked && req_i |-> (32'(addr_i) < Depth))
     else $error("kul_ram_sp: address %0d out of range", addr_i);
 `endif
 

@@ -124,13 +124,27 @@ module kul_dma
   // Verible splits the $stable calls of these assertions, so they keep their own layout
   // verilog_format: off
 `ifndef SYNTHESIS
+  // The first clock edge is not checked. When the core reset is already low as a two-state
+  // simulation starts, the flops see no reset edge and keep their power-up values until
+  // that edge.
+  bit clocked;
+
+  initial begin
+    clocked = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    clocked <= 1'b1;
+  end
+
   quiet_in_reset : assert property (@(posedge clk_i)
-      !active_q |-> !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid &&
-      !axi_req_o.r_ready && !axi_req_o.b_ready)
+      clocked && !active_q |-> !axi_req_o.ar_valid && !axi_req_o.aw_valid &&
+      !axi_req_o.w_valid && !axi_req_o.r_ready && !axi_req_o.b_ready)
     else $error("kul_dma: AXI activity before the block left reset");
   clients_quiet_in_reset : assert property (@(posedge clk_i)
-      !active_q |-> !src_rsp_o.cmd_ready && !ref_rsp_o.cmd_ready && !rec_rsp_o.cmd_ready &&
-      !bs_rsp_o.cmd_ready && !rec_rsp_o.data_ready && !bs_rsp_o.data_ready)
+      clocked && !active_q |-> !src_rsp_o.cmd_ready && !ref_rsp_o.cmd_ready &&
+      !rec_rsp_o.cmd_ready && !bs_rsp_o.cmd_ready && !rec_rsp_o.data_ready &&
+      !bs_rsp_o.data_ready)
     else $error("kul_dma: client accepted before the block left reset");
 `endif
 // verilog_format: on
