@@ -653,6 +653,57 @@ module tb_kul_ec;
     end
   endtask
 
+  // Length-stage blocks whose last level lies one below, at and one above the first
+  // levelCode of every escape prefix, for each suffixLength. The levels ahead of it raise
+  // suffixLength by one each, and a first level above 3 takes it from 0 to 2.
+  task automatic send_escape_lengths(output int blocks, output bit walk_ok);
+    blocks = 0;
+    walk_ok = 1'b1;
+    for (int s = 0; s <= 6; s++) begin
+      for (int prefix = (s == 0) ? 14 : 15; prefix <= 19; prefix++) begin
+        int start;
+        start = (prefix < 15 ? prefix : 15) << s;
+        if (prefix >= 15 && s == 0) start += 15;
+        if (prefix >= 16) start += (1 << (prefix - 3)) - 4096;
+        for (int code = start - 1; code <= start + 1; code++) begin
+          int coded[$];
+          int levels[16];
+          int target;
+          int suffix_length;
+          byte bits[1024];
+
+          // Leading levels, then the target, whose code drops by 2 when it comes first
+          if (s == 1) coded.push_back(2);
+          for (int k = 2; k <= s; k++) coded.push_back(100);
+          target = (coded.size() == 0) ? code + 2 : code;
+          coded.push_back((target % 2 == 0) ? target / 2 + 1 : -(target + 1) / 2);
+
+          // suffixLength at the target, by the rule of the reference encoder above
+          suffix_length = 0;
+          for (int k = 0; k + 1 < coded.size(); k++) begin
+            int magnitude;
+            magnitude = (coded[k] < 0) ? -coded[k] : coded[k];
+            if (suffix_length == 0) suffix_length = 1;
+            if (magnitude > (3 << (suffix_length - 1)) && suffix_length < 6) suffix_length++;
+          end
+          if (suffix_length != s) walk_ok = 1'b0;
+
+          levels = '{default: 0};
+          for (int k = 0; k < coded.size(); k++) levels[15-k] = coded[k];
+          len_expected.push_back(kul_cavlc_block(levels, 16, 0, bits));
+          @(negedge clk);
+          len_valid = 1'b1;
+          for (int i = 0; i < 16; i++) len_levels[i] = level_t'(levels[i]);
+          len_max = 5'd16;
+          len_nc = '0;
+          blocks++;
+        end
+      end
+    end
+    @(negedge clk);
+    len_valid = 1'b0;
+  endtask
+
   task automatic report(string name, bit pass);
     if (pass) $display("TEST %s PASS", name);
     else $display("TEST %s FAIL", name);
@@ -1060,6 +1111,18 @@ module tb_kul_ec;
     len_valid = 1'b0;
     repeat (10) @(negedge clk);
     report("block_length", len_checked == 3000 && len_errors == 0 && len_expected.size() == 0);
+
+    // Block lengths at the escape boundaries, 108 blocks
+    begin
+      int blocks;
+      bit walk_ok;
+      len_checked = 0;
+      len_errors = 0;
+      send_escape_lengths(blocks, walk_ok);
+      repeat (10) @(negedge clk);
+      report("block_length_escapes", walk_ok && blocks == 108 && len_checked == blocks &&
+             len_errors == 0 && len_expected.size() == 0);
+    end
 
     // Intra macroblocks of every type in P pictures, after runs of skipped macroblocks
     begin

@@ -82,6 +82,13 @@ module tb_kul_nal;
         !dut.u_out.g_ring.u_ring.can_push) full_stalls++;
   end
 
+  // Cycles in which the filler NAL header waits at the ring writer while its body is loaded
+  int header_waits;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_out.fill_left_q != '0 && !dut.item_valid_q && dut.hold_empty &&
+        dut.bytes_valid && !dut.bytes_ready) header_waits++;
+  end
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -1075,6 +1082,23 @@ module tb_kul_nal;
     run_picture(1'b1, 1'b0, 1'b1, 40, 2, 1'b1, 9, pass);
     $display("tb_kul_nal: %0d cycles waited on a full ring", full_stalls);
     report("ring_full_and_wrap", pass && full_stalls > 0);
+
+    // Fillers behind a full ring, so that the header bytes of some filler NAL unit wait at
+    // the ring writer and the body must not start before they have left
+    begin
+      bit all_pass;
+      int sizes[10];
+      sizes = '{7, 21, 22, 38, 40, 53, 8, 16, 23, 70};
+      all_pass = 1'b1;
+      header_waits = 0;
+      read_lag = 95;
+      foreach (sizes[i]) begin
+        run_picture(1'b0, 1'b1, 1'b1, 30 + i, 1, 1'b0, sizes[i], pass);
+        all_pass &= pass;
+      end
+      $display("tb_kul_nal: %0d cycles of a filler header waiting at the ring", header_waits);
+      report("filler_behind_full_ring", all_pass && header_waits > 0);
+    end
     read_lag = 0;
     ready_gap = 10;
 
