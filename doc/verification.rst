@@ -401,8 +401,9 @@ lines and half on data lines, and later draws only add rows. A later draw can be
 to a list of files (``scripts/mutants.sh draw SEED COUNT LIST``). It then takes one line
 from each listed file, still half control and half data where the files allow it.
 
-The table holds 57 rows from four draws. The three later draws use seed 20261221 and
-take one row a file from the lists in ``dv/mutants``:
+The table holds 63 rows. M01 to M57 come from four draws, and M58 to M63 were placed by
+hand (see Faults placed by hand). The three later draws use seed 20261221 and take one
+row a file from the lists in ``dv/mutants``:
 
 .. csv-table::
    :header-rows: 1
@@ -412,9 +413,11 @@ take one row a file from the lists in ``dv/mutants``:
    M31 to M43, the files added since the first draw (``draw_added.txt``), 10, "M31, M34", M38
    M44 to M55, the files that still had no row (``draw_remaining.txt``), 7, "M44, M45, M47, M48, M55", none
    M56 and M57, the files of the ``kul_fme`` and ``kul_nal`` splits (``draw_split.txt``), 1, M56, none
+   M58 to M63, placed by hand in the modules rebuilt for 384 MHz, 6, none, none
 
 Every row runs in ``make ci`` once the test of its row has passed, and the run at
-85af604 had no failure. A survivor with a proof in ``dv/mutants/equivalent.tsv`` or a
+85af604 had no failure. M58 to M63 came later and were run with ``scripts/mutants.sh one``
+on a1e79b4, not yet in a whole ``make ci``. A survivor with a proof in ``dv/mutants/equivalent.tsv`` or a
 reason in ``dv/mutants/waivers.tsv`` is reported as a note, neither passed nor failed.
 ``kul_stream_pass`` is compiled by no unit testbench, so its row M53 runs the intra-only
 case ``intra_width2``, which builds the top-level testbench in the copy. The rows of
@@ -552,10 +555,70 @@ file, so a copy compiles again only the files that its fault changes. Measured w
    Rows, CPU-seconds a copy
    "``kul_rec`` rows M01, M03, M47, M48, M54", "141, 165, 150, 153, 70"
    Rows of the other units, 4 to 96
+   M58 to M63 (on a1e79b4), 7 to 63
    M53 (builds the intra-only testbench), 290
 
 Building the 15 unit testbenches that have rows took 1,733 CPU-seconds, 567 of them for
 ``kul_rec`` (``make unit``, one job each, on 91f527f).
+
+Faults placed by hand
+~~~~~~~~~~~~~~~~~~~~~
+
+M58 to M63 were not drawn. Several modules were rebuilt for the 384 MHz clock after the
+last draw: the five-stage length pipeline of ``kul_cavlc_len``, the registered neighbour
+selection of ``kul_rec_nbr``, the registered ready of ``kul_rec_xform``, the line-buffer
+banks of ``kul_stream_in``, the search passes of ``kul_ime`` and ``kul_ime_sad``, and the
+registered filler start of ``kul_nal_out``. We planted realistic faults in them by hand to
+see whether the unit tests find them. Like every other row, these are deliberate test bugs
+that ``scripts/mutants.sh`` applies to copies only. We tried 21 such faults and every one
+is now killed. The table keeps six that are killed in about a minute of CPU or less. The
+faults of ``kul_rec_nbr`` and ``kul_rec_xform`` stay out, because a ``kul_rec`` copy takes
+79 to 206 CPU-seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 57 35
+
+   * - Row
+     - Fault
+     - Killed by
+   * - M58
+     - ``kul_cavlc_len`` adds the two bits of each level_prefix from 16 up one levelCode
+       late
+     - ``block_length_escapes`` (``kul_ec``)
+   * - M59
+     - ``kul_cavlc_len`` raises suffixLength at a level equal to the threshold
+     - ``block_length`` (``kul_ec``)
+   * - M60
+     - ``kul_stream_in`` starts a macroblock read at the column of the previous macroblock
+     - ``stream_in_widths``
+   * - M61
+     - ``kul_stream_in`` selects the bank of the next read address instead of the current one
+     - ``stream_in_widths``
+   * - M62
+     - ``kul_ime_sad`` compares lane 2 of each group of four twice and never lane 3
+     - ``ime_small_throughput`` (``kul_ime_small``)
+   * - M63
+     - ``kul_nal`` starts the filler body before the packer has sent the filler header
+     - the ``fill_after_drain`` assertion in ``filler_behind_full_ring`` (``kul_nal``)
+
+M58 and M63 survived the tests of their units at first. The random blocks of
+``block_length`` almost never give a levelCode exactly at the first code of a prefix, so
+``block_length_escapes`` sends 108 blocks through the length stage alone, with the last
+level one below, at and one above the first code of every escape prefix. Those are
+prefixes 14 to 19 at suffixLength 0 and 15 to 19 at suffixLength 1 to 6. Leading levels
+of 100 raise suffixLength by one each, the test checks with its own walk that the last
+level meets the intended suffixLength, and the expected lengths come from the model.
+
+The filler header of M63 waits in the packer only when the ring writer cannot take it,
+which needs a full ring and a header that crosses a 16-byte beat. ``filler_behind_full_ring``
+codes ten pictures with fillers of 7 to 70 bytes behind a reader that takes a byte in
+about one cycle of twenty. It fails unless a header waited at least once, which with
+seed 1 happens in 605 cycles.
+
+The six rows add about 150 CPU-seconds to ``make ci`` with warm caches and at most 196
+when the faulty files compile for the first time. The two tests add about 4 CPU-seconds
+to the ``kul_ec`` and ``kul_nal`` entries.
 
 Coverage
 --------
