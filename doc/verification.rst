@@ -616,6 +616,14 @@ codes ten pictures with fillers of 7 to 70 bytes behind a reader that takes a by
 about one cycle of twenty. It fails unless a header waited at least once, which with
 seed 1 happens in 605 cycles.
 
+The two ready faults of ``kul_rec_xform`` were killed only by the module's own
+assertions (``ready_matches_engine``, and ``inverse_own_s6`` once that one is taken out).
+With every assertion of the module taken out, a ready one cycle early let a 4x4 block
+overwrite the op that tags the residual of the 8x8 block ahead of it, and the ``kul_rec``
+testbench still passed, because its transform test compared the residual values but not
+their tag. The transform test now also checks that each residual carries the op it was
+issued with, and it kills that fault with the assertions taken out.
+
 The six rows add about 150 CPU-seconds to ``make ci`` with warm caches and at most 196
 when the faulty files compile for the first time. The two tests add about 4 CPU-seconds
 to the ``kul_ec`` and ``kul_nal`` entries.

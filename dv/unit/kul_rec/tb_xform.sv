@@ -104,6 +104,8 @@ module tb_xform
     return r;
   endfunction
   int exp_count[$];
+  // Every block but a DC one leaves a residual, tagged with the op it was issued with
+  xform_op_t exp_op[$];
 
   int errors;
   int checked_levels;
@@ -133,6 +135,7 @@ module tb_xform
   // Stimulus changes on the falling edge, so ready is settled when valid goes up
   task automatic issue(input xform_op_t op, input int res[64], input int count);
     while (!in_ready) @(negedge clk_i);
+    if (op.kind != OpDc4) exp_op.push_back(op);
     in_op = op;
     for (int i = 0; i < 64; i++) in_res[i] = res_t'((i < count) ? res[i] : 0);
     in_valid = 1'b1;
@@ -166,12 +169,21 @@ module tb_xform
     if (rst_ni && resid_valid) begin
       row_t expect_row;
       int   n;
-      if (exp_resid.size() == 0) begin
+      xform_op_t expect_op;
+      if (exp_resid.size() == 0 || exp_op.size() == 0) begin
         $display("tb_xform: unexpected residual");
         errors++;
       end else begin
         expect_row = exp_resid.pop_front();
         n = exp_count.pop_front();
+        expect_op = exp_op.pop_front();
+        if (resid_op != expect_op) begin
+          if (errors < 10) begin
+            $display("tb_xform: residual tagged kind %0d blk %0d, kind %0d blk %0d expected",
+                     resid_op.kind, resid_op.blk, expect_op.kind, expect_op.blk);
+          end
+          errors++;
+        end
         for (int k = 0; k < n; k++) begin
           resid_t got;
           got = resid[k];
