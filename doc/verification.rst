@@ -416,9 +416,10 @@ row a file from the lists in ``dv/mutants``:
    M58 to M63, placed by hand in the modules rebuilt for 384 MHz, 6, none, none
 
 Every row runs in ``make ci`` once the test of its row has passed, and the run at
-85af604 had no failure. M58 to M63 came later and were run with ``scripts/mutants.sh one``
-on a1e79b4, not yet in a whole ``make ci``. A survivor with a proof in ``dv/mutants/equivalent.tsv`` or a
-reason in ``dv/mutants/waivers.tsv`` is reported as a note, neither passed nor failed.
+85af604 had no failure. M58 to M63 came later and were run with ``scripts/mutants.sh
+one`` on a1e79b4, not yet in a whole ``make ci``. A survivor with a proof in
+``dv/mutants/equivalent.tsv`` or a reason in ``dv/mutants/waivers.tsv`` is reported as a
+note, neither passed nor failed.
 ``kul_stream_pass`` is compiled by no unit testbench, so its row M53 runs the intra-only
 case ``intra_width2``, which builds the top-level testbench in the copy. The rows of
 ``kul_nal_stream`` run its own testbench.
@@ -613,8 +614,9 @@ level meets the intended suffixLength, and the expected lengths come from the mo
 The filler header of M63 waits in the packer only when the ring writer cannot take it,
 which needs a full ring and a header that crosses a 16-byte beat. ``filler_behind_full_ring``
 codes ten pictures with fillers of 7 to 70 bytes behind a reader that takes a byte in
-about one cycle of twenty. It fails unless a header waited at least once, which with
-seed 1 happens in 605 cycles.
+about one cycle in twenty. It fails unless a header waited at least once (for 605
+cycles in all with seed 1). With the two filler assertions of ``kul_nal_out`` and
+``kul_nal_ring`` taken out, its stream check still fails on three of the ten fillers.
 
 The two ready faults of ``kul_rec_xform`` were killed only by the module's own
 assertions (``ready_matches_engine``, and ``inverse_own_s6`` once that one is taken out).
@@ -625,8 +627,9 @@ their tag. The transform test now also checks that each residual carries the op 
 issued with, and it kills that fault with the assertions taken out.
 
 The six rows add about 150 CPU-seconds to ``make ci`` with warm caches and at most 196
-when the faulty files compile for the first time. The two tests add about 4 CPU-seconds
-to the ``kul_ec`` and ``kul_nal`` entries.
+when the faulty files compile for the first time. The two new tests add about
+4 CPU-seconds to the ``kul_ec`` and ``kul_nal`` entries. The tag check of the transform
+test was not timed on its own.
 
 Coverage
 --------
