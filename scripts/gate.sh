@@ -184,6 +184,8 @@ fi
 
 # One top-level case of the intra-only build on its netlist in Icarus. A wrapper under the
 # testbench's usual name lets run_case.sh check the stream and records as for the RTL.
+# The flops without reset and the RAM contents start at 0 here (kul_gate_init.v), and
+# every flop with a reset still starts at X.
 if [[ " $steps " == *" case "* ]]; then
   top=kul_enc_intra_top
   case_name=$(basename "$gate_case" .case)
@@ -194,9 +196,11 @@ if [[ " $steps " == *" case "* ]]; then
   mkdir -p "$sim_build/top_intra"
   if ! problem=$(usable "$top" "$netlist"); then
     result "$name" FAIL "$problem"
-  elif ! fresh "$vvp_file" "$netlist" "$repo/dv/gate/tb_gate_case_intra.sv" &&
+  elif ! fresh "$vvp_file" "$netlist" "$repo/dv/gate/tb_gate_case_intra.sv" \
+      "$repo/dv/gate/kul_gate_init.v" &&
       ! problem=$(icarus_build tb_gate_case_intra "$vvp_file" "$sim_build/build.log" "$top" \
-        "$netlist" "$repo/dv/gate/tb_gate_case_intra.sv"); then
+        "$netlist" -DKUL_GATE_INIT "$repo/dv/gate/kul_gate_init.v" \
+        "$repo/dv/gate/tb_gate_case_intra.sv"); then
     result "$name" FAIL "not run: $problem"
   else
     printf '#!/bin/sh\nulimit -v %s\nexec vvp -n "%s" "$@"\n' "$(($(cat "$vvp_file.kb") * 2))" \

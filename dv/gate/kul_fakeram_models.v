@@ -1,5 +1,6 @@
 // Behavioral models of the ASAP7 fakeram and fakeregfile macros for netlist simulation.
-// Contents and read data start unknown, and the read data holds between reads.
+// Contents and read data start unknown, or at 0 with KUL_GATE_INIT, and the read data
+// holds between reads.
 
 module kul_gate_ram_sp #(
     parameter Depth = 64,
@@ -15,6 +16,14 @@ module kul_gate_ram_sp #(
 );
 
   reg [Width-1:0] mem[0:Depth-1];
+
+`ifdef KUL_GATE_INIT
+  integer i;
+  initial begin
+    rd_out = {Width{1'b0}};
+    for (i = 0; i < Depth; i = i + 1) mem[i] = {Width{1'b0}};
+  end
+`endif
 
   always @(posedge clk) begin
     if (ce_in) begin
@@ -46,6 +55,14 @@ module kul_gate_regfile #(
 );
 
   reg [Width-1:0] mem[0:Depth-1];
+
+`ifdef KUL_GATE_INIT
+  integer i;
+  initial begin
+    rdata_out = {Width{1'b0}};
+    for (i = 0; i < Depth; i = i + 1) mem[i] = {Width{1'b0}};
+  end
+`endif
 
   always @(posedge wclk) begin
     if (wen_in) begin
