@@ -767,6 +767,88 @@ each group:
    ``regs.irq_*`` (seven IRQ_STATUS events), 7, 7, 1
    "``dma.read_slverr``, ``read_decerr``, ``write_slverr``, ``write_decerr``", 4, 4, 3
 
+Netlist checks
+--------------
+
+The netlist checks of ``make gate`` are described with their results in the synthesis
+document ("Synthesis and timing", section Netlist checks). This section covers how we
+traced the unknowns that the ``intra_gate`` case met on the intra-only netlist when every
+flop and RAM output started at X.
+
+We replayed one unit's netlist at a time in Icarus with the port values of its instance
+in the RTL run of ``intra_gate`` at ``IntraSmallCfg`` (Verilator, seed 1, 1,688 rising
+edges), and compared its outputs with the RTL cycle by cycle. The units below the
+replayed one can be driven from the same record, so the top's own logic (``kul_regs``,
+``kul_stream_in`` and ``kul_nal``) and the own logic of ``kul_rec`` were replayed alone
+too. Every flop output and RAM read port was dumped, and an unknown net was followed
+back through the cells offline, with the functions of the ASAP7 cell models. To tell
+pessimism from a real dependence, we set the unknown sources of the net to 64 random
+binary values and evaluated the net again. A net that keeps one value under all of them
+does not depend on those sources. The replay harness is not part of the repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Netlist replayed
+     - Outcome with every flop and RAM output starting at X
+   * - ``kul_mb_ctrl``, ``kul_rc``, ``kul_ec``
+     - Outputs equal the RTL in every cycle
+   * - Top's own logic, units from the record
+     - Top outputs equal the RTL in every cycle
+   * - ``kul_stream_pass``
+     - X only in the result and beat payload while ``out_valid_o`` is 0
+   * - Own logic of ``kul_rec``, parts from the record
+     - X only in the upper-neighbour data read from its row store, which a row slice
+       never writes
+   * - ``kul_ipe``
+     - The first result (cycle 526) and the later ones carry X in the Intra4x4, Intra8x8
+       and Intra16x16 fields of ``out_o`` while ``out_valid_o`` is 1
+
+In ``kul_ipe`` the first flops with a reset to turn X are ``best_cost_q`` of
+``kul_ipe_decide``, at cycle 326. At cycle 325 the D input of ``best_cost_q[4]`` is X,
+and its cone has eight unknown sources, all bits of ``u_row_store.rdata_o``. These are
+the modes of the macroblock above, which the row store has never been written with. The
+net is 1 under all 64 binary values of them. It is pessimistic from this cell on:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Pin
+     - Net at cycle 325
+   * - A1
+     - X, from NAND3x1 ``_3943_`` with inputs 1, ``_0927_`` and 1, which is the inverse of
+       ``_0927_``
+   * - A2
+     - X, from AO21x1 ``_3946_`` with inputs 1, ``_0927_`` and 0, which is ``_0927_``
+   * - B
+     - 0
+   * - Y
+     - X in the model, 1 for either value of ``_0927_``
+
+The cell is AOI21x1 ``_4032_`` of ``kul_ipe_decide``. Its Y is the inverse of
+``_0927_`` and not ``_0927_``, so it is 1 whatever the upper modes are, but the model sees
+two unknown inputs and gives X. Net ``_0927_`` is unknown because it is derived from
+the comparison of the left and upper modes for the predicted Intra4x4 mode. The upper
+modes are selected only for the blocks in the top row of the macroblock, and there
+``mb_up_i`` (0 in every macroblock of a row slice) makes the predicted mode 2 whatever the
+row store holds, as the RTL states.
+
+The case run therefore starts the storage without reset at 0: ``dv/gate/kul_gate_init.v``
+gives the flop primitive of the unreset ASAP7 flops (``DFFHQx4`` in these netlists) an
+initial value of 0, and ``KUL_GATE_INIT`` does the same for the RAM models. The flops
+with a reset have their own primitive and still start at X. The reset check is built
+without either, so it still starts every flop and RAM output at X. With the new start,
+the ``kul_ipe`` replay has no X, and every result it marks valid equals the RTL. The
+replays of ``kul_rec_in``, ``kul_rec_mvp``, ``kul_rec_dc``, ``kul_rec_tsize``,
+``kul_rec_nbr`` and ``kul_rec_result`` with the RTL port values have no X on any output
+either. Their data outputs differ from the RTL where they come from storage that the
+RTL run starts at random values, and those differences were not checked against the
+valids. A Verilator run of the netlist at two seeds was not made. In RTL simulation at
+``IntraSmallCfg``, ``intra_gate`` passes at seeds 1 and 2, each with its own initial
+values.
+
 Not yet run
 -----------
 
@@ -780,7 +862,7 @@ timing", sections Layout and Netlist checks) gives their results.
 
 These have not been run: a layout of any unit but ``kul_mb_ctrl`` and
 ``kul_stream_pass``, a timing run of either top or of the linked ``kul_rec`` since its
-level length walk and neighbour register changed, a synthesis of either netlist from the
+level length walk and neighbour register changed, a synthesis of the frame encoder's netlist from the
 current RTL, the netlist checks of the frame encoder, and one whole ``make regress``. The figures of the ``regress`` cases come from single
 runs of those cases with ``scripts/run_case.sh``. The 3840x2160 model runs of
 ``make regress`` (``selfcheck.sh BUILD uhd``) were made one or two at a time, because one
