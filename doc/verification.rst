@@ -841,9 +841,8 @@ initial value of 0, and ``KUL_GATE_INIT`` does the same for the RAM models. The 
 with a reset have their own primitive and still start at X. The reset check is built
 without either, so it still starts every flop and RAM output at X. With the new start,
 the ``kul_ipe`` replay has no X, and every result it marks valid equals the RTL. The
-replays of ``kul_rec_in``, ``kul_rec_mvp``, ``kul_rec_dc``, ``kul_rec_tsize``,
-``kul_rec_nbr`` and ``kul_rec_result`` with the RTL port values have no X on any output
-either. Their data outputs differ from the RTL where they come from storage that the
+replays of the other parts of ``kul_rec`` (all but the combinational ``kul_rec_issue``),
+of its own logic and of the top's own logic have no X on any output either. Their data outputs differ from the RTL where they come from storage that the
 RTL run starts at random values, and those differences were not checked against the
 valids. A Verilator run of the netlist at two seeds was not made. In RTL simulation at
 ``IntraSmallCfg``, ``intra_gate`` passes at seeds 1 and 2, each with its own initial
