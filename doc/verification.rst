@@ -777,7 +777,8 @@ flop and RAM output started at X.
 
 We replayed one unit's netlist at a time in Icarus with the port values of its instance
 in the RTL run of ``intra_gate`` at ``IntraSmallCfg`` (Verilator, seed 1, 1,688 rising
-edges), and compared its outputs with the RTL cycle by cycle. The units below the
+edges), and compared its outputs with the RTL cycle by cycle. Cycles below count the
+rising edges of that run. The units below the
 replayed one can be driven from the same record, so the top's own logic (``kul_regs``,
 ``kul_stream_in`` and ``kul_nal``) and the own logic of ``kul_rec`` were replayed alone
 too. Every flop output and RAM read port was dumped, and an unknown net was followed
@@ -809,7 +810,8 @@ In ``kul_ipe`` the first flops with a reset to turn X are ``best_cost_q`` of
 ``kul_ipe_decide``, at cycle 326. At cycle 325 the D input of ``best_cost_q[4]`` is X,
 and its cone has eight unknown sources, all bits of ``u_row_store.rdata_o``. These are
 the modes of the macroblock above, which the row store has never been written with. The
-net is 1 under all 64 binary values of them. It is pessimistic from this cell on:
+net is 1 under all 64 binary values of them, and the unknown becomes pessimistic at the
+cell below.
 
 .. list-table::
    :header-rows: 1
@@ -827,9 +829,9 @@ net is 1 under all 64 binary values of them. It is pessimistic from this cell on
    * - Y
      - X in the model, 1 for either value of ``_0927_``
 
-The cell is AOI21x1 ``_4032_`` of ``kul_ipe_decide``. Its Y is the inverse of
-``_0927_`` and not ``_0927_``, so it is 1 whatever the upper modes are, but the model sees
-two unknown inputs and gives X. Net ``_0927_`` is unknown because it is derived from
+The cell is AOI21x1 ``_4032_`` of ``kul_ipe_decide``. A1 and A2 are never 1 together,
+because one is the inverse of the other, so Y is 1 whatever the upper modes are. The model
+sees two unknown inputs and gives X. Net ``_0927_`` is unknown because it is derived from
 the comparison of the left and upper modes for the predicted Intra4x4 mode. The upper
 modes are selected only for the blocks in the top row of the macroblock, and there
 ``mb_up_i`` (0 in every macroblock of a row slice) makes the predicted mode 2 whatever the
@@ -842,9 +844,9 @@ with a reset have their own primitive and still start at X. The reset check is b
 without either, so it still starts every flop and RAM output at X. With the new start,
 the ``kul_ipe`` replay has no X, and every result it marks valid equals the RTL. The
 replays of the other parts of ``kul_rec`` (all but the combinational ``kul_rec_issue``),
-of its own logic and of the top's own logic have no X on any output either. Their data outputs differ from the RTL where they come from storage that the
-RTL run starts at random values, and those differences were not checked against the
-valids. A Verilator run of the netlist at two seeds was not made. In RTL simulation at
+of its own logic and of the top's own logic have no X on any output either. Their data
+outputs differ from the RTL where they come from storage that the RTL run starts at
+random values, and those differences were not checked against the valids. A Verilator run of the netlist at two seeds was not made. In RTL simulation at
 ``IntraSmallCfg``, ``intra_gate`` passes at seeds 1 and 2, each with its own initial
 values.
 
