@@ -32,3 +32,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# The router left kul_nal_stream with about 1,200 line-end and spacing violations on M2
+# and M3 while global routing had no overflow. Placement had packed its cells at the
+# target density against the two edges that hold its pins, so we pad each cell by one
+# site there to spread the rows and leave room for the pin access.
+ifeq ($(KUL_TOP),kul_nal_stream)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
