@@ -249,24 +249,22 @@ Results
 ~~~~~~~
 
 The entries of the test list, run with ``scripts/run_tests.sh`` on two jobs without the
-coverage counters and with the compiler cache off, on 9edbcea:
+coverage counters, on 87cdca3:
 
 .. csv-table::
    :header-rows: 1
 
    Entry, init_a, init_b, init_c, CPU-seconds
-   ``xinit intra_gate``, pass, pass, pass, 2
-   ``xinit_small intra_gate``, pass, pass, pass, "89, about 86 of them the build"
-   ``known xinit width2``, pass, stops at the first clock edge, pass, 4
-   ``known xinit p_intra_width2``, pass, stops at the first clock edge, pass, 8
-   ``xinit intra_latency_w2_sink25``, pass, pass, pass, 2
+   ``xinit intra_gate``, pass, pass, pass, 3
+   ``xinit_small intra_gate``, pass, pass, pass, "95, most of them the build"
+   ``xinit width2``, pass, pass, pass, 7
+   ``xinit p_intra_width2``, pass, pass, pass, 15
+   ``xinit intra_latency_w2_sink25``, pass, pass, pass, 3
 
-The five entries take 106 CPU-seconds. The two frame encoder cases will take about 8 more
-once ``init_b`` runs to the end. At ``init_b`` the frame encoder stops at the first rising
-edge (time 5, with ``rst_ni`` low since time 1) on the ``read_in_range`` assertion of the
-RAM wrapper in the ``kul_fme`` output FIFO, because the FIFO's read address has not
-been reset yet at that edge. Apart from that stop, every run passes and gives the same files as
-``init_a``.
+The five entries take 123 CPU-seconds. The RAM and DMA assertions that check addresses
+and quiet outputs in reset skip the first clock edge of a simulation, before which a
+core reset that starts low has not reset their drivers (see Reset in simulation), so
+no seed stops at that edge.
 
 By hand, with ``scripts/run_case.sh`` as above, ``intra_gate`` passes at the 15 seeds
 ``init_a`` to ``init_o`` at both configurations, and the stream and the whole testbench
