@@ -306,6 +306,27 @@ for file in stream.264 recon.yuv; do
     problem "$file differs from the model ($(cmp "$dir/rtl/$file" "$dir/model/$file" 2>&1 | head -1))"
   fi
 done
+# Macroblocks that a directed case must reach (expect_mb PICTURE MACROBLOCK TYPE FLAG...),
+# read from the model's trace. The stream equals the model's, so the RTL coded the same
+# types, modes and vectors.
+while read -r pic mb wanted; do
+  line=$(awk -v p="pic=$pic" -v m="mb=$mb" '$1 == p && $2 == m { print; exit }' \
+    "$dir/model/trace.txt" 2>/dev/null)
+  if [ -z "$line" ]; then
+    problem "no trace of picture $pic macroblock $mb"
+    continue
+  fi
+  type=$(printf '%s\n' "$line" | sed -n 's/.* type=\([^ ]*\).*/\1/p')
+  flags=$(printf '%s\n' "$line" | sed -n 's/.* nb=\([^ ]*\).*/\1/p')
+  echo "  $name: picture $pic macroblock $mb $type ${flags:-(no neighbour flags)}"
+  for item in $wanted; do
+    case $item in
+      Mb*) [ "$item" = "$type" ] || problem "picture $pic macroblock $mb is $type, not $item" ;;
+      *) [[ ",$flags," == *",$item,"* ]] || problem "picture $pic macroblock $mb lacks $item" ;;
+    esac
+  done
+done < <(sed -e 's/#.*//' "$case_file" | awk '$1 == "expect_mb" { $1 = ""; print }')
+
 if [ -n "$error_picture" ]; then
   # Pictures before the error match the model; the IDR sequence after it matches a
   # second model run on the remaining pictures, in reconstruction only because

@@ -224,13 +224,12 @@ typedef struct {
   kul_counts_t count;
 } kul_run_t;
 
-static void counts_add(kul_run_t *run, const kul_mb_t *mb, int restarted) {
+static void counts_add(kul_run_t *run, const kul_mb_t *mb, const kul_probe_t *probe,
+                       int restarted) {
   const kul_enc_t *enc = &run->enc;
   kul_counts_t *c = &run->count;
   const kul_token_t *t = &mb->token;
   int type = mb->type, intra = type >= KUL_MB_I4X4;
-  kul_probe_t probe;
-  kul_mb_probe(enc, mb, &probe);
 
   c->types[type]++;
   if (t->forced) {
@@ -250,16 +249,35 @@ static void counts_add(kul_run_t *run, const kul_mb_t *mb, int restarted) {
   if (restarted && (intra || left_intra)) c->restart_by_intra++;
   if (t->addr == t->slice_first && t->addr > 0 && (intra || left_intra)) c->slice_start_by_intra++;
 
-  c->skip_b_intra += probe.skip_b_intra;
-  c->c_intra_d += probe.c_intra_d;
-  c->skip_moved += probe.skip_moved;
-  c->mvp_moved += probe.mvp_moved;
-  c->i4_left_inter_up0 += probe.i4_left_inter_up0;
-  c->mode_moved += probe.mode_moved;
-  c->est_mode_moved += probe.est_mode_moved;
+  c->skip_b_intra += probe->skip_b_intra;
+  c->c_intra_d += probe->c_intra_d;
+  c->skip_moved += probe->skip_moved;
+  c->mvp_moved += probe->mvp_moved;
+  c->i4_left_inter_up0 += probe->i4_left_inter_up0;
+  c->mode_moved += probe->mode_moved;
+  c->est_mode_moved += probe->est_mode_moved;
   for (int k = 0; k < 4; k++) {
-    c->inter_by_intra[k] += probe.inter_by_intra[k];
-    c->intra_by_inter[k] += probe.intra_by_inter[k];
+    c->inter_by_intra[k] += probe->inter_by_intra[k];
+    c->intra_by_inter[k] += probe->intra_by_inter[k];
+  }
+}
+
+// Neighbour configurations of one macroblock for its trace line, as the keys of counts.txt
+static void put_probe(FILE *f, const kul_probe_t *probe) {
+  const char *sep = " nb=";
+  const struct {
+    const char *name;
+    int set;
+  } flags[] = {{"skip_b_intra", probe->skip_b_intra},
+               {"c_intra_d", probe->c_intra_d},
+               {"skip_moved", probe->skip_moved},
+               {"mvp_moved", probe->mvp_moved},
+               {"i4_left_inter_up0", probe->i4_left_inter_up0},
+               {"mode_moved", probe->mode_moved > 0}};
+  for (size_t k = 0; k < sizeof(flags) / sizeof(flags[0]); k++) {
+    if (!flags[k].set) continue;
+    fprintf(f, "%s%s", sep, flags[k].name);
+    sep = ",";
   }
 }
 
@@ -564,7 +582,9 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     held_addr = m;
     held_start = m == run->slice_first;
     held_qp = run->slice_qp;
-    if (run->counts) counts_add(run, &mb, restarted);
+    kul_probe_t probe;
+    if (run->counts || run->trace) kul_mb_probe(enc, &mb, &probe);
+    if (run->counts) counts_add(run, &mb, &probe, restarted);
     kul_mb_final(&mb, &enc->fin[m]);
     qp_prev = mb.qp_final;
     enc->ime_est[m] = mb.ime;
@@ -575,12 +595,14 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
       const kul_final_t *f = &enc->fin[m];
       fprintf(run->trace,
               "pic=%d mb=%d slice=%d type=%s qp=%d qp_dbf=%d t8=%d cbp=%d "
-              "mv=%d,%d;%d,%d;%d,%d;%d,%d bits=%d%s%s\n",
+              "mv=%d,%d;%d,%d;%d,%d;%d,%d bits=%d%s%s",
               pic, m, run->slice_first, type_names[mb.type], f->qp, f->qp_dbf, f->t8,
               mb.type == KUL_MB_IPCM || mb.type == KUL_MB_PSKIP ? 0 : mb.cbp, f->mv[0][0],
               f->mv[0][1], f->mv[1][0], f->mv[1][1], f->mv[2][0], f->mv[2][1], f->mv[3][0],
               f->mv[3][1], run->commit_bits[m], token.forced ? " forced=1" : "",
               restarted == 2 ? " restart=skip" : (restarted ? " restart=1" : ""));
+      put_probe(run->trace, &probe);
+      fputc('\n', run->trace);
     }
   }
   slice_close(run, au, n_mbs - 1);
