@@ -306,9 +306,11 @@ for file in stream.264 recon.yuv; do
     problem "$file differs from the model ($(cmp "$dir/rtl/$file" "$dir/model/$file" 2>&1 | head -1))"
   fi
 done
-# Macroblocks that a directed case must reach (expect_mb PICTURE MACROBLOCK TYPE FLAG...),
-# read from the model's trace. The stream equals the model's, so the RTL coded the same
-# types, modes and vectors.
+# Macroblocks and slices that a directed case must reach, read from the model's trace. An
+# expect_mb line names the picture and the macroblock, then a type (MbPSkip), trace fields
+# (forced=1) or neighbour flags (skip_b_intra), and an expect_slices line a picture and its
+# fewest slices. The stream equals the model's, so the RTL coded the same types, modes,
+# vectors and slices.
 while read -r pic mb wanted; do
   line=$(awk -v p="pic=$pic" -v m="mb=$mb" '$1 == p && $2 == m { print; exit }' \
     "$dir/model/trace.txt" 2>/dev/null)
@@ -318,14 +320,21 @@ while read -r pic mb wanted; do
   fi
   type=$(printf '%s\n' "$line" | sed -n 's/.* type=\([^ ]*\).*/\1/p')
   flags=$(printf '%s\n' "$line" | sed -n 's/.* nb=\([^ ]*\).*/\1/p')
-  echo "  $name: picture $pic macroblock $mb $type ${flags:-(no neighbour flags)}"
+  echo "  $name: picture $pic macroblock $mb $type${flags:+ nb=$flags}"
   for item in $wanted; do
     case $item in
       Mb*) [ "$item" = "$type" ] || problem "picture $pic macroblock $mb is $type, not $item" ;;
+      *=*) [[ " $line " == *" $item "* ]] || problem "picture $pic macroblock $mb lacks $item" ;;
       *) [[ ",$flags," == *",$item,"* ]] || problem "picture $pic macroblock $mb lacks $item" ;;
     esac
   done
 done < <(sed -e 's/#.*//' "$case_file" | awk '$1 == "expect_mb" { $1 = ""; print }')
+while read -r pic least; do
+  slices=$(awk -v p="pic=$pic" '$1 == p && !seen[$3]++ { n++ } END { print n + 0 }' \
+    "$dir/model/trace.txt" 2>/dev/null)
+  echo "  $name: picture $pic has $slices slices"
+  [ "$slices" -ge "$least" ] || problem "picture $pic has $slices slices, fewer than $least"
+done < <(sed -e 's/#.*//' "$case_file" | awk '$1 == "expect_slices" { print $2, $3 }')
 
 if [ -n "$error_picture" ]; then
   # Pictures before the error match the model; the IDR sequence after it matches a
