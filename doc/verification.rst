@@ -42,6 +42,14 @@ sees the first error response, while the error still stops the picture (HALTED m
 still be clear after the write). The error then sets the record status, and DMA_ERROR
 and ABORTED must both be set.
 
+A directed case states what its content must reach, and ``run_case.sh`` reads it from
+the model's trace, which holds one line per macroblock. Since the stream must equal the
+model's, the RTL coded the same macroblocks. A line ``expect_mb PICTURE MACROBLOCK``
+lists a type (``MbPSkip``), trace fields (``forced=1``, ``restart=1``, ``slice=75``) or
+the neighbour keys of the next section that the macroblock holds (the trace's ``nb=``
+field), and a line ``expect_slices PICTURE N`` asks for at least ``N`` slices. A missing
+macroblock, field or key fails the case.
+
 A picture stopped by an abort or an AXI error is checked against the model too. The
 model codes that picture first as the testbench pushed it and records, for every
 macroblock, the size and the last 16 bytes of the picture cut after that macroblock. In
@@ -137,39 +145,75 @@ Key                    Counts
 The cases of the feature and what the model counts in their P pictures (all P pictures
 of the case unless a picture is named):
 
-=========================  ==========================================================================
-Case                       Content and counts
-=========================  ==========================================================================
-``p_intra_cut``            176x144, cut after picture 0. Picture 1: 79 of 99 intra (36 Intra4x4, 26
-                           Intra8x8, 17 Intra16x16), every Intra4x4, Intra8x8, Intra16x16 and chroma
-                           mode present, 15 P_Skip and 5 inter
-``p_intra_cut_cif``        352x288, the same cut. Picture 1: 336 of 396 intra, every mode present
-``p_intra_pan_cells``      Pan with noise cells: 111 of 297 intra, ``skip_b_intra`` 3, ``c_intra_d``
-                           18, ``skip_moved`` 6, ``mvp_moved`` 7, ``i4_left_inter_up0`` 9,
-                           ``mode_moved`` 131
-``p_intra_width1``         16x96: 5 of 24 intra, an inter macroblock below an intra one 4 times and
-                           the reverse 3 times (the only direction at this width)
-``p_intra_width2``         32x96: 12 of 48 intra, intra and inter beside each other in all four
-                           directions both ways, ``i4_left_inter_up0`` 2
-``p_intra_width3``         48x48: 14 of 36 intra, all four directions both ways
-``p_intra_qp0``            QP 0: 70 of 198 intra, 4 intra macroblocks fall back to I_PCM, 19 I_PCM
-                           in all
-``p_intra_qp51``           QP 51: 143 of 198 intra
-``p_intra_slice_640``      QP 16, SLICE_MAX 640: 3 restarts and 4 slice starts next to an intra
-                           macroblock
-``p_intra_cut_1mbps``      1 Mbit/s, CPB 176,000 bits, cut after picture 1. Picture 2: 91 intra,
-                           then the underflow guard forces the last 7
-``p_intra_abort``          Abort of picture 1, the cut picture (all 99 macroblocks intra in the
-                           attempt), while it waits on its source rows. ``run_case.sh`` prints the
-                           type of the first macroblock dropped after the cut (with seed 1 the cut
-                           falls after macroblock 43, and macroblock 44 is Intra8x8).
-``p_intra_cut_720p``       1280x720, one P picture after the cut: 3,590 of 3,600 intra, cycles per
-                           macroblock at 200 cycles of read latency, target 370
-``p_intra_cut_720p_perf``  The same with two more P pictures of the new scene (``make regress``)
-=========================  ==========================================================================
+=============================  ==========================================================================
+Case                           Content and counts
+=============================  ==========================================================================
+``p_intra_cut``                176x144, cut after picture 0. Picture 1: 79 of 99 intra (36 Intra4x4, 26
+                               Intra8x8, 17 Intra16x16), every Intra4x4, Intra8x8, Intra16x16 and chroma
+                               mode present, 15 P_Skip and 5 inter
+``p_intra_cut_cif``            352x288, the same cut. Picture 1: 336 of 396 intra, every mode present
+``p_intra_pan_cells``          Pan with noise cells: 111 of 297 intra, ``skip_b_intra`` 3, ``c_intra_d``
+                               18, ``skip_moved`` 6, ``mvp_moved`` 7, ``i4_left_inter_up0`` 9,
+                               ``mode_moved`` 131
+``p_intra_skip_b_intra``       64x32, a texture panned 16 pixels a picture with an intra cell at
+                               macroblock 1 of picture 1. Macroblock 5 below it is P_Skip with the pan
+                               as its skip vector, ``skip_b_intra`` and ``skip_moved``
+``p_intra_c_intra_d``          64x32, the upper row panned 16 pixels a picture and the lower one 8, an
+                               intra cell at macroblock 2. Macroblock 5 is P_L0_16x16 at the slow pan,
+                               ``c_intra_d`` and ``mvp_moved`` (the misreading predicts the fast pan)
+``p_intra_i4_left_inter_up0``  64x32, the pan with vertical stripes at macroblock 1 and flat 4x4
+                               blocks at macroblock 5 below. Macroblock 5 is Intra4x4 beside an inter
+                               macroblock 4, ``i4_left_inter_up0`` and ``mode_moved``
+``p_intra_width1``             16x96: 5 of 24 intra, an inter macroblock below an intra one 4 times and
+                               the reverse 3 times (the only direction at this width)
+``p_intra_width2``             32x96: 12 of 48 intra, intra and inter beside each other in all four
+                               directions both ways, ``i4_left_inter_up0`` 2
+``p_intra_width3``             48x48: 14 of 36 intra, all four directions both ways
+``p_intra_qp0``                QP 0: 70 of 198 intra, 4 intra macroblocks fall back to I_PCM, 19 I_PCM
+                               in all
+``p_intra_qp51``               QP 51: 143 of 198 intra
+``p_intra_slice_640``          QP 16, SLICE_MAX 640: 3 restarts and 4 slice starts next to an intra
+                               macroblock
+``p_intra_cut_1mbps``          1 Mbit/s, CPB 176,000 bits, cut after picture 1. Picture 2: 91 intra,
+                               then the underflow guard forces the last 7
+``p_intra_abort``              Abort of picture 1, the cut picture (all 99 macroblocks intra in the
+                               attempt), while it waits on its source rows. ``run_case.sh`` prints the
+                               type of the first macroblock dropped after the cut (with seed 1 the cut
+                               falls after macroblock 43, and macroblock 44 is Intra8x8).
+``p_intra_cut_720p``           1280x720, one P picture after the cut: 3,590 of 3,600 intra, cycles per
+                               macroblock at 200 cycles of read latency, target 370
+``p_intra_cut_720p_perf``      The same with two more P pictures of the new scene (``make regress``)
+=============================  ==========================================================================
 
 ``selfcheck.sh`` runs the cut and the noise cells through ffmpeg's decoder too, and
 fails when ``counts.txt`` lacks a picture with each of the configurations above.
+
+The three configurations of the design review (a skipped macroblock below an intra B,
+an intra C beside an inter D, and an Intra4x4 macroblock with an inter left neighbour
+below mode 0) each have a directed case of one I and one P picture, whose ``expect_mb``
+lines name the macroblock that must hold the configuration and the key that shows the
+misreading would code it differently.
+
+Slices at the underflow guard
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The underflow guard reserves bits for every slice that a picture has restarted and may
+still open, so we need pictures with many slices that the guard forces part way.
+``slice_rc_many_slices`` codes noise at 1 Mbit/s with SLICE_MAX 640 and a CPB of
+1,000,000 bits. A noise macroblock takes 2,000 to 3,100 bits, so its P pictures restart
+a slice at nearly every macroblock. Picture 1 starts from a fullness of 499,997 bits and
+is forced from macroblock 76 after 54 slices, and picture 2 starts from 332,666 bits and
+is forced from macroblock 57 after 30 slices. Its ``expect_slices`` and ``expect_mb``
+lines hold these counts and forcing points.
+
+Such a picture cannot come near the smallest CPB that an IDR command accepts. That bound
+covers a picture forced from its first macroblock, while the guard codes macroblock
+``n`` normally only when the CPB also holds the macroblocks in flight at 3,300 bits each
+and the slice allowance of the early-close term. At 176x144 with SLICE_MAX 640 the bound
+is 7,824 bits (``slice_rc_cpb_limit``), the first picture codes macroblock 0 normally
+only from a CPB_SIZE of 26,896 and its first eight macroblocks from 135,024, and the
+noise of ``slice_rc_many_slices`` opens 13, 31 and 54 slices in picture 1 before forcing
+at 200,000, 600,000 and 1,000,000 bits (model runs of 4e3bca1).
 
 Unit testbenches
 ----------------
