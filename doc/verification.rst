@@ -192,7 +192,8 @@ The three configurations of the design review (a skipped macroblock below an int
 an intra C beside an inter D, and an Intra4x4 macroblock with an inter left neighbour
 below mode 0) each have a directed case of one I and one P picture, whose ``expect_mb``
 lines name the macroblock that must hold the configuration and the key that shows the
-misreading would code it differently.
+misreading would code it differently. Each also runs under the stage monitor
+(``stages`` entries), which names the unit that misreads a neighbour.
 
 Slices at the underflow guard
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
