@@ -204,8 +204,8 @@ still open, so we need pictures with many slices that the guard forces part way.
 1,000,000 bits. A noise macroblock takes 2,000 to 3,100 bits, so its P pictures restart
 a slice at nearly every macroblock. Picture 1 starts from a fullness of 499,997 bits and
 is forced from macroblock 76 after 54 slices, and picture 2 starts from 332,666 bits and
-is forced from macroblock 57 after 30 slices. Its ``expect_slices`` and ``expect_mb``
-lines hold these counts and forcing points.
+is forced from macroblock 57 after 30 slices. Its ``expect_slices`` lines require at
+least 50 and 25 slices, and its ``expect_mb`` lines the forcing points.
 
 Such a picture cannot come near the smallest CPB that an IDR command accepts. That bound
 covers a picture forced from its first macroblock, while the guard codes macroblock
