@@ -85,13 +85,14 @@ same way.
 18   High      An intra neighbour was read as unavailable for vector           Availability comes from the address and the slice alone. An     ``p_intra_pan_cells``,
                prediction. A static macroblock below an intra B, with inter    intra neighbour, I_PCM included, is available with reference    ``p_intra_cut_cif``,
                A and C, became P_Skip with a zero vector where the decoder     index -1 and a zero vector (8.4.1.3.2) in ``kul_ime``,          ``p_intra_qp0``, model
-               takes the median of A, B and C, and an intra C was replaced     ``kul_fme`` and ``kul_rec``, and the mode decision notice of    self-check ``p_intra_cells``
-               by D.                                                           an intra macroblock says intra.
+               takes the median of A, B and C, and an intra C was replaced     ``kul_fme`` and ``kul_rec``, and the mode decision notice of    self-check ``p_intra_cells``,
+               by D.                                                           an intra macroblock says intra.                                 ``p_intra_skip_b_intra``,
+                                                                                                                                               ``p_intra_c_intra_d``
 19   High      An inter neighbour was read as forcing DC in intra mode         An available neighbour that is not Intra4x4 or Intra8x8         ``p_intra_pan_cells``,
                prediction. An Intra4x4 block with an inter left neighbour      counts as mode 2 in the minimum of 8.3.1.1, and only an         ``p_intra_cut``,
                and an upper neighbour in mode 0 was coded against predMode 2,  unavailable one forces DC, for the estimate's upper             ``p_intra_width2``, model
-               so a chosen mode 0 was decoded as mode 1.                       neighbour in ``kul_ipe`` and for the final neighbours in        self-check ``p_intra_cells``
-                                                                               ``kul_rec``.
+               so a chosen mode 0 was decoded as mode 1.                       neighbour in ``kul_ipe`` and for the final neighbours in        self-check ``p_intra_cells``,
+                                                                               ``kul_rec``.                                                    ``p_intra_i4_left_inter_up0``
 20   Low       The cycle budget of ``kul_rec`` for an intra macroblock of a    The worst case is counted in the design from the Intra4x4       ``p_intra_cut_720p``,
                P picture was quoted from one measurement, not derived as a     loop, chroma, decision, bit count and record, with the inter    ``p_intra_cut_720p_perf``,
                bound, and the inter beats that arrive beside it were left      beats arriving beside it, against the 330-cycle stage budget.   unit ``kul_rec``
