@@ -180,9 +180,7 @@ and the netlist checks.
 - The `kul_dma` read path is proved for routing and order only, and its command-level checks are bounded at 12 cycles.
 - Planted faults M36 and M38 are waived and not proved, because the values they plant are overwritten before any read, which was checked by reading the RTL.
 - The unit testbenches were written by the units' designers, with expected values from the model over DPI-C or from the standard (apart from `kul_fifo` and the older `kul_regs` tests), so only the model and the top-level cases were written without the RTL.
-- After a stop, the blocks of a dropped macroblock can reach `kul_ec` after the recovery picture has started, which the design specification allows only implicitly.
-- "Many slices at the CPB limit" has no case, because at the smallest CPB the underflow guard forces from the first macroblocks and a picture has few slices.
+- Many slices cannot come near the smallest CPB that an IDR command accepts, because the underflow guard also reserves the macroblocks in flight and the slice allowance and so forces from the first macroblock there; `slice_rc_many_slices` covers many slices at the guard with a CPB of 1,000,000 bits.
 - The `kul_fetch` testbench checks its stall output only in the cycles that its ports decide, so 784 cycles of seed 1 stay unchecked.
 - Parameter sets and SEI are written four bytes a cycle, against sixteen for filler.
-- The three review configurations of intra macroblocks in P pictures are covered by the content case `p_intra_pan_cells` and the unit testbenches, not by directed top-level cases.
 - On P pictures the mode decision notice of `kul_rec` waits for the intra estimate, so a late estimate delays the next skip candidate, though no case has shown a cycle cost.
