@@ -2,9 +2,10 @@ Verification
 ============
 
 The frame encoder is checked against one transaction-level reference model, the C
-encoder in ``dv/model``. The model and the tests are written from the specification
-(``encoder.rst``, ``interface.rst`` and ``design.rst``) without reading the RTL. Where a
-test and the RTL disagree, the specification decides which one is fixed.
+encoder in ``dv/model``. The model and the top-level tests are written from the
+specification (the encoder specification, the interface specification and the design
+document) without reading the RTL. Where a test and the RTL disagree, the specification
+decides which one is fixed.
 
 The model encodes the same input with the same decisions and gives the byte stream, the
 reconstruction, a per-macroblock trace, the CPB trace and, on request, the contents of
@@ -220,11 +221,13 @@ Unit testbenches
 ----------------
 
 Each unit has a testbench in ``dv/unit/<unit>``, run by ``make unit U=<unit>``. The
-expected values come from the model's DPI-C functions or from an implementation of the
-standard inside the testbench. Each prints one ``TEST`` line per case. The ``kul_ime``
-testbench also runs as ``kul_ime_small``, with the four search lanes of ``EncSmallCfg``
+unit testbenches were written by the units' designers. Their expected values come from
+the model's DPI-C functions or from an implementation of the standard inside the
+testbench, except in the ``kul_fifo`` testbench and the older tests of the ``kul_regs``
+testbench. Each prints one ``TEST`` line per case. The ``kul_ime`` testbench also runs as ``kul_ime_small``, with the four search lanes of ``EncSmallCfg``
 and the picture width of ``EncCfg``, so that the search in several passes is checked
-against the same model vectors as the 32-lane search.
+against the same model vectors as the 32-lane search. ``kul_stream_pass`` has no
+testbench of its own.
 
 Initial values
 --------------
@@ -274,9 +277,11 @@ net has no falling edge when ``rst_ni`` falls. Its flops keep their initial valu
 the first rising clock edge, where the reset branch runs. The protocol checkers (APB,
 AXI and the AXI4-Stream rules) therefore apply their rules for the time in reset from
 the first rising edge after ``rst_ni`` falls, and they sample the ports at the falling
-edge after it. Before this, 5 of 15 seeds of ``intra_gate`` reported ``pready``, pixel
-``tready`` or bitstream ``tvalid`` high in reset, always at that first edge and never at
-a later one, and none did with every initial value 0 or every one 1.
+edge after it. The ports are therefore not checked between the fall of ``rst_ni`` and
+that edge, where a random start can show ``pready``, pixel ``tready`` or bitstream
+``tvalid`` high. For the same reason the RAM and DMA assertions that check addresses and
+quiet outputs in reset skip the first clock edge of a simulation, because before it a
+core reset that starts low has not reset their drivers.
 
 Limits
 ~~~~~~
@@ -287,8 +292,7 @@ It cannot see a dependence on a declared initial value either, because Verilator
 it. For those we read each build with Yosys as the elaboration does, run ``proc`` and
 ``opt_clean`` and list the wires that still carry an initial value (``select -list
 a:init``). None is left in either build or in ``kul_ime_lane`` read on its own (on
-9edbcea). ``kul_stream_pass`` has no testbench of its own and is checked only through the
-intra-only cases.
+9edbcea).
 
 Results
 ~~~~~~~
@@ -306,16 +310,14 @@ coverage counters, on 87cdca3:
    ``xinit p_intra_width2``, pass, pass, pass, 15
    ``xinit intra_latency_w2_sink25``, pass, pass, pass, 3
 
-The five entries take 123 CPU-seconds. The RAM and DMA assertions that check addresses
-and quiet outputs in reset skip the first clock edge of a simulation, before which a
-core reset that starts low has not reset their drivers (see Reset in simulation), so
-no seed stops at that edge.
+The five entries take 123 CPU-seconds.
 
 By hand, with ``scripts/run_case.sh`` as above, ``intra_gate`` passes at the 15 seeds
 ``init_a`` to ``init_o`` at both configurations, and the stream and the whole testbench
 log are the same at all of them. The unit testbenches of the units on the intra-only
 data path, run at ``init_a``, ``init_b`` and ``init_c`` (``+verilator+seed`` of the
-hashed name), print the same lines and end at the same time:
+hashed name), print the same lines and end at the same time. The commit of these runs by
+hand was not recorded.
 
 ====================  ==========  ==========================
 Unit testbench        TEST lines  End time (testbench units)
@@ -383,8 +385,8 @@ Moved case          Covered in ``make ci`` by
                     ``slice_1500`` on the same bars with noise patches
 ==================  ===================================================================
 
-None of them is in ``dv/cover/cases.txt``, so they ran on the plain build and the
-coverage data is the same without them.
+None of them is in ``dv/cover/cases.txt``, so they run on the plain build, and moving
+them leaves the coverage data as it was.
 
 Proofs
 ------
@@ -561,19 +563,18 @@ row a file from the lists in ``dv/mutants``:
    M56 and M57, the files of the ``kul_fme`` and ``kul_nal`` splits (``draw_split.txt``), 1, M56, none
    M58 to M63, placed by hand in the modules rebuilt for 384 MHz, 6, none, none
 
-Every row runs in ``make ci`` once the test of its row has passed, and the run at
-85af604 had no failure. M58 to M63 came later and were run with ``scripts/mutants.sh
-one`` on a1e79b4, not yet in a whole ``make ci``. A survivor with a proof in
-``dv/mutants/equivalent.tsv`` or a reason in ``dv/mutants/waivers.tsv`` is reported as a
-note, neither passed nor failed.
+Every row runs in ``make ci`` once the test of its row has passed. In the ``make ci`` of
+3c79332 the 57 rows M01 to M57 gave 43 kills, 12 proved equivalent and 2 waived, with
+no failure. M58 to M63 have run only with ``scripts/mutants.sh one``, on a1e79b4, and
+not in a whole ``make ci``. A survivor with a proof in ``dv/mutants/equivalent.tsv`` or
+a reason in ``dv/mutants/waivers.tsv`` is reported as a note, neither passed nor failed.
 ``kul_stream_pass`` is compiled by no unit testbench, so its row M53 runs the intra-only
 case ``intra_width2``, which builds the top-level testbench in the copy. The rows of
 ``kul_nal_stream`` run its own testbench.
 
-Five rows survived their test at first and are now killed by later tests: M21 and
-M22 by the ``kul_fme`` lane-count and reset-timing tests, M23 by the ``kul_rec``
-macroblock runs, M09 by the fetch bound of the ``kul_refwin`` testbench and M33 by
-``slice_limit_tail_emulation`` in the ``kul_nal`` testbench. That test ends every
+M21 and M22 are killed by the ``kul_fme`` lane-count and reset-timing tests, M23 by the
+``kul_rec`` macroblock runs, M09 by the fetch bound of the ``kul_refwin`` testbench and
+M33 by ``slice_limit_tail_emulation`` in the ``kul_nal`` testbench. That test ends every
 macroblock in ``1`` and zeros up to the seventh bit of a byte, so the closed slice ends
 in ``00 00 01`` and the size check must count an emulation-prevention byte in the
 closing bits.
@@ -692,9 +693,9 @@ A kill of a ``kul_rec`` row relies on the ``kul_rec`` testbench passing the unch
 design under ``+stop_on_fail``, where it ends at its first mismatch, as well as in its
 normal run. Both pass.
 
-A copy is cheap because the unit testbenches are built with one C++ file per generated
-file, so a copy compiles again only the files that its fault changes. Measured with
-``scripts/mutants.sh one``, two copies at a time, on 91f527f:
+A copy compiles again only the files that its fault changes (see Checks that run in CI).
+The CPU time of one copy, measured with ``scripts/mutants.sh one``, two copies at a time,
+on 91f527f:
 
 .. csv-table::
    :header-rows: 1
@@ -711,16 +712,16 @@ Building the 15 unit testbenches that have rows took 1,733 CPU-seconds, 567 of t
 Faults placed by hand
 ~~~~~~~~~~~~~~~~~~~~~
 
-M58 to M63 were not drawn. Several modules were rebuilt for the 384 MHz clock after the
-last draw: the five-stage length pipeline of ``kul_cavlc_len``, the registered neighbour
-selection of ``kul_rec_nbr``, the registered ready of ``kul_rec_xform``, the line-buffer
-banks of ``kul_stream_in``, the search passes of ``kul_ime`` and ``kul_ime_sad``, and the
-registered filler start of ``kul_nal_out``. We planted realistic faults in them by hand to
-see whether the unit tests find them. Like every other row, these are deliberate test bugs
-that ``scripts/mutants.sh`` applies to copies only. We tried 21 such faults and every one
-is now killed. The table keeps six that are killed in about a minute of CPU or less. The
-faults of ``kul_rec_nbr`` and ``kul_rec_xform`` stay out, because a ``kul_rec`` copy takes
-79 to 206 CPU-seconds.
+M58 to M63 were not drawn. They are placed in modules rebuilt for the 384 MHz clock
+after the last draw: the five-stage length pipeline of ``kul_cavlc_len``, the registered
+neighbour selection of ``kul_rec_nbr``, the registered ready of ``kul_rec_xform``, the
+line-buffer banks of ``kul_stream_in``, the search passes of ``kul_ime`` and
+``kul_ime_sad``, and the registered filler start of ``kul_nal_out``. Like every other row, they are applied by
+``scripts/mutants.sh`` to copies only. All 21 faults planted by hand in these modules were
+killed by the unit tests when run by hand (commit not recorded). The table keeps the six
+that are killed in about a minute of CPU or less and leaves out the faults of
+``kul_rec_nbr`` and ``kul_rec_xform``, because a ``kul_rec`` copy takes 79 to 206
+CPU-seconds. The 15 faults outside the table are not run again.
 
 .. list-table::
    :header-rows: 1
@@ -749,7 +750,7 @@ faults of ``kul_rec_nbr`` and ``kul_rec_xform`` stay out, because a ``kul_rec`` 
      - ``kul_nal`` starts the filler body before the packer has sent the filler header
      - the ``fill_after_drain`` assertion in ``filler_behind_full_ring`` (``kul_nal``)
 
-M58 and M63 survived the tests of their units at first. The random blocks of
+The other tests of their units do not kill M58 and M63. The random blocks of
 ``block_length`` almost never give a levelCode exactly at the first code of a prefix, so
 ``block_length_escapes`` sends 108 blocks through the length stage alone, with the last
 level one below, at and one above the first code of every escape prefix. Those are
@@ -764,18 +765,18 @@ about one cycle in twenty. It fails unless a header waited at least once (for 60
 cycles in all with seed 1). With the two filler assertions of ``kul_nal_out`` and
 ``kul_nal_ring`` taken out, its stream check still fails on three of the ten fillers.
 
-The two ready faults of ``kul_rec_xform`` were killed only by the module's own
-assertions (``ready_matches_engine``, and ``inverse_own_s6`` once that one is taken out).
-With every assertion of the module taken out, a ready one cycle early let a 4x4 block
-overwrite the op that tags the residual of the 8x8 block ahead of it, and the ``kul_rec``
-testbench still passed, because its transform test compared the residual values but not
-their tag. The transform test now also checks that each residual carries the op it was
-issued with, and it kills that fault with the assertions taken out.
+Two of the faults outside the table make the ready of ``kul_rec_xform`` wrong, and the
+module's own assertions kill them (``ready_matches_engine``, and ``inverse_own_s6`` once
+that one is taken out). With every assertion of the module taken out, a ready one cycle
+early lets a 4x4 block overwrite the op that tags the residual of the 8x8 block ahead of
+it. The transform test of the ``kul_rec`` testbench checks that each residual carries the
+op it was issued with, so it kills that fault without the assertions.
 
 The six rows add about 150 CPU-seconds to ``make ci`` with warm caches and at most 196
-when the faulty files compile for the first time. The two new tests add about
-4 CPU-seconds to the ``kul_ec`` and ``kul_nal`` entries. The tag check of the transform
-test was not timed on its own.
+when the faulty files compile for the first time, and ``block_length_escapes`` and
+``filler_behind_full_ring`` add about 4 CPU-seconds to the ``kul_ec`` and ``kul_nal``
+entries (commit not recorded). The tag check of the transform test was not timed on its
+own.
 
 Coverage
 --------
@@ -794,12 +795,10 @@ and model files are not instrumented (``dv/cover/coverage.vlt``).
 ``make ci``, ``make regress`` and ``make test COVERAGE=1`` build the unit testbenches and
 the intra-only testbench with the counters, and the frame encoder's testbench twice, plain
 and with the counters (in ``top_cov``). The counters make a frame encoder case three to
-four times slower (the ``p720_fixed_qp`` entry takes 1,388 CPU-seconds against 346), so
-only the frame encoder cases of ``dv/cover/cases.txt`` run on the counted build and the
-others on the plain one. Each unit testbench is built once, and its mutant copies are
-built with the same counters, so the compiler cache serves them from the unit build.
-Every counted entry that passes leaves its data file, and the last entry, ``coverage``,
-merges them and prints the report of ``make coverage``. It fails in any of these cases:
+four times slower (the ``p720_fixed_qp`` entry takes 1,388 CPU-seconds against 346,
+commit not recorded), so only the frame encoder cases of ``dv/cover/cases.txt`` run on the
+counted build and the others on the plain one. Every counted entry that passes leaves its
+data file, and the last entry, ``coverage``, merges them and prints the report of ``make coverage``. It fails in any of these cases:
 
 - less than 90% of the lines or of the branches of the whole RTL are reached
 - a cover point of the plan is not hit, or has no point in the data
@@ -904,24 +903,21 @@ points of ``dv/cover/known.tsv``, which are reported as known failures with thei
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The ``coverage`` entry of a whole counted run at cabb7d0, when ``make ci`` still ran
-the flow that ``make regress`` runs now, passed with 98.9% of 7,228 lines, 96.8% of 2,991
-branches and 105 of 105 cover points. That run took 18,775 CPU-seconds against 7,440
-without the counters: 7,886 for the mutant copies, whose unit objects no longer come
-from the compiler cache, 3,356 for the three testbench builds, 3,514 for the cases and
-2,533 for the unit entries.
+The ``coverage`` entry of the ``make ci`` of 3c79332 passed with 98.9% of 7,339 lines and
+96.7% of 3,022 branches of the whole RTL and 105 of 105 cover points.
 
-The figures per unit are the report of ``make coverage`` at de130b2, over testbenches
-built with the counters at 074ea38 and run one by one through ``scripts/run_tests.sh``
-and ``scripts/run_case.sh``. The data came from all 17 unit testbenches, every intra-only
-case of ``make ci`` and 42 frame encoder cases and stage runs. The cases of
-``dv/cover/cases.txt`` were chosen from those as the small frame encoder cases that, with
-the unit testbenches and the intra-only cases, hit every cover point, and the report over
-those 59 data files alone gives the same figures. ``nal.hd_1080_cropped`` was the one
-point that needed ``hd_1080_i``, which was more than half of the counted frame encoder
-macroblocks. The ``hd_1080_cropping`` test of the ``kul_nal`` testbench now hits it with an
-IDR picture of four macroblocks, so ``hd_1080_i`` runs on the plain build. The figures
-below were taken while ``hd_1080_i`` was still counted.
+The figures per unit and per cover point below are the report of ``make coverage`` at
+de130b2, over testbenches built with the counters at 074ea38 and run one by one through
+``scripts/run_tests.sh`` and ``scripts/run_case.sh``, so their totals are those of that
+RTL. The data came from all 17 unit testbenches, every intra-only case of ``make ci`` and
+42 frame encoder cases and stage runs, ``hd_1080_i`` among them. The cases of
+``dv/cover/cases.txt`` are the small frame encoder cases among those that, with the unit
+testbenches and the intra-only cases, hit every cover point, and the report over those
+59 data files alone, ``hd_1080_i`` included, gives the same figures. ``hd_1080_i`` held
+more than half of the counted frame encoder macroblocks there. It runs on the plain
+build, because ``nal.hd_1080_cropped``, the one point that needed it, is hit by the
+``hd_1080_cropping`` test of the ``kul_nal`` testbench with an IDR picture of four
+macroblocks.
 
 .. csv-table::
    :header-rows: 1
@@ -1082,11 +1078,11 @@ the intra-only netlist against the model. The synthesis document ("Synthesis and
 timing", sections Layout and Netlist checks) gives their results.
 
 These have not been run: a layout of any unit but ``kul_mb_ctrl`` and
-``kul_stream_pass``, a timing run of either top or of the linked ``kul_rec`` since its
-level length walk and neighbour register changed, a synthesis of the frame encoder's netlist from the
-current RTL, the netlist checks of the frame encoder, and one whole ``make regress``. The figures of the ``regress`` cases come from single
-runs of those cases with ``scripts/run_case.sh``. The 3840x2160 model runs of
-``make regress`` (``selfcheck.sh BUILD uhd``) were made one or two at a time, because one
-takes 25 to 30 CPU-minutes of the model. At 1 Mbit/s the underflow guard forces every
-picture of the pan and every P picture of the cut from its first macroblocks, so those
+``kul_stream_pass``, a timing run of either top or of the linked ``kul_rec`` with its
+current level length walk and neighbour register, a synthesis of the frame encoder's
+netlist from the current RTL, the netlist checks of the frame encoder, and one whole
+``make regress``. The figures of the ``regress`` cases come from single runs of those
+cases with ``scripts/run_case.sh``. One 3840x2160 model run of ``make regress``
+(``selfcheck.sh BUILD uhd``) takes 25 to 30 CPU-minutes of the model. At 1 Mbit/s the
+underflow guard forces every picture of the pan and every P picture of the cut from its first macroblocks, so those
 runs show the guard and the filler rather than the picture QP control.
