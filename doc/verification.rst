@@ -695,7 +695,7 @@ normal run. Both pass.
 
 A copy compiles again only the files that its fault changes (see Checks that run in CI).
 The CPU time of one copy, measured with ``scripts/mutants.sh one``, two copies at a time,
-on 91f527f:
+at a commit that was not recorded:
 
 .. csv-table::
    :header-rows: 1
@@ -707,7 +707,7 @@ on 91f527f:
    M53 (builds the intra-only testbench), 290
 
 Building the 15 unit testbenches that have rows took 1,733 CPU-seconds, 567 of them for
-``kul_rec`` (``make unit``, one job each, on 91f527f).
+``kul_rec`` (``make unit``, one job each, commit not recorded).
 
 Faults placed by hand
 ~~~~~~~~~~~~~~~~~~~~~
