@@ -35,6 +35,10 @@ kul_dbf        Deblocking filter and reconstruction write-back
 kul_dma        AXI4 master shared by two read and two write clients
 =============  ===================================================================
 
+Both builds take ``kul_regs``, ``kul_mb_ctrl`` and ``kul_rc`` together through
+``kul_ctrl``, which holds only their wiring. The intra-only build ties off the ring,
+DMA and stall ports of ``kul_ctrl`` and reports every picture as deblocked.
+
 Pictures do not overlap. ``kul_mb_ctrl`` pulses ``pic_start`` with the picture context
 ``pic_t`` and holds the context stable until the picture's done record is written. A
 unit clears its per-picture state on ``pic_start``. The next picture starts only after

@@ -9,3 +9,4 @@ rtl/ctrl/kul_rc_mul.sv
 rtl/ctrl/kul_rc_div.sv
 rtl/ctrl/kul_rc_mb.sv
 rtl/ctrl/kul_rc.sv
+rtl/ctrl/kul_ctrl.sv

@@ -24,6 +24,7 @@ UNIT_OF = {
     "kul_cavlc_scan": "kul_ec",
     "kul_mb_slice": "kul_mb_ctrl",
     "kul_stream_pass": "kul_stream_in",
+    "kul_ctrl": "top",
     "kul_enc_top": "top",
     "kul_enc_intra_top": "top",
 }

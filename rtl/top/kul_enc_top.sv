@@ -31,12 +31,6 @@ module kul_enc_top
   );
 
   // Control
-  logic cmd_valid;
-  logic cmd_ready;
-  cmd_t cmd;
-  logic done_valid;
-  logic done_ready;
-  done_rec_t done;
   ring_t ring;
   logic [31:0] ring_wr_ptr;
   logic ring_reset;
@@ -45,11 +39,7 @@ module kul_enc_top
   logic src_stall;
   logic ring_stall;
   logic win_stall;
-  logic abort;
-  logic resume;
-  logic halted;
   logic stopped;
-  logic busy;
   logic dma_error;
   pic_t pic;
   logic pic_start;
@@ -58,17 +48,8 @@ module kul_enc_top
   logic issue_valid;
   logic issue_ready;
   mb_token_t issue;
-  logic qp_req_valid;
-  logic qp_req_ready;
-  rc_qp_req_t qp_req;
-  logic qp_valid;
-  qp_t qp;
-  logic qp_forced;
-  logic rc_pic_ready;
   logic rc_seq_ready;
   logic [23:0] init_cpb_delay;
-  qp_t avg_qp;
-  logic cpb_underflow;
 
   // Source stream into the search stage
   logic src_valid;
@@ -139,68 +120,33 @@ module kul_enc_top
   dma_wr_req_t bs_dma_req;
   dma_wr_rsp_t bs_dma_rsp;
 
-  kul_regs #(
+  kul_ctrl #(
     .Cfg      (Cfg),
     .apb_req_t(apb_req_t),
     .apb_rsp_t(apb_rsp_t)
-  ) u_regs (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .apb_req_i    (apb_req_i),
-    .apb_rsp_o    (apb_rsp_o),
-    .cmd_valid_o  (cmd_valid),
-    .cmd_ready_i  (cmd_ready),
-    .cmd_o        (cmd),
-    .done_valid_i (done_valid),
-    .done_ready_o (done_ready),
-    .done_i       (done),
-    .ring_o       (ring),
-    .ring_wr_ptr_i(ring_wr_ptr),
-    .abort_o      (abort),
-    .resume_o     (resume),
-    .halted_i     (halted),
-    .busy_i       (busy),
-    .dma_error_i  (dma_error),
-    .slice_done_i   (slice_done),
-    .slice_end_ptr_i(slice_end_ptr),
-    .src_stall_i    (src_stall),
-    .ring_stall_i   (ring_stall),
-    .win_stall_i    (win_stall),
-    .ring_reset_o (ring_reset),
-    .irq_o        (irq_o)
-  );
-
-  kul_mb_ctrl #(
-    .Cfg(Cfg)
-  ) u_mb_ctrl (
+  ) u_ctrl (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
-    .cmd_valid_i     (cmd_valid),
-    .cmd_ready_o     (cmd_ready),
-    .cmd_i           (cmd),
-    .done_valid_o    (done_valid),
-    .done_ready_i    (done_ready),
-    .done_o          (done),
+    .apb_req_i       (apb_req_i),
+    .apb_rsp_o       (apb_rsp_o),
+    .irq_o           (irq_o),
+    .ring_o          (ring),
+    .ring_wr_ptr_i   (ring_wr_ptr),
+    .ring_reset_o    (ring_reset),
+    .dma_error_i     (dma_error),
+    .slice_done_i    (slice_done),
+    .slice_end_ptr_i (slice_end_ptr),
+    .src_stall_i     (src_stall),
+    .ring_stall_i    (ring_stall),
+    .win_stall_i     (win_stall),
     .pic_o           (pic),
     .pic_start_o     (pic_start),
-    .busy_o          (busy),
-    .abort_i         (abort),
-    .resume_i        (resume),
-    .halted_o        (halted),
+    .resume_o        (),
     .stopped_o       (stopped),
     .epoch_o         (epoch),
     .issue_valid_o   (issue_valid),
     .issue_ready_i   (issue_ready),
     .issue_o         (issue),
-    .qp_req_valid_o  (qp_req_valid),
-    .qp_req_ready_i  (qp_req_ready),
-    .qp_req_o        (qp_req),
-    .qp_valid_i      (qp_valid),
-    .qp_i            (qp),
-    .qp_forced_i     (qp_forced),
-    .rc_pic_ready_i  (rc_pic_ready),
-    .avg_qp_i        (avg_qp),
-    .cpb_underflow_i (cpb_underflow),
     .final_valid_i   (final_valid),
     .final_addr_i    (final_rec.token.addr),
     .final_epoch_i   (final_rec.token.epoch),
@@ -211,33 +157,13 @@ module kul_enc_top
     .nal_pic_done_i  (nal_pic_done),
     .nal_pic_bytes_i (nal_pic_bytes),
     .nal_pic_offset_i(nal_pic_offset),
-    .dbf_pic_done_i  (dbf_pic_done)
-  );
-
-  kul_rc #(
-    .Cfg(Cfg)
-  ) u_rc (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .pic_i           (pic),
-    .pic_start_i     (pic_start),
-    .pic_ready_o     (rc_pic_ready),
-    .seq_ready_o     (rc_seq_ready),
+    .dbf_pic_done_i  (dbf_pic_done),
+    .rc_seq_ready_o  (rc_seq_ready),
     .init_cpb_delay_o(init_cpb_delay),
-    .qp_req_valid_i  (qp_req_valid),
-    .qp_req_ready_o  (qp_req_ready),
-    .qp_req_i        (qp_req),
-    .qp_valid_o      (qp_valid),
-    .qp_o            (qp),
-    .qp_forced_o     (qp_forced),
-    .commit_valid_i  (commit_valid),
-    .commit_i        (commit),
     .pic_bits_valid_i(pic_bits_valid),
     .pic_bits_i      (pic_bits),
     .filler_valid_o  (filler_valid),
-    .filler_bytes_o  (filler_bytes),
-    .avg_qp_o        (avg_qp),
-    .underflow_o     (cpb_underflow)
+    .filler_bytes_o  (filler_bytes)
   );
 
   kul_fetch #(
