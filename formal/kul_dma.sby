@@ -22,9 +22,9 @@ write: abc bmc3
 cover: smtbmc boolector
 
 [script]
-read: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_1r1w.sv kul_fifo.sv kul_dma_split.sv kul_dma_bursts.sv kul_dma_arb.sv kul_dma_rd.sv kul_dma_wr.sv kul_dma.sv kul_dma_split_checker.sv kul_dma_props.sv --top kul_dma_props -G WriteTraffic=0 -G AddrWidth=14 -G LenWidth=5
-write: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_1r1w.sv kul_fifo.sv kul_dma_split.sv kul_dma_bursts.sv kul_dma_arb.sv kul_dma_rd.sv kul_dma_wr.sv kul_dma.sv kul_dma_split_checker.sv kul_dma_props.sv --top kul_dma_props -G ReadTraffic=0 -G AddrWidth=14 -G LenWidth=5
-cover: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_1r1w.sv kul_fifo.sv kul_dma_split.sv kul_dma_bursts.sv kul_dma_arb.sv kul_dma_rd.sv kul_dma_wr.sv kul_dma.sv kul_dma_split_checker.sv kul_dma_props.sv --top kul_dma_props -G AddrWidth=14 -G LenWidth=5
+read: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_1r1w.sv kul_fifo.sv kul_dma_split.sv kul_dma_bursts.sv kul_dma_arb.sv kul_dma_issue.sv kul_dma_rd.sv kul_dma_wr.sv kul_dma.sv kul_dma_split_checker.sv kul_dma_props.sv --top kul_dma_props -G WriteTraffic=0 -G AddrWidth=14 -G LenWidth=5
+write: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_1r1w.sv kul_fifo.sv kul_dma_split.sv kul_dma_bursts.sv kul_dma_arb.sv kul_dma_issue.sv kul_dma_rd.sv kul_dma_wr.sv kul_dma.sv kul_dma_split_checker.sv kul_dma_props.sv --top kul_dma_props -G ReadTraffic=0 -G AddrWidth=14 -G LenWidth=5
+cover: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_1r1w.sv kul_fifo.sv kul_dma_split.sv kul_dma_bursts.sv kul_dma_arb.sv kul_dma_issue.sv kul_dma_rd.sv kul_dma_wr.sv kul_dma.sv kul_dma_split_checker.sv kul_dma_props.sv --top kul_dma_props -G AddrWidth=14 -G LenWidth=5
 prep -top kul_dma_props
 # Flat memories give readable counterexample traces
 memory_map
@@ -36,6 +36,7 @@ memory_map
 ../rtl/mem/kul_dma_split.sv
 ../rtl/mem/kul_dma_bursts.sv
 ../rtl/mem/kul_dma_arb.sv
+../rtl/mem/kul_dma_issue.sv
 ../rtl/mem/kul_dma_rd.sv
 ../rtl/mem/kul_dma_wr.sv
 ../rtl/mem/kul_dma.sv

@@ -273,14 +273,14 @@ module kul_dma_props
       kul_dma_split_checker u_check (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .cmd_valid_i  (u_dma.u_rd.g_client[c].u_bursts.u_split.cmd_valid_i),
-        .cmd_ready_i  (u_dma.u_rd.g_client[c].u_bursts.u_split.cmd_ready_o),
-        .cmd_i        (u_dma.u_rd.g_client[c].u_bursts.u_split.cmd_i),
-        .burst_valid_i(u_dma.u_rd.g_client[c].u_bursts.u_split.burst_valid_o),
-        .burst_ready_i(u_dma.u_rd.g_client[c].u_bursts.u_split.burst_ready_i),
-        .burst_addr_i (u_dma.u_rd.g_client[c].u_bursts.u_split.burst_addr_o),
-        .burst_len_i  (u_dma.u_rd.g_client[c].u_bursts.u_split.burst_len_o),
-        .burst_last_i (u_dma.u_rd.g_client[c].u_bursts.u_split.burst_last_o)
+        .cmd_valid_i  (u_dma.u_rd.u_issue.g_client[c].u_bursts.u_split.cmd_valid_i),
+        .cmd_ready_i  (u_dma.u_rd.u_issue.g_client[c].u_bursts.u_split.cmd_ready_o),
+        .cmd_i        (u_dma.u_rd.u_issue.g_client[c].u_bursts.u_split.cmd_i),
+        .burst_valid_i(u_dma.u_rd.u_issue.g_client[c].u_bursts.u_split.burst_valid_o),
+        .burst_ready_i(u_dma.u_rd.u_issue.g_client[c].u_bursts.u_split.burst_ready_i),
+        .burst_addr_i (u_dma.u_rd.u_issue.g_client[c].u_bursts.u_split.burst_addr_o),
+        .burst_len_i  (u_dma.u_rd.u_issue.g_client[c].u_bursts.u_split.burst_len_o),
+        .burst_last_i (u_dma.u_rd.u_issue.g_client[c].u_bursts.u_split.burst_last_o)
       );
     end
 
@@ -383,14 +383,14 @@ module kul_dma_props
       kul_dma_split_checker u_check (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .cmd_valid_i  (u_dma.u_wr.g_client[c].u_bursts.u_split.cmd_valid_i),
-        .cmd_ready_i  (u_dma.u_wr.g_client[c].u_bursts.u_split.cmd_ready_o),
-        .cmd_i        (u_dma.u_wr.g_client[c].u_bursts.u_split.cmd_i),
-        .burst_valid_i(u_dma.u_wr.g_client[c].u_bursts.u_split.burst_valid_o),
-        .burst_ready_i(u_dma.u_wr.g_client[c].u_bursts.u_split.burst_ready_i),
-        .burst_addr_i (u_dma.u_wr.g_client[c].u_bursts.u_split.burst_addr_o),
-        .burst_len_i  (u_dma.u_wr.g_client[c].u_bursts.u_split.burst_len_o),
-        .burst_last_i (u_dma.u_wr.g_client[c].u_bursts.u_split.burst_last_o)
+        .cmd_valid_i  (u_dma.u_wr.u_issue.g_client[c].u_bursts.u_split.cmd_valid_i),
+        .cmd_ready_i  (u_dma.u_wr.u_issue.g_client[c].u_bursts.u_split.cmd_ready_o),
+        .cmd_i        (u_dma.u_wr.u_issue.g_client[c].u_bursts.u_split.cmd_i),
+        .burst_valid_i(u_dma.u_wr.u_issue.g_client[c].u_bursts.u_split.burst_valid_o),
+        .burst_ready_i(u_dma.u_wr.u_issue.g_client[c].u_bursts.u_split.burst_ready_i),
+        .burst_addr_i (u_dma.u_wr.u_issue.g_client[c].u_bursts.u_split.burst_addr_o),
+        .burst_len_i  (u_dma.u_wr.u_issue.g_client[c].u_bursts.u_split.burst_len_o),
+        .burst_last_i (u_dma.u_wr.u_issue.g_client[c].u_bursts.u_split.burst_last_o)
       );
     end
 

@@ -17,8 +17,8 @@ route4: abc pdr
 cover: smtbmc boolector
 
 [script]
-route4: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_1r1w.sv kul_fifo.sv kul_dma_split.sv kul_dma_bursts.sv kul_dma_arb.sv kul_dma_rd.sv kul_dma_rd_checker.sv kul_dma_rd_props.sv --top kul_dma_rd_props -G Outstanding=4 -G CheckCommands=0 -G FreeResponses=1
-cover: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_1r1w.sv kul_fifo.sv kul_dma_split.sv kul_dma_bursts.sv kul_dma_arb.sv kul_dma_rd.sv kul_dma_rd_checker.sv kul_dma_rd_props.sv --top kul_dma_rd_props -G Outstanding=4
+route4: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_1r1w.sv kul_fifo.sv kul_dma_split.sv kul_dma_bursts.sv kul_dma_arb.sv kul_dma_issue.sv kul_dma_rd.sv kul_dma_rd_checker.sv kul_dma_rd_props.sv --top kul_dma_rd_props -G Outstanding=4 -G CheckCommands=0 -G FreeResponses=1
+cover: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_1r1w.sv kul_fifo.sv kul_dma_split.sv kul_dma_bursts.sv kul_dma_arb.sv kul_dma_issue.sv kul_dma_rd.sv kul_dma_rd_checker.sv kul_dma_rd_props.sv --top kul_dma_rd_props -G Outstanding=4
 prep -top kul_dma_rd_props
 # Flat memories give readable counterexample traces
 memory_map
@@ -30,6 +30,7 @@ memory_map
 ../rtl/mem/kul_dma_split.sv
 ../rtl/mem/kul_dma_bursts.sv
 ../rtl/mem/kul_dma_arb.sv
+../rtl/mem/kul_dma_issue.sv
 ../rtl/mem/kul_dma_rd.sv
 kul_dma_rd_checker.sv
 kul_dma_rd_props.sv

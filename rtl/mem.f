@@ -1,6 +1,7 @@
 rtl/mem/kul_dma_split.sv
 rtl/mem/kul_dma_bursts.sv
 rtl/mem/kul_dma_arb.sv
+rtl/mem/kul_dma_issue.sv
 rtl/mem/kul_dma_rd_track.sv
 rtl/mem/kul_dma_rd.sv
 rtl/mem/kul_dma_wr.sv

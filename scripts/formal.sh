@@ -137,7 +137,8 @@ run_sim() {
       --x-assign unique --x-initial unique -O2 -CFLAGS -O2 \
       ../rtl/common/kul_pkg.sv ../rtl/common/kul_ram_1r1w.sv ../rtl/common/kul_fifo.sv \
       ../rtl/mem/kul_dma_split.sv ../rtl/mem/kul_dma_bursts.sv ../rtl/mem/kul_dma_arb.sv \
-      ../rtl/mem/kul_dma_rd.sv ../rtl/mem/kul_dma_wr.sv ../rtl/mem/kul_dma.sv \
+      ../rtl/mem/kul_dma_issue.sv ../rtl/mem/kul_dma_rd.sv ../rtl/mem/kul_dma_wr.sv \
+      ../rtl/mem/kul_dma.sv \
       kul_dma_split_checker.sv kul_dma_props.sv tb_kul_dma_props.sv \
       --top-module tb_kul_dma_props -Mdir "$dir" -o Vtb_kul_dma_props > "$dir/build.log" 2>&1; then
     tail -20 "$dir/build.log"

@@ -27,7 +27,6 @@ module kul_dma_rd
 
   localparam int unsigned NumClients = 2;
   localparam int unsigned Outstanding = Cfg.rd_outstanding;
-  localparam int unsigned OutWidth = $clog2(Outstanding + 1);
   localparam int unsigned DataDepth = 4;
 
   typedef struct packed {
@@ -36,23 +35,15 @@ module kul_dma_rd
     logic err;
   } rd_beat_t;
 
-  logic [NumClients-1:0] burst_valid;
-  logic [NumClients-1:0] burst_ready;
-  addr_t burst_addr [NumClients];
-  logic [7:0] burst_len [NumClients];
-  logic [NumClients-1:0] track_ready;
+  logic [NumClients-1:0] cmd_valid;
+  logic [NumClients-1:0] cmd_ready;
+  dma_cmd_t cmd [NumClients];
   logic [NumClients-1:0] track_head;
   logic [NumClients-1:0] track_pop;
   logic [NumClients-1:0] track_valid;
   logic [NumClients-1:0] data_ready;
   logic [NumClients-1:0] data_push;
   logic [NumClients-1:0] burst_err_q;
-  logic [NumClients-1:0] request;
-  logic [NumClients-1:0] grant;
-  logic ar_in_ready;
-  logic ar_push;
-  axi_ax_t ar_next;
-  logic [OutWidth-1:0] outstanding_q;
   logic r_fire;
   logic r_end;
   logic r_err;
@@ -64,24 +55,9 @@ module kul_dma_rd
     rd_beat_t beat_out;
     logic beat_valid;
 
-    kul_dma_bursts #(
-      .Outstanding(Outstanding)
-    ) u_bursts (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .active_i        (active_i),
-      .cmd_valid_i     (client_req_i[c].cmd_valid),
-      .cmd_ready_o     (client_rsp_o[c].cmd_ready),
-      .cmd_i           (client_req_i[c].cmd),
-      .burst_valid_o   (burst_valid[c]),
-      .burst_grant_i   (burst_ready[c]),
-      .burst_addr_o    (burst_addr[c]),
-      .burst_len_o     (burst_len[c]),
-      .track_ready_o   (track_ready[c]),
-      .complete_i      (track_pop[c]),
-      .complete_valid_o(track_valid[c]),
-      .complete_last_o (track_head[c])
-    );
+    assign cmd_valid[c] = client_req_i[c].cmd_valid;
+    assign cmd[c] = client_req_i[c].cmd;
+    assign client_rsp_o[c].cmd_ready = cmd_ready[c];
 
     // Returned beats
     assign beat_in.data = r_i.data;
@@ -109,43 +85,33 @@ module kul_dma_rd
     assign client_rsp_o[c].data_last = beat_out.last;
     assign client_rsp_o[c].data_err = beat_out.err;
 
-    assign request[c] = burst_valid[c] && track_ready[c];
-    assign burst_ready[c] = grant[c];
     assign data_push[c] = r_fire && (r_client == ClientId);
     assign track_pop[c] = data_push[c] && r_i.last;
   end
 
-  // Round-robin arbitration per burst
-  kul_dma_arb #(
-    .Id0(ArIdSource),
-    .Id1(ArIdReference)
-  ) u_arb (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .enable_i    (ar_in_ready && (32'(outstanding_q) < Outstanding)),
-    .request_i   (request),
-    .burst_addr_i(burst_addr),
-    .burst_len_i (burst_len),
-    .grant_o     (grant),
-    .ax_o        (ar_next)
-  );
-
-  assign ar_push = |grant;
-
-  kul_fifo #(
-    .data_t(axi_ax_t),
-    .Depth (2)
-  ) u_ar_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (1'b0),
-    .in_valid_i (ar_push),
-    .in_ready_o (ar_in_ready),
-    .in_data_i  (ar_next),
-    .out_valid_o(ar_valid_o),
-    .out_ready_i(ar_ready_i),
-    .out_data_o (ar_o),
-    .count_o    ()
+  // Bursts onto AR, each client on its own ID
+  kul_dma_issue #(
+    .Outstanding(Outstanding),
+    .Id0        (ArIdSource),
+    .Id1        (ArIdReference)
+  ) u_issue (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .active_i        (active_i),
+    .cmd_valid_i     (cmd_valid),
+    .cmd_ready_o     (cmd_ready),
+    .cmd_i           (cmd),
+    .room_i          ('1),
+    .enable_i        (1'b1),
+    .grant_o         (),
+    .burst_len_o     (),
+    .complete_i      (track_pop),
+    .complete_valid_o(track_valid),
+    .complete_last_o (track_head),
+    .retire_i        (r_end),
+    .ax_o            (ar_o),
+    .ax_valid_o      (ar_valid_o),
+    .ax_ready_i      (ar_ready_i)
   );
 
   // R acceptance and error marking
@@ -158,32 +124,23 @@ module kul_dma_rd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_err_q <= '0;
-      outstanding_q <= '0;
       error_o <= 1'b0;
     end else begin
       if (r_fire) begin
         burst_err_q[r_client] <= r_err && !r_i.last;
       end
-      outstanding_q <= outstanding_q + OutWidth'(ar_push) - OutWidth'(r_end);
       error_o <= r_end && r_err;
     end
   end
 
-  // Verible splits the $stable calls of these assertions, so they keep their own layout
-  // verilog_format: off
+// verilog_format: off
 `ifndef SYNTHESIS
-  ar_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o))
-    else $error("kul_dma_rd: AR changed under backpressure");
   r_known_id : assert property (@(posedge clk_i) disable iff (!rst_ni)
       r_fire |-> (r_i.id == ArIdSource) || (r_i.id == ArIdReference))
     else $error("kul_dma_rd: R beat with an unknown ID");
   r_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
       (data_push & ~track_valid) == '0)
     else $error("kul_dma_rd: R beat for an ID with no read outstanding");
-  outstanding_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(outstanding_q) <= Outstanding)
-    else $error("kul_dma_rd: too many reads outstanding");
 `endif
 // verilog_format: on
 

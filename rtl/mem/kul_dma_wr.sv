@@ -30,7 +30,6 @@ module kul_dma_wr
 
   localparam int unsigned NumClients = 2;
   localparam int unsigned Outstanding = Cfg.wr_outstanding;
-  localparam int unsigned OutWidth = $clog2(Outstanding + 1);
   localparam int unsigned DataDepth = 16;
   localparam int unsigned FillWidth = $clog2(DataDepth + 1);
 
@@ -46,10 +45,11 @@ module kul_dma_wr
     logic [3:0] len;
   } w_order_t;
 
-  logic [NumClients-1:0] burst_valid;
-  addr_t burst_addr [NumClients];
+  logic [NumClients-1:0] cmd_valid;
+  logic [NumClients-1:0] cmd_ready;
+  dma_cmd_t cmd [NumClients];
   logic [7:0] burst_len [NumClients];
-  logic [NumClients-1:0] track_ready;
+  logic [NumClients-1:0] room;
   logic [NumClients-1:0] track_head;
   logic [NumClients-1:0] track_pop;
   logic [NumClients-1:0] track_valid;
@@ -58,12 +58,10 @@ module kul_dma_wr
   logic [NumClients-1:0] resp_push;
   logic [NumClients-1:0] data_pop;
   logic [NumClients-1:0] err_acc_q;
-  logic [NumClients-1:0] request;
   logic [NumClients-1:0] grant;
   wr_beat_t data_head [NumClients];
   fill_t level [NumClients];
   fill_t reserved_q [NumClients];
-  logic aw_in_ready;
   logic order_in_ready;
   logic order_valid;
   w_order_t order_next;
@@ -73,8 +71,6 @@ module kul_dma_wr
   axi_w_t w_next;
   logic [3:0] beat_q;
   logic aw_push;
-  axi_ax_t aw_next;
-  logic [OutWidth-1:0] outstanding_q;
   logic b_fire;
   logic b_client;
   logic b_err;
@@ -87,24 +83,9 @@ module kul_dma_wr
     wr_beat_t beat_in;
     fill_t burst_beats;
 
-    kul_dma_bursts #(
-      .Outstanding(Outstanding)
-    ) u_bursts (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .active_i        (active_i),
-      .cmd_valid_i     (client_req_i[c].cmd_valid),
-      .cmd_ready_o     (client_rsp_o[c].cmd_ready),
-      .cmd_i           (client_req_i[c].cmd),
-      .burst_valid_o   (burst_valid[c]),
-      .burst_grant_i   (grant[c]),
-      .burst_addr_o    (burst_addr[c]),
-      .burst_len_o     (burst_len[c]),
-      .track_ready_o   (track_ready[c]),
-      .complete_i      (track_pop[c]),
-      .complete_valid_o(track_valid[c]),
-      .complete_last_o (track_head[c])
-    );
+    assign cmd_valid[c] = client_req_i[c].cmd_valid;
+    assign cmd[c] = client_req_i[c].cmd;
+    assign client_rsp_o[c].cmd_ready = cmd_ready[c];
 
     // Beat buffer
     assign beat_in.data = client_req_i[c].data;
@@ -137,7 +118,7 @@ module kul_dma_wr
       end
     end
 
-    assign request[c] = burst_valid[c] && track_ready[c] && (level[c] - reserved_q[c] >= burst_beats);
+    assign room[c] = (level[c] - reserved_q[c] >= burst_beats);
 
     // Command responses
     kul_fifo #(
@@ -165,41 +146,35 @@ module kul_dma_wr
     assign resp_push[c] = track_pop[c] && track_head[c];
   end
 
-  // Round-robin arbitration per burst
-  kul_dma_arb #(
-    .Id0(AwIdRecon),
-    .Id1(AwIdBitstream)
-  ) u_arb (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .enable_i    (aw_in_ready && order_in_ready && (32'(outstanding_q) < Outstanding)),
-    .request_i   (request),
-    .burst_addr_i(burst_addr),
-    .burst_len_i (burst_len),
-    .grant_o     (grant),
-    .ax_o        (aw_next)
+  // Bursts onto AW, each client on its own ID
+  kul_dma_issue #(
+    .Outstanding(Outstanding),
+    .Id0        (AwIdRecon),
+    .Id1        (AwIdBitstream)
+  ) u_issue (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .active_i        (active_i),
+    .cmd_valid_i     (cmd_valid),
+    .cmd_ready_o     (cmd_ready),
+    .cmd_i           (cmd),
+    .room_i          (room),
+    .enable_i        (order_in_ready),
+    .grant_o         (grant),
+    .burst_len_o     (burst_len),
+    .complete_i      (track_pop),
+    .complete_valid_o(track_valid),
+    .complete_last_o (track_head),
+    .retire_i        (b_fire),
+    .ax_o            (aw_o),
+    .ax_valid_o      (aw_valid_o),
+    .ax_ready_i      (aw_ready_i)
   );
 
   assign aw_push = |grant;
 
   assign order_next.client = grant[1];
   assign order_next.len = grant[1] ? burst_len[1][3:0] : burst_len[0][3:0];
-
-  kul_fifo #(
-    .data_t(axi_ax_t),
-    .Depth (2)
-  ) u_aw_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (1'b0),
-    .in_valid_i (aw_push),
-    .in_ready_o (aw_in_ready),
-    .in_data_i  (aw_next),
-    .out_valid_o(aw_valid_o),
-    .out_ready_i(aw_ready_i),
-    .out_data_o (aw_o),
-    .count_o    ()
-  );
 
   // W in AW order
   kul_fifo #(
@@ -256,13 +231,11 @@ module kul_dma_wr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_acc_q <= '0;
-      outstanding_q <= '0;
       error_o <= 1'b0;
     end else begin
       if (b_fire) begin
         err_acc_q[b_client] <= b_err && !track_head[b_client];
       end
-      outstanding_q <= outstanding_q + OutWidth'(aw_push) - OutWidth'(b_fire);
       error_o <= b_fire && (b_i.resp != AxiRespOkay);
     end
   end
@@ -276,9 +249,6 @@ module kul_dma_wr
   reserve_covered : assert property (@(posedge clk_i) disable iff (!rst_ni)
       reserved_ok)
     else $error("kul_dma_wr: more beats reserved than buffered");
-  aw_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(aw_o))
-    else $error("kul_dma_wr: AW changed under backpressure");
   w_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
       w_valid_o && !w_ready_i |=> w_valid_o && $stable(w_o))
     else $error("kul_dma_wr: W changed under backpressure");
@@ -291,9 +261,6 @@ module kul_dma_wr
   w_buffered : assert property (@(posedge clk_i) disable iff (!rst_ni)
       (data_pop & ~data_valid) == '0)
     else $error("kul_dma_wr: W beat sent before the client gave it");
-  outstanding_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(outstanding_q) <= Outstanding)
-    else $error("kul_dma_wr: too many writes outstanding");
 `endif
 // verilog_format: on
 
