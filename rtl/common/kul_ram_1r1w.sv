@@ -110,100 +110,53 @@ module kul_ram_1r1w #(
       assign write = we_i && (wrow == RowWidth'(r));
       assign read = re_i && (rrow == RowWidth'(r));
 
-      // A one-port macro takes the write address, which kul_ram_sp makes the read address
+      // The kinds of a family differ only in the macro's name, so they share one port list.
+      // A one-port macro takes the write address, which kul_ram_sp makes the read address.
+`define KUL_RAM_ONE_PORT(macro) \
+          macro u_ram ( \
+            .clk    (clk_i), \
+            .ce_in  (read || write), \
+            .we_in  (write), \
+            .addr_in(tile_waddr), \
+            .wd_in  (wdata_wide[c*TileWidth+:TileWidth]), \
+            .rd_out (rdata_wide[r][c*TileWidth+:TileWidth]) \
+          );
+`define KUL_RAM_REGFILE(macro) \
+          macro u_ram ( \
+            .wclk     (clk_i), \
+            .wen_in   (write), \
+            .waddr_in (tile_waddr), \
+            .wdata_in (wdata_wide[c*TileWidth+:TileWidth]), \
+            .wmask_in ({TileWidth{1'b1}}), \
+            .rclk     (clk_i), \
+            .ren_in   (read), \
+            .raddr_in (tile_raddr), \
+            .rdata_out(rdata_wide[r][c*TileWidth+:TileWidth]) \
+          );
+
       for (genvar c = 0; c < Cols; c++) begin : g_col
         if (Kind == 0) begin : g_256x128
-          fakeram_256x128 u_ram (
-            .clk    (clk_i),
-            .ce_in  (read || write),
-            .we_in  (write),
-            .addr_in(tile_waddr),
-            .wd_in  (wdata_wide[c*TileWidth+:TileWidth]),
-            .rd_out (rdata_wide[r][c*TileWidth+:TileWidth])
-          );
+          `KUL_RAM_ONE_PORT(fakeram_256x128)
         end else if (Kind == 1) begin : g_256x64
-          fakeram_256x64 u_ram (
-            .clk    (clk_i),
-            .ce_in  (read || write),
-            .we_in  (write),
-            .addr_in(tile_waddr),
-            .wd_in  (wdata_wide[c*TileWidth+:TileWidth]),
-            .rd_out (rdata_wide[r][c*TileWidth+:TileWidth])
-          );
+          `KUL_RAM_ONE_PORT(fakeram_256x64)
         end else if (Kind == 2) begin : g_128x64
-          fakeram7_128x64 u_ram (
-            .clk    (clk_i),
-            .ce_in  (read || write),
-            .we_in  (write),
-            .addr_in(tile_waddr),
-            .wd_in  (wdata_wide[c*TileWidth+:TileWidth]),
-            .rd_out (rdata_wide[r][c*TileWidth+:TileWidth])
-          );
+          `KUL_RAM_ONE_PORT(fakeram7_128x64)
         end else if (Kind == 3) begin : g_256x32
-          fakeram7_256x32 u_ram (
-            .clk    (clk_i),
-            .ce_in  (read || write),
-            .we_in  (write),
-            .addr_in(tile_waddr),
-            .wd_in  (wdata_wide[c*TileWidth+:TileWidth]),
-            .rd_out (rdata_wide[r][c*TileWidth+:TileWidth])
-          );
+          `KUL_RAM_ONE_PORT(fakeram7_256x32)
         end else if (Kind == 4) begin : g_64x256
-          fakeram7_64x256 u_ram (
-            .clk    (clk_i),
-            .ce_in  (read || write),
-            .we_in  (write),
-            .addr_in(tile_waddr),
-            .wd_in  (wdata_wide[c*TileWidth+:TileWidth]),
-            .rd_out (rdata_wide[r][c*TileWidth+:TileWidth])
-          );
+          `KUL_RAM_ONE_PORT(fakeram7_64x256)
         end else if (Kind == 5) begin : g_512x8
-          fakeram_512x8 u_ram (
-            .clk    (clk_i),
-            .ce_in  (read || write),
-            .we_in  (write),
-            .addr_in(tile_waddr),
-            .wd_in  (wdata_wide[c*TileWidth+:TileWidth]),
-            .rd_out (rdata_wide[r][c*TileWidth+:TileWidth])
-          );
+          `KUL_RAM_ONE_PORT(fakeram_512x8)
         end else if (Kind == 6) begin : g_rf_128x64
-          fakeregfile_128x64 u_ram (
-            .wclk     (clk_i),
-            .wen_in   (write),
-            .waddr_in (tile_waddr),
-            .wdata_in (wdata_wide[c*TileWidth+:TileWidth]),
-            .wmask_in ({TileWidth{1'b1}}),
-            .rclk     (clk_i),
-            .ren_in   (read),
-            .raddr_in (tile_raddr),
-            .rdata_out(rdata_wide[r][c*TileWidth+:TileWidth])
-          );
+          `KUL_RAM_REGFILE(fakeregfile_128x64)
         end else if (Kind == 7) begin : g_rf_64x64
-          fakeregfile_64x64 u_ram (
-            .wclk     (clk_i),
-            .wen_in   (write),
-            .waddr_in (tile_waddr),
-            .wdata_in (wdata_wide[c*TileWidth+:TileWidth]),
-            .wmask_in ({TileWidth{1'b1}}),
-            .rclk     (clk_i),
-            .ren_in   (read),
-            .raddr_in (tile_raddr),
-            .rdata_out(rdata_wide[r][c*TileWidth+:TileWidth])
-          );
+          `KUL_RAM_REGFILE(fakeregfile_64x64)
         end else begin : g_rf_32x46
-          fakeregfile_32x46 u_ram (
-            .wclk     (clk_i),
-            .wen_in   (write),
-            .waddr_in (tile_waddr),
-            .wdata_in (wdata_wide[c*TileWidth+:TileWidth]),
-            .wmask_in ({TileWidth{1'b1}}),
-            .rclk     (clk_i),
-            .ren_in   (read),
-            .raddr_in (tile_raddr),
-            .rdata_out(rdata_wide[r][c*TileWidth+:TileWidth])
-          );
+          `KUL_RAM_REGFILE(fakeregfile_32x46)
         end
       end
+`undef KUL_RAM_ONE_PORT
+`undef KUL_RAM_REGFILE
     end
   end
 `endif
