@@ -28,7 +28,7 @@ bits: smtbmc
 [script]
 # The filter core and the slot RAM are left as black boxes, so their outputs are
 # free and the proof covers any behaviour of them
-dbf: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_1r1w.sv kul_fifo.sv kul_dbf_pkg.sv kul_dbf_luma_filter.sv kul_dbf_chroma_filter.sv kul_dbf_params.sv kul_dbf_wb.sv kul_dbf_chain.sv kul_dbf_core.sv kul_dbf.sv kul_dbf_epoch_props.sv --top kul_dbf_epoch_props --blackboxed-module kul_dbf_core --blackboxed-module kul_ram_1r1w
+dbf: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_1r1w.sv kul_fifo.sv kul_dbf_pkg.sv kul_dbf_filter.sv kul_dbf_params.sv kul_dbf_wb.sv kul_dbf_chain.sv kul_dbf_core.sv kul_dbf.sv kul_dbf_epoch_props.sv --top kul_dbf_epoch_props --blackboxed-module kul_dbf_core --blackboxed-module kul_ram_1r1w
 dbf: prep -top kul_dbf_epoch_props
 dbf: cutpoint -blackbox
 search: read_slang -D SYNTHESIS kul_pkg.sv kul_motion_pkg.sv kul_fme_interp.sv kul_fme_satd.sv kul_fme_search.sv kul_fme_search_pair_props.sv --top kul_fme_search_pair_props
@@ -59,8 +59,7 @@ region: prep -top kul_fme_region_frac_props
 dbf: ../rtl/common/kul_ram_1r1w.sv
 dbf: ../rtl/common/kul_fifo.sv
 dbf: ../rtl/dbf/kul_dbf_pkg.sv
-dbf: ../rtl/dbf/kul_dbf_luma_filter.sv
-dbf: ../rtl/dbf/kul_dbf_chroma_filter.sv
+dbf: ../rtl/dbf/kul_dbf_filter.sv
 dbf: ../rtl/dbf/kul_dbf_params.sv
 dbf: ../rtl/dbf/kul_dbf_wb.sv
 dbf: ../rtl/dbf/kul_dbf_chain.sv

@@ -1,6 +1,5 @@
 rtl/dbf/kul_dbf_pkg.sv
-rtl/dbf/kul_dbf_luma_filter.sv
-rtl/dbf/kul_dbf_chroma_filter.sv
+rtl/dbf/kul_dbf_filter.sv
 rtl/dbf/kul_dbf_params.sv
 rtl/dbf/kul_dbf_wb.sv
 rtl/dbf/kul_dbf_chain.sv

@@ -60,7 +60,7 @@ netlists=(
   "same_netlist M47 kul_rec_nbr ../rtl/common/kul_pkg.sv ../rtl/rec/kul_rec_pkg.sv
     ../rtl/rec/kul_rec_ipred_nxn.sv ../rtl/rec/kul_rec_ipred16.sv"
   "equiv_netlist M34 kul_dbf_chain -Wno-index-oob ../rtl/common/kul_pkg.sv ../rtl/dbf/kul_dbf_pkg.sv
-    ../rtl/dbf/kul_dbf_luma_filter.sv ../rtl/dbf/kul_dbf_chroma_filter.sv"
+    ../rtl/dbf/kul_dbf_filter.sv"
 )
 
 # Proofs that fail on the current design, each in the known-issues list of the README

@@ -70,7 +70,9 @@ module kul_dbf_chain
       assign q_in[j] = luma_vec[k][4*k+4+j];
     end
 
-    kul_dbf_luma_filter u_filter (
+    kul_dbf_filter #(
+      .Chroma(1'b0)
+    ) u_filter (
       .p_i    (p_in),
       .q_i    (q_in),
       .bs_i   (bs),
@@ -130,17 +132,24 @@ module kul_dbf_chain
       end
 
       for (genvar c = 0; c < 2; c++) begin : g_comp
-        logic [1:0][7:0] p_in;
-        logic [1:0][7:0] q_in;
-        logic [1:0][7:0] p_out;
-        logic [1:0][7:0] q_out;
+        logic [3:0][7:0] p_in;
+        logic [3:0][7:0] q_in;
+        // The chroma filter passes p2, p3, q2 and q3 through unused
+        // verilator lint_off UNUSEDSIGNAL
+        logic [3:0][7:0] p_out;
+        logic [3:0][7:0] q_out;
+        // verilator lint_on UNUSEDSIGNAL
 
         assign p_in[0] = chroma_vec[k][c][4*k+1];
         assign p_in[1] = chroma_vec[k][c][4*k];
+        assign p_in[3:2] = '0;
         assign q_in[0] = chroma_vec[k][c][4*k+2];
         assign q_in[1] = chroma_vec[k][c][4*k+3];
+        assign q_in[3:2] = '0;
 
-        kul_dbf_chroma_filter u_filter (
+        kul_dbf_filter #(
+          .Chroma(1'b1)
+        ) u_filter (
           .p_i    (p_in),
           .q_i    (q_in),
           .bs_i   (bs),

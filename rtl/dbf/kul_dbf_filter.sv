@@ -1,5 +1,9 @@
-// Luma sample filter across one edge (8.7.2.3 and 8.7.2.4), combinational
-module kul_dbf_luma_filter (
+// Sample filter across one edge (8.7.2.3 and 8.7.2.4), combinational. The chroma filter
+// is the luma filter with both side activity tests false and tc set to tc0 + 1, so with
+// Chroma set only p0, p1, q0 and q1 are read and only p0 and q0 change.
+module kul_dbf_filter #(
+  parameter bit Chroma = 1'b0
+) (
   input  logic [3:0][7:0] p_i,
   input  logic [3:0][7:0] q_i,
   input  logic [2:0]      bs_i,
@@ -67,12 +71,12 @@ module kul_dbf_luma_filter (
   ) < beta) && (absdiff(
       q_i[1], q_i[0]
   ) < beta);
-  assign ap_small = absdiff(p_i[2], p_i[0]) < beta;
-  assign aq_small = absdiff(q_i[2], q_i[0]) < beta;
+  assign ap_small = !Chroma && (absdiff(p_i[2], p_i[0]) < beta);
+  assign aq_small = !Chroma && (absdiff(q_i[2], q_i[0]) < beta);
   assign gap_small = absdiff(p_i[0], q_i[0]) < ((alpha >>> 2) + wide_t'(2));
 
   // Normal filter terms
-  assign tc = tc0 + wide_t'(ap_small) + wide_t'(aq_small);
+  assign tc = Chroma ? tc0 + wide_t'(1) : tc0 + wide_t'(ap_small) + wide_t'(aq_small);
   assign delta = clip3(-tc, tc, (((q0 - p0) <<< 2) + (p1 - q1) + wide_t'(4)) >>> 3);
   assign p1_delta = clip3(-tc0, tc0, (p2 + ((p0 + q0 + wide_t'(1)) >>> 1) - (p1 <<< 1)) >>> 1);
   assign q1_delta = clip3(-tc0, tc0, (q2 + ((p0 + q0 + wide_t'(1)) >>> 1) - (q1 <<< 1)) >>> 1);
