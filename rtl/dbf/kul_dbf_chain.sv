@@ -28,10 +28,12 @@ module kul_dbf_chain
 
   dbf_luma_vec_t [3:0] luma_vec;
   dbf_tag_t [3:0] luma_tag;
+  dbf_luma_vec_t [3:0] luma_filtered;
   dbf_luma_vec_t [3:0] luma_stage_q;
   dbf_tag_t [3:0] luma_tag_q;
   dbf_chroma_vec_t [3:0][1:0] chroma_vec;
   dbf_tag_t [3:0] chroma_tag;
+  dbf_chroma_vec_t [3:0][1:0] chroma_filtered;
   dbf_chroma_vec_t [3:0][1:0] chroma_stage_q;
   dbf_tag_t [3:0] chroma_tag_q;
 
@@ -91,26 +93,8 @@ module kul_dbf_chain
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      luma_stage_q[k] <= filtered;
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        luma_tag_q[k] <= '0;
-      end else begin
-        luma_tag_q[k] <= luma_tag[k];
-      end
-    end
-
-    if (k < 3) begin : g_next
-      assign luma_vec[k+1] = luma_stage_q[k];
-      assign luma_tag[k+1] = luma_tag_q[k];
-    end
+    assign luma_filtered[k] = filtered;
   end
-
-  assign luma_o = luma_stage_q[3];
-  assign luma_tag_o = luma_tag_q[3];
 
   // Chroma chain, two edges then two delay stages
   assign chroma_vec[0] = chroma_i;
@@ -172,24 +156,36 @@ module kul_dbf_chain
       assign filtered = chroma_vec[k];
     end
 
+    assign chroma_filtered[k] = filtered;
+  end
+
+  // Stage registers of both chains
+  for (genvar k = 0; k < 4; k++) begin : g_stage
     always_ff @(posedge clk_i) begin
-      chroma_stage_q[k] <= filtered;
+      luma_stage_q[k] <= luma_filtered[k];
+      chroma_stage_q[k] <= chroma_filtered[k];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        luma_tag_q[k] <= '0;
         chroma_tag_q[k] <= '0;
       end else begin
+        luma_tag_q[k] <= luma_tag[k];
         chroma_tag_q[k] <= chroma_tag[k];
       end
     end
 
     if (k < 3) begin : g_next
+      assign luma_vec[k+1] = luma_stage_q[k];
+      assign luma_tag[k+1] = luma_tag_q[k];
       assign chroma_vec[k+1] = chroma_stage_q[k];
       assign chroma_tag[k+1] = chroma_tag_q[k];
     end
   end
 
+  assign luma_o = luma_stage_q[3];
+  assign luma_tag_o = luma_tag_q[3];
   assign chroma_o = chroma_stage_q[3];
   assign chroma_tag_o = chroma_tag_q[3];
 
