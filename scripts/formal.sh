@@ -60,7 +60,7 @@ netlists=(
   "same_netlist M47 kul_rec_nbr ../rtl/common/kul_pkg.sv ../rtl/rec/kul_rec_pkg.sv
     ../rtl/rec/kul_rec_ipred_nxn.sv ../rtl/rec/kul_rec_ipred16.sv"
   "equiv_netlist M34 kul_dbf_chain -Wno-index-oob ../rtl/common/kul_pkg.sv ../rtl/dbf/kul_dbf_pkg.sv
-    ../rtl/dbf/kul_dbf_luma_filter.sv ../rtl/dbf/kul_dbf_chroma_filter.sv"
+    ../rtl/dbf/kul_dbf_filter.sv"
 )
 
 # Proofs that fail on the current design, each in the known-issues list of the README
@@ -137,7 +137,8 @@ run_sim() {
       --x-assign unique --x-initial unique -O2 -CFLAGS -O2 \
       ../rtl/common/kul_pkg.sv ../rtl/common/kul_ram_1r1w.sv ../rtl/common/kul_fifo.sv \
       ../rtl/mem/kul_dma_split.sv ../rtl/mem/kul_dma_bursts.sv ../rtl/mem/kul_dma_arb.sv \
-      ../rtl/mem/kul_dma_rd.sv ../rtl/mem/kul_dma_wr.sv ../rtl/mem/kul_dma.sv \
+      ../rtl/mem/kul_dma_issue.sv ../rtl/mem/kul_dma_rd.sv ../rtl/mem/kul_dma_wr.sv \
+      ../rtl/mem/kul_dma.sv \
       kul_dma_split_checker.sv kul_dma_props.sv tb_kul_dma_props.sv \
       --top-module tb_kul_dma_props -Mdir "$dir" -o Vtb_kul_dma_props > "$dir/build.log" 2>&1; then
     tail -20 "$dir/build.log"
