@@ -146,10 +146,21 @@ module kul_rec
   logic [ColWidth-1:0] row_waddr;
   row_entry_t row_wdata;
 
-  assign left_avail = avail_left(token_q);
-  assign up_avail = avail_up(token_q, pic_i.width_mbs);
-  assign up_right_avail = avail_up_right(token_q, pic_i.width_mbs);
-  assign up_left_avail = avail_up_left(token_q, pic_i.width_mbs);
+  // Availability is decided from the incoming token as it is taken, so the slice and
+  // width compares do not sit in front of the vector prediction
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_avail <= 1'b0;
+      up_avail <= 1'b0;
+      up_right_avail <= 1'b0;
+      up_left_avail <= 1'b0;
+    end else if (core_take) begin
+      left_avail <= avail_left(in_token);
+      up_avail <= avail_up(in_token, pic_i.width_mbs);
+      up_right_avail <= avail_up_right(in_token, pic_i.width_mbs);
+      up_left_avail <= avail_up_left(in_token, pic_i.width_mbs);
+    end
+  end
 
   kul_ram_1r1w #(
       .Depth(Columns),
