@@ -1,6 +1,8 @@
 // Mode decisions of intra estimation. Engine results arrive in pairs and in job order, so
 // each 4x4 and 8x8 block is decided before the next block's first result, which lets the
-// predicted mode use the blocks already chosen.
+// predicted mode use the blocks already chosen. A pair passes a cost step, which sums the
+// SATD and adds both possible mode penalties, and then a decision step, which picks the
+// penalty by the predicted mode and keeps the running minimum.
 module kul_ipe_decide
   import kul_pkg::*;
   import kul_ipe_pkg::*;
@@ -43,28 +45,126 @@ module kul_ipe_decide
   cost_t i16_cost_q;
   logic [1:0] chroma_mode_q;
   logic done_q;
+  logic i4_add_q;
+  logic i8_add_q;
+
+  // Costs of a pair, registered once with each of the two mode penalties
+  logic cost_valid_q;
+  job_kind_e cost_kind_q;
+  logic [3:0] cost_blk_q;
+  logic [1:0][3:0] cost_mode_q;
+  logic [1:0] cost_ok_q;
+  logic cost_start_q;
+  logic cost_end_q;
+  cost_t [1:0] cost_hit_q;
+  cost_t [1:0] cost_miss_q;
 
   // Only the block, mode, sub-block and kind of the engine 0 tag are looked at
   // verilator lint_off UNUSEDSIGNAL
   job_t job;
   // verilator lint_on UNUSEDSIGNAL
-  logic [3:0] pred_mode;
   cost_t pair_sum;
-  cost_t mode_cost[2];
-  logic mode_ok[2];
-  cost_t next_cost;
-  logic [3:0] next_mode;
-  logic next_valid;
+  cost_t [1:0] cost_base;
+  logic [1:0] cost_ok;
   logic block_start;
   logic block_end;
   logic group_end;
   cost_t lambda_cost;
+  cost_t lambda_miss;
+  cost_t lambda_six;
+  logic [3:0] pred_mode;
+  cost_t [1:0] mode_cost;
+  logic [1:0] take;
+  cost_t next_cost;
+  logic [3:0] next_mode;
+  logic next_valid;
 
   assign job = job_i[0];
   assign lambda_cost = cost_t'(lambda_i);
+  assign lambda_miss = lambda_cost << 2;
+  assign lambda_six = cost_t'(lambda_cost * 6);
   assign pair_sum = cost_t'(satd_i[0]) + cost_t'(satd_i[1]);
 
-  // Predicted mode of the block the results belong to (8.3.1.1 and 8.3.2.1)
+  // Cost step. The penalty depends on the predicted mode, which waits for the decision of
+  // the block before, so both penalties are added here and the decision step picks one.
+  always_comb begin
+    cost_ok     = '0;
+    cost_base   = '0;
+    block_start = 1'b0;
+    block_end   = 1'b0;
+    group_end   = 1'b0;
+    if (valid_i[0]) begin
+      case (job.kind)
+        JobI4: begin
+          for (int e = 0; e < 2; e++) begin
+            cost_ok[e]   = job_i[e].valid && job_i[e].allowed;
+            cost_base[e] = cost_t'(satd_i[e]);
+          end
+          block_start = (job.mode == 4'd0);
+          block_end   = (job.mode == 4'd8);
+        end
+        JobI8: begin
+          cost_ok[0]   = job.allowed && job.sub[1];
+          cost_base[0] = acc_q + pair_sum;
+          block_start  = (job.mode == 4'd0) && !job.sub[1];
+          block_end    = (job.mode == 4'd8) && job.sub[1];
+        end
+        JobI16: begin
+          cost_ok[0]   = job.allowed && (job.sub == 4'd14);
+          cost_base[0] = acc_q + pair_sum;
+          block_start  = (job.mode == 4'd0) && (job.sub == 4'd0);
+          block_end    = (job.mode == 4'd3) && (job.sub == 4'd14);
+        end
+        JobChroma: begin
+          cost_ok[0]   = job.allowed && (job.sub == 4'd3);
+          cost_base[0] = acc_q + pair_sum;
+          block_start  = (job.mode == 4'd0) && (job.sub == 4'd0);
+          block_end    = (job.mode == 4'd3) && (job.sub == 4'd3);
+        end
+      endcase
+      group_end = (job.kind == JobI4) || (job.kind == JobI8 && job.sub[1]) ||
+          (job.kind == JobI16 && job.sub == 4'd14) || (job.kind == JobChroma && job.sub == 4'd3);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cost_valid_q <= 1'b0;
+      cost_kind_q  <= JobI4;
+      cost_blk_q   <= '0;
+      cost_mode_q  <= '0;
+      cost_ok_q    <= '0;
+      cost_start_q <= 1'b0;
+      cost_end_q   <= 1'b0;
+      cost_hit_q   <= '0;
+      cost_miss_q  <= '0;
+      acc_q        <= '0;
+    end else begin
+      cost_valid_q <= valid_i[0] && !start_i;
+      if (start_i) begin
+        acc_q <= '0;
+      end else if (valid_i[0]) begin
+        acc_q        <= group_end ? '0 : acc_q + pair_sum;
+        cost_kind_q  <= job.kind;
+        cost_blk_q   <= job.blk;
+        cost_mode_q  <= {job_i[1].mode, job.mode};
+        cost_ok_q    <= cost_ok;
+        cost_start_q <= block_start;
+        cost_end_q   <= block_end;
+        for (int e = 0; e < 2; e++) begin
+          if (job.kind == JobI4 || job.kind == JobI8) begin
+            cost_hit_q[e]  <= cost_base[e] + lambda_cost;
+            cost_miss_q[e] <= cost_base[e] + lambda_miss;
+          end else begin
+            cost_hit_q[e]  <= cost_base[e];
+            cost_miss_q[e] <= cost_base[e];
+          end
+        end
+      end
+    end
+  end
+
+  // Predicted mode of the block the costs belong to (8.3.1.1 and 8.3.2.1)
   always_comb begin
     logic [1:0] bx;
     logic [1:0] by;
@@ -74,9 +174,9 @@ module kul_ipe_decide
     logic [3:0] mode_b;
     mode_a = 4'd2;
     mode_b = 4'd2;
-    if (job.kind == JobI8) begin
-      bx   = {1'b0, job.blk[0]};
-      by   = {1'b0, job.blk[1]};
+    if (cost_kind_q == JobI8) begin
+      bx   = {1'b0, cost_blk_q[0]};
+      by   = {1'b0, cost_blk_q[1]};
       a_ok = (bx != 2'd0) || mb_left_i;
       b_ok = (by != 2'd0) || mb_up_i;
       if (bx != 2'd0) mode_a = i8_raster_q[{by[0], 1'b0}];
@@ -84,8 +184,8 @@ module kul_ipe_decide
       if (by != 2'd0) mode_b = i8_raster_q[{1'b0, bx[0]}];
       else mode_b = up_modes_i[{bx[0], 1'b0}];
     end else begin
-      bx   = {job.blk[2], job.blk[0]};
-      by   = {job.blk[3], job.blk[1]};
+      bx   = {cost_blk_q[2], cost_blk_q[0]};
+      by   = {cost_blk_q[3], cost_blk_q[1]};
       a_ok = (bx != 2'd0) || mb_left_i;
       b_ok = (by != 2'd0) || mb_up_i;
       if (bx != 2'd0) mode_a = i4_raster_q[{by, bx-2'd1}];
@@ -97,64 +197,39 @@ module kul_ipe_decide
     else pred_mode = (mode_a < mode_b) ? mode_a : mode_b;
   end
 
-  // Costs of the modes completed by this pair
+  // Running minimum, lowest mode on ties because modes arrive in increasing order. The
+  // three comparisons run side by side: engine 1 is measured against engine 0 when
+  // engine 0 wins, and against the kept cost otherwise.
   always_comb begin
+    logic base_valid;
+    logic below_0;
+    logic below_1;
+    logic below_pair;
     for (int e = 0; e < 2; e++) begin
-      mode_cost[e] = '0;
-      mode_ok[e]   = 1'b0;
+      mode_cost[e] = (cost_mode_q[e] == pred_mode) ? cost_hit_q[e] : cost_miss_q[e];
     end
-    block_start = 1'b0;
-    block_end   = 1'b0;
-    group_end   = 1'b0;
-    if (valid_i[0]) begin
-      case (job.kind)
-        JobI4: begin
-          for (int e = 0; e < 2; e++) begin
-            mode_ok[e] = job_i[e].valid && job_i[e].allowed;
-            mode_cost[e] = cost_t'(satd_i[e]) + ((job_i[e].mode == pred_mode) ? lambda_cost :
-                (lambda_cost << 2));
-          end
-          block_start = (job.mode == 4'd0);
-          block_end   = (job.mode == 4'd8);
-        end
-        JobI8: begin
-          mode_ok[0] = job.allowed && job.sub[1];
-          mode_cost[0] = acc_q + pair_sum + ((job.mode == pred_mode) ? lambda_cost : (lambda_cost << 2));
-          block_start = (job.mode == 4'd0) && !job.sub[1];
-          block_end = (job.mode == 4'd8) && job.sub[1];
-        end
-        JobI16: begin
-          mode_ok[0] = job.allowed && (job.sub == 4'd14);
-          mode_cost[0] = acc_q + pair_sum;
-          block_start = (job.mode == 4'd0) && (job.sub == 4'd0);
-          block_end = (job.mode == 4'd3) && (job.sub == 4'd14);
-        end
-        JobChroma: begin
-          mode_ok[0] = job.allowed && (job.sub == 4'd3);
-          mode_cost[0] = acc_q + pair_sum;
-          block_start = (job.mode == 4'd0) && (job.sub == 4'd0);
-          block_end = (job.mode == 4'd3) && (job.sub == 4'd3);
-        end
-      endcase
-      group_end = (job.kind == JobI4) || (job.kind == JobI8 && job.sub[1]) ||
-          (job.kind == JobI16 && job.sub == 4'd14) || (job.kind == JobChroma && job.sub == 4'd3);
+    base_valid = best_valid_q && !cost_start_q;
+    below_0 = mode_cost[0] < best_cost_q;
+    below_1 = mode_cost[1] < best_cost_q;
+    below_pair = mode_cost[1] < mode_cost[0];
+    take[0] = cost_ok_q[0] && (!base_valid || below_0);
+    take[1] = cost_ok_q[1] && (take[0] ? below_pair : (!base_valid || below_1));
+    if (take[1]) begin
+      next_cost = mode_cost[1];
+      next_mode = cost_mode_q[1];
+    end else if (take[0]) begin
+      next_cost = mode_cost[0];
+      next_mode = cost_mode_q[0];
+    end else begin
+      next_cost = cost_start_q ? '0 : best_cost_q;
+      next_mode = cost_start_q ? 4'd0 : best_mode_q;
     end
+    next_valid = base_valid || (|take);
   end
 
-  // Running minimum, lowest mode on ties because modes arrive in increasing order
-  always_comb begin
-    next_cost  = block_start ? '0 : best_cost_q;
-    next_mode  = block_start ? 4'd0 : best_mode_q;
-    next_valid = block_start ? 1'b0 : best_valid_q;
-    for (int e = 0; e < 2; e++) begin
-      if (mode_ok[e] && (!next_valid || mode_cost[e] < next_cost)) begin
-        next_cost  = mode_cost[e];
-        next_mode  = job_i[e].mode;
-        next_valid = 1'b1;
-      end
-    end
-  end
-
+  // Decision step. A block's cost is added to its sum a cycle later from best_cost_q, to
+  // keep the comparison and the sum out of one cycle. The sums start at the 6 * lambda of
+  // the macroblock, so the costs leave straight from the registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       i4_raster_q <= '0;
@@ -162,46 +237,53 @@ module kul_ipe_decide
       i4_modes_q <= '0;
       i4_sum_q <= '0;
       i8_sum_q <= '0;
+      i4_add_q <= 1'b0;
+      i8_add_q <= 1'b0;
       best_cost_q <= '0;
       best_mode_q <= '0;
       best_valid_q <= 1'b0;
-      acc_q <= '0;
       i16_mode_q <= '0;
       i16_cost_q <= '0;
       chroma_mode_q <= '0;
       done_q <= 1'b0;
     end else begin
-      done_q <= 1'b0;
+      done_q   <= 1'b0;
+      i4_add_q <= 1'b0;
+      i8_add_q <= 1'b0;
       if (start_i) begin
-        i4_sum_q <= '0;
-        i8_sum_q <= '0;
-        acc_q <= '0;
+        i4_sum_q <= lambda_six;
+        i8_sum_q <= lambda_six;
         best_valid_q <= 1'b0;
-      end else if (valid_i[0]) begin
-        best_cost_q <= next_cost;
-        best_mode_q <= next_mode;
-        best_valid_q <= next_valid;
-        acc_q <= group_end ? '0 : acc_q + pair_sum;
-        if (block_end) begin
-          case (job.kind)
-            JobI4: begin
-              i4_raster_q[{job.blk[3], job.blk[1], job.blk[2], job.blk[0]}] <= next_mode;
-              i4_modes_q[job.blk] <= next_mode;
-              i4_sum_q <= i4_sum_q + next_cost;
-            end
-            JobI8: begin
-              i8_raster_q[job.blk[1:0]] <= next_mode;
-              i8_sum_q <= i8_sum_q + next_cost;
-            end
-            JobI16: begin
-              i16_mode_q <= next_mode[1:0];
-              i16_cost_q <= next_cost;
-            end
-            JobChroma: begin
-              chroma_mode_q <= next_mode[1:0];
-              done_q <= 1'b1;
-            end
-          endcase
+      end else begin
+        if (i4_add_q) i4_sum_q <= i4_sum_q + best_cost_q;
+        if (i8_add_q) i8_sum_q <= i8_sum_q + best_cost_q;
+        if (cost_valid_q) begin
+          best_cost_q  <= next_cost;
+          best_mode_q  <= next_mode;
+          best_valid_q <= next_valid;
+          if (cost_end_q) begin
+            case (cost_kind_q)
+              JobI4: begin
+                i4_raster_q[{
+                  cost_blk_q[3], cost_blk_q[1], cost_blk_q[2], cost_blk_q[0]
+                }] <= next_mode;
+                i4_modes_q[cost_blk_q] <= next_mode;
+                i4_add_q <= 1'b1;
+              end
+              JobI8: begin
+                i8_raster_q[cost_blk_q[1:0]] <= next_mode;
+                i8_add_q <= 1'b1;
+              end
+              JobI16: begin
+                i16_mode_q <= next_mode[1:0];
+                i16_cost_q <= next_cost;
+              end
+              JobChroma: begin
+                chroma_mode_q <= next_mode[1:0];
+                done_q <= 1'b1;
+              end
+            endcase
+          end
         end
       end
     end
@@ -209,9 +291,9 @@ module kul_ipe_decide
 
   assign done_o = done_q;
   assign i4_modes_o = i4_modes_q;
-  assign i4_cost_o = i4_sum_q + cost_t'(lambda_cost * 6);
+  assign i4_cost_o = i4_sum_q;
   assign i8_modes_o = i8_raster_q;
-  assign i8_cost_o = i8_sum_q + cost_t'(lambda_cost * 6);
+  assign i8_cost_o = i8_sum_q;
   assign i16_mode_o = i16_mode_q;
   assign i16_cost_o = i16_cost_q;
   assign chroma_mode_o = chroma_mode_q;
@@ -226,7 +308,7 @@ module kul_ipe_decide
       valid_i[1] |-> valid_i[0] && (job_i[1].kind == job_i[0].kind))
     else $error("kul_ipe_decide: engine results out of step");
   block_has_mode : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i[0] && block_end |-> next_valid)
+      cost_valid_q && cost_end_q |-> next_valid)
     else $error("kul_ipe_decide: block ended without an allowed mode");
 `endif
 // verilog_format: on
