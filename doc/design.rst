@@ -362,6 +362,47 @@ pipeline depth, and with it the overlap of one macroblock's drain with the next 
 feed, does not change.
 
 
+Intra estimation stage
+----------------------
+
+``kul_ipe`` captures the 28 beats of a macroblock and then issues two 4x4 jobs a cycle,
+one to each pair of prediction front end (``kul_ipe_pred``, three stages) and SATD engine
+(``kul_ipe_satd``, three stages). ``kul_ipe_decide`` takes the two results of a cycle and
+keeps the cheapest mode of each block. The next macroblock is captured only after the
+result has been queued, so a macroblock takes:
+
+===================================================================  ======
+Step                                                                 Cycles
+===================================================================  ======
+Capture, one beat a cycle                                            28
+Intra4x4, 16 blocks of nine modes in five pairs                      80
+Intra8x8, 4 blocks of nine modes, four 4x4 blocks each in two pairs  72
+Intra16x16, 4 modes of sixteen 4x4 blocks in eight pairs             32
+Chroma, 4 modes of eight 4x4 blocks in four pairs                    16
+Drain: prediction 3, SATD 3, cost step 1, decision step 1            8
+Result into the queue                                                1
+Total                                                                237
+===================================================================  ======
+
+The unit testbench (``make unit U=kul_ipe`` at b65083c) reports 237 to 245 cycles a
+macroblock, the higher figures in the runs with gaps between input beats and a slow
+consumer. Its run with a consumer that takes nothing for 2,000 cycles is not counted.
+
+The predicted mode of a 4x4 or 8x8 block depends on the modes chosen for the blocks
+before it, and the first pair of a block reaches the decision in the cycle after the
+last pair of the block before. The decision therefore works in two steps. The cost step
+sums the SATD of the pair (for Intra8x8, Intra16x16 and chroma it adds the running sum
+of the mode's earlier 4x4 blocks) and registers each cost twice, once with the penalty
+``lambda`` and once with ``4 * lambda``. The decision step finds the predicted mode from
+the modes already chosen, picks one of the two costs of each engine, and updates the
+running minimum of the block. Its three comparisons run side by side: engine 0 against
+the kept cost, engine 1 against the kept cost, and engine 1 against engine 0. For
+example, with ``lambda = 5`` and a SATD of 100 for mode 1, the cost step registers 105
+and 120, and the decision step uses 105 if the predicted mode is 1. A block's cost
+enters ``J_I4`` or ``J_I8`` a cycle after the block is decided, and both sums start at
+``6 * lambda``, so the costs leave the part from registers.
+
+
 Reconstruction stage
 --------------------
 
@@ -513,4 +554,5 @@ Design budget of every stage                  330
 Search stage, 32 lanes                        321
 Coder, largest non-I_PCM macroblock           about 230
 Reconstruction, Intra4x4 macroblock (bound)   256
+Intra estimation, one macroblock              237
 ============================================  =============
