@@ -2,6 +2,8 @@
 // store in two steps when a macroblock starts, keep the upper-left entry from the
 // macroblock before, and hold the refine result of the left macroblock. The skip vector
 // is built from the left macroblock's mode decision notice and the final upper entries.
+// Neighbour availability is registered in the first step, so the picture width stays out
+// of the vector predictor and the skip vector.
 module kul_fme_neighbours
   import kul_pkg::*;
   import kul_motion_pkg::*;
@@ -58,6 +60,12 @@ module kul_fme_neighbours
   logic md_seen_q;
   md_notice_t md_q;
 
+  // Availability of the left, upper, upper-right and upper-left macroblocks
+  logic left_ok_q;
+  logic up_ok_q;
+  logic up_right_ok_q;
+  logic up_left_ok_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       up2_q <= '0;
@@ -67,7 +75,17 @@ module kul_fme_neighbours
       saved_up3_q <= '0;
       left_part_q <= Part16x16;
       left_mv_q <= '0;
+      left_ok_q <= 1'b0;
+      up_ok_q <= 1'b0;
+      up_right_ok_q <= 1'b0;
+      up_left_ok_q <= 1'b0;
     end else begin
+      if (step_valid_i && (step_i == 2'd0)) begin
+        left_ok_q <= avail_left(token_i);
+        up_ok_q <= avail_up(token_i, width_mbs_i);
+        up_right_ok_q <= avail_up_right(token_i, width_mbs_i);
+        up_left_ok_q <= avail_up_left(token_i, width_mbs_i);
+      end
       if (step_valid_i && (step_i == 2'd1)) begin
         up2_q <= '{inter: rs_entry.inter, mv: rs_entry.q2};
         up3_q <= '{inter: rs_entry.inter, mv: rs_entry.q3};
@@ -97,24 +115,12 @@ module kul_fme_neighbours
   end
 
   always_comb begin
-    logic left_ok;
-    logic up_ok;
-    left_ok = avail_left(token_i);
-    up_ok = avail_up(token_i, width_mbs_i);
-    nb_o.left1 = '{avail: left_ok, inter: 1'b1, mv: quad_mv(left_part_q, left_mv_q, 1)};
-    nb_o.left3 = '{avail: left_ok, inter: 1'b1, mv: quad_mv(left_part_q, left_mv_q, 3)};
-    nb_o.up2 = '{avail: up_ok, inter: up2_q.inter, mv: up2_q.mv};
-    nb_o.up3 = '{avail: up_ok, inter: up3_q.inter, mv: up3_q.mv};
-    nb_o.up_right2 = '{
-        avail: avail_up_right(token_i, width_mbs_i),
-        inter: up_right2_q.inter,
-        mv: up_right2_q.mv
-    };
-    nb_o.up_left3 = '{
-        avail: avail_up_left(token_i, width_mbs_i),
-        inter: up_left3_q.inter,
-        mv: up_left3_q.mv
-    };
+    nb_o.left1 = '{avail: left_ok_q, inter: 1'b1, mv: quad_mv(left_part_q, left_mv_q, 1)};
+    nb_o.left3 = '{avail: left_ok_q, inter: 1'b1, mv: quad_mv(left_part_q, left_mv_q, 3)};
+    nb_o.up2 = '{avail: up_ok_q, inter: up2_q.inter, mv: up2_q.mv};
+    nb_o.up3 = '{avail: up_ok_q, inter: up3_q.inter, mv: up3_q.mv};
+    nb_o.up_right2 = '{avail: up_right_ok_q, inter: up_right2_q.inter, mv: up_right2_q.mv};
+    nb_o.up_left3 = '{avail: up_left_ok_q, inter: up_left3_q.inter, mv: up_left3_q.mv};
     for (int unsigned q = 0; q < 3; q++) begin
       nb_o.cur[q] = quad_mv(part_i, refined_i, q);
     end
