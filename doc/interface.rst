@@ -223,7 +223,10 @@ STATUS code  Meaning
 ===========  ==============================================================
 
 DONE_BYTES counts every byte of the access unit, filler included. AVG_QP is the average
-QP of the picture by the rate-control formula of the encoder specification.
+QP of the picture by the rate-control formula of the encoder specification. Rate control
+does not finish a stopped picture, so a record of status 1 or 2 has AVG_QP 0 and
+CPB_UNDERFLOW clear, and a record of status 3 has DONE_BYTES, DONE_OFFSET, AVG_QP and
+CPB_UNDERFLOW all 0.
 
 Interrupts
 ----------
