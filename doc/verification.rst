@@ -29,6 +29,13 @@ encoder settings, and ``scripts/run_case.sh`` runs it:
    the model's, ffmpeg's decoder output equals the reconstruction, no start code is
    emulated in any NAL payload (``kul_stream_check``), and the testbench's own CPB
    checker, which works from the received bytes alone, sees no underflow or overflow.
+#. The done records after the last reset match the model's pictures one by one, in
+   order: status, DONE_OFFSET, DONE_BYTES, AVG_QP and CPB_UNDERFLOW, and SLICE_COUNT in
+   the cases that read it after each record. A stopped picture must give exactly one
+   record of status 1 (an AXI error, also when an abort follows) or 2 (an abort) ahead
+   of the record of its recovery picture. The interface specification does not define
+   AVG_QP and CPB_UNDERFLOW for a stopped picture, so its record is checked only for
+   status, offset, and bytes through the offset of the next record.
 
 The stream checker's CPB model runs on across IDR pictures and starts again only at the
 first picture and after a stop, as the encoder's does, and it recomputes the

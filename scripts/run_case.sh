@@ -306,6 +306,62 @@ for file in stream.264 recon.yuv; do
     problem "$file differs from the model ($(cmp "$dir/rtl/$file" "$dir/model/$file" 2>&1 | head -1))"
   fi
 done
+# Done records against the model, record by record from the last reset. A stopped picture
+# gives one record of status 1 (AXI error, also when an abort follows it) or 2 (abort)
+# before the record of its recovery IDR picture. Its bytes count towards the next offset,
+# but its average QP and underflow bit are not specified and go unchecked. Discarded
+# records (status 3) are checked by the testbench. A record starts at offset 0 after
+# reset and after a ring move, and otherwise where the one before it ended.
+stop_picture=-1 stop_status=0
+[ -n "$(value abort_picture)" ] && stop_picture=$(value abort_picture) stop_status=2
+for key in error_picture stream_error_picture; do
+  [ -n "$(value $key)" ] && [ "$(value $key)" -gt 0 ] && stop_picture=$(value $key) stop_status=1
+done
+awk -v frames="$frames" -v stop="$stop_picture" -v stop_status="$stop_status" \
+  -v rebase="$(value ring_rebase)" -v ring="$(value ring_size)" -v slice_irq="$(value slice_irq)" '
+  function expect(picture, code) { want_pic[wanted] = picture; want_status[wanted++] = code }
+  BEGIN { n = 0; wanted = 0 }
+  NR == FNR {
+    if ($1 ~ /^#/) next
+    bytes[$1] = $7; qp[$1] = $5; underflow[$1] = $6; slices[$1] = $8
+    next
+  }
+  /^reset at cycle/ { n = 0; delete flag; delete count }
+  /^CPB underflow reported for picture/ { flag[n] = 1 }
+  $1 == "pic" && $4 == "status" { pic[n] = $2; status[n] = $5; got[n] = $7; offset[n] = $9; avg[n++] = $11 }
+  $1 == "picture" && $3 == "SLICE_COUNT" { count[n - 1] = $4 + 0 }
+  END {
+    if (ring == "") ring = 65536
+    for (p = 0; p < frames; p++) {
+      if (p == stop) expect(p, stop_status)
+      expect(p, 0)
+    }
+    if (n != wanted) print n " done records, expected " wanted
+    at = 0
+    for (i = 0; i < n && i < wanted; i++) {
+      p = want_pic[i]
+      where = "record " i " (picture " p ")"
+      if (i > 0 && !(p == rebase && p != want_pic[i - 1])) at = (at + size) % ring
+      else at = 0
+      size = status[i] == 0 ? bytes[p] : got[i]
+      if (pic[i] != p) print where ": testbench picture " pic[i]
+      if (status[i] != want_status[i]) print where ": status " status[i] ", expected " want_status[i]
+      if (offset[i] != at) print where ": offset " offset[i] ", expected " at
+      if (want_status[i] != 0) continue
+      if (got[i] != bytes[p]) print where ": " got[i] " bytes, expected " bytes[p]
+      if (avg[i] != qp[p]) print where ": average QP " avg[i] ", expected " qp[p]
+      if ((i in flag) != (underflow[p] != 0)) print where ": CPB_UNDERFLOW " (i in flag) ", expected " underflow[p]
+      if (slice_irq + 0 != 0 && !(i in count)) print where ": no SLICE_COUNT read"
+      else if ((i in count) && count[i] != slices[p]) print where ": SLICE_COUNT " count[i] ", expected " slices[p]
+    }
+  }' "$dir/model/cpb.txt" "$dir/rtl/tb.log" > "$dir/records.diff" 2>&1
+if [ ! -s "$dir/model/cpb.txt" ] || ! grep -q '^pic .* status ' "$dir/rtl/tb.log" 2>/dev/null; then
+  problem "no done records to compare"
+elif [ -s "$dir/records.diff" ]; then
+  problem "done records differ from the model"
+  head -3 "$dir/records.diff" | sed "s/^/  $name: /"
+fi
+
 # Macroblocks and slices that a directed case must reach, read from the model's trace. An
 # expect_mb line names the picture and the macroblock, then a type (MbPSkip), trace fields
 # (forced=1) or neighbour flags (skip_b_intra), and an expect_slices line a picture and its

@@ -913,7 +913,7 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
   if (check_commands(run) != 0) return 1;
   run->seq_start = 1;
   if (stages && kul_stage_open(&run->stages, out_dir) != 0) return 1;
-  fprintf(cpb, "# pic bits fullness filler avg_qp underflow bytes\n");
+  fprintf(cpb, "# pic bits fullness filler avg_qp underflow bytes slices\n");
 
   long frame_size = (long)cfg->width * cfg->height * 3 / 2;
   uint8_t *frame = (uint8_t *)malloc((size_t)frame_size);
@@ -978,8 +978,8 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
     au.size = 0;
     encode_picture(run, pic, idr, &au, &bits, &filler, &avg_qp, &underflow);
     fwrite(au.data, 1, (size_t)au.size, stream);
-    fprintf(cpb, "%d %lld %lld %lld %d %d %ld\n", pic, bits, cfg->rc ? run->fullness : 0LL,
-            filler, avg_qp, underflow, au.size);
+    fprintf(cpb, "%d %lld %lld %lld %d %d %ld %d\n", pic, bits, cfg->rc ? run->fullness : 0LL,
+            filler, avg_qp, underflow, au.size, run->slices);
 
     deblock_picture(enc, out);
     kul_stage_deblocked(&run->stages, enc, pic, out);

@@ -11,7 +11,7 @@ static const char usage[] =
     "Encodes the pictures of CASE from INPUT.nv12 and writes into OUTDIR:\n"
     "  stream.264    the Annex B byte stream\n"
     "  recon.yuv     the decoded pictures, planar 4:2:0 at the coded size\n"
-    "  cpb.txt       per picture: bits, CPB fullness, filler, avgQP, underflow, bytes\n"
+    "  cpb.txt       per picture: bits, CPB fullness, filler, avgQP, underflow, bytes, slices\n"
     "  trace.txt     per macroblock: slice, type, QP, vectors, committed bits, forced, and\n"
     "                the neighbour configurations of counts.txt that it holds (nb=)\n"
     "  refused.txt   commands of the case that the registers would refuse\n"
