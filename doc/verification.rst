@@ -33,9 +33,10 @@ encoder settings, and ``scripts/run_case.sh`` runs it:
    order: status, DONE_OFFSET, DONE_BYTES, AVG_QP and CPB_UNDERFLOW, and SLICE_COUNT in
    the cases that read it after each record. A stopped picture must give exactly one
    record of status 1 (an AXI error, also when an abort follows) or 2 (an abort) ahead
-   of the record of its recovery picture. The interface specification does not define
-   AVG_QP and CPB_UNDERFLOW for a stopped picture, so its record is checked only for
-   status, offset, and bytes through the offset of the next record.
+   of the record of its recovery picture, and its DONE_BYTES must be the size of one of
+   the model's cuts of that picture (described below), except when the ring was full at
+   the stop. The interface specification does not define AVG_QP and CPB_UNDERFLOW for a
+   stopped picture, so they are not checked.
 
 The stream checker's CPB model runs on across IDR pictures and starts again only at the
 first picture and after a stop, as the encoder's does, and it recomputes the

@@ -308,16 +308,22 @@ for file in stream.264 recon.yuv; do
 done
 # Done records against the model, record by record from the last reset. A stopped picture
 # gives one record of status 1 (AXI error, also when an abort follows it) or 2 (abort)
-# before the record of its recovery IDR picture. Its bytes count towards the next offset,
-# but its average QP and underflow bit are not specified and go unchecked. Discarded
-# records (status 3) are checked by the testbench. A record starts at offset 0 after
-# reset and after a ring move, and otherwise where the one before it ended.
+# before the record of its recovery IDR picture. Its bytes must be one of the model's cuts
+# of that picture (not checked when the ring was full at the stop) and count towards the
+# next offset, but its average QP and underflow bit are not specified and go unchecked.
+# Discarded records (status 3) are checked by the testbench. A record starts at offset 0
+# after reset and after a ring move, and otherwise where the one before it ended.
 stop_picture=-1 stop_status=0
 [ -n "$(value abort_picture)" ] && stop_picture=$(value abort_picture) stop_status=2
 for key in error_picture stream_error_picture; do
   [ -n "$(value $key)" ] && [ "$(value $key)" -gt 0 ] && stop_picture=$(value $key) stop_status=1
 done
-awk -v frames="$frames" -v stop="$stop_picture" -v stop_status="$stop_status" \
+cuts=""
+if [ "$stop_picture" -ge 0 ] && [ "$(value abort_on)" != ring_full ]; then
+  cuts=$(awk '{ printf " %s", $3 }' "$dir/model/stops.txt" 2>/dev/null)
+  cuts=${cuts:-none}
+fi
+awk -v frames="$frames" -v stop="$stop_picture" -v stop_status="$stop_status" -v cuts="$cuts " \
   -v rebase="$(value ring_rebase)" -v ring="$(value ring_size)" -v slice_irq="$(value slice_irq)" '
   function expect(picture, code) { want_pic[wanted] = picture; want_status[wanted++] = code }
   BEGIN { n = 0; wanted = 0 }
@@ -347,7 +353,10 @@ awk -v frames="$frames" -v stop="$stop_picture" -v stop_status="$stop_status" \
       if (pic[i] != p) print where ": testbench picture " pic[i]
       if (status[i] != want_status[i]) print where ": status " status[i] ", expected " want_status[i]
       if (offset[i] != at) print where ": offset " offset[i] ", expected " at
-      if (want_status[i] != 0) continue
+      if (want_status[i] != 0) {
+        if (cuts != " " && index(cuts, " " got[i] " ") == 0) print where ": " got[i] " bytes, not a cut of the model"
+        continue
+      }
       if (got[i] != bytes[p]) print where ": " got[i] " bytes, expected " bytes[p]
       if (avg[i] != qp[p]) print where ": average QP " avg[i] ", expected " qp[p]
       if ((i in flag) != (underflow[p] != 0)) print where ": CPB_UNDERFLOW " (i in flag) ", expected " underflow[p]
