@@ -36,8 +36,8 @@ encoder settings, and ``scripts/run_case.sh`` runs it:
    record of status 1 (an AXI error, also when an abort follows) or 2 (an abort) ahead
    of the record of its recovery picture, and its DONE_BYTES must be the size of one of
    the model's cuts of that picture (described below), except when the ring was full at
-   the stop. The interface specification does not define AVG_QP and CPB_UNDERFLOW for a
-   stopped picture, so they are not checked.
+   the stop. Its AVG_QP must be 0 and its CPB_UNDERFLOW clear. The fields of a discarded
+   record (status 3) are checked by the testbench.
 
 The stream checker's CPB model runs on across IDR pictures and starts again only at the
 first picture and after a stop, as the encoder's does, and it recomputes the

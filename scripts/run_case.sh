@@ -310,7 +310,7 @@ done
 # gives one record of status 1 (AXI error, also when an abort follows it) or 2 (abort)
 # before the record of its recovery IDR picture. Its bytes must be one of the model's cuts
 # of that picture (not checked when the ring was full at the stop) and count towards the
-# next offset, but its average QP and underflow bit are not specified and go unchecked.
+# next offset, and its average QP is 0 with the underflow bit clear.
 # Discarded records (status 3) are checked by the testbench. A record starts at offset 0
 # after reset and after a ring move, and otherwise where the one before it ended.
 stop_picture=-1 stop_status=0
@@ -355,6 +355,8 @@ awk -v frames="$frames" -v stop="$stop_picture" -v stop_status="$stop_status" -v
       if (offset[i] != at) print where ": offset " offset[i] ", expected " at
       if (want_status[i] != 0) {
         if (cuts != " " && index(cuts, " " got[i] " ") == 0) print where ": " got[i] " bytes, not a cut of the model"
+        if (avg[i] != 0) print where ": average QP " avg[i] " in a stopped record, expected 0"
+        if (i in flag) print where ": CPB_UNDERFLOW in a stopped record"
         continue
       }
       if (got[i] != bytes[p]) print where ": " got[i] " bytes, expected " bytes[p]

@@ -642,6 +642,8 @@ module tb_enc_top;
   task automatic recover_from_stop(bit aborted);
     logic [31:0] data;
     logic [31:0] info;
+    logic [31:0] bytes;
+    logic [31:0] offset;
     logic slverr;
     int unsigned waited = 0;
     string cause = aborted ? "abort" : "error";
@@ -674,9 +676,14 @@ module tb_enc_top;
     if (!aborted && cfg.abort_in_stop == 0 && data[4])
       fail($sformatf("IRQ_STATUS %h, ABORTED set without an abort", data));
     for (int pic = collected + 1; pic < pushed; pic++) begin
+      read_reg(RegDoneBytes, bytes);
+      read_reg(RegDoneOffset, offset);
       read_reg(RegDoneInfo, info);
       if (!info[31] || info[1:0] != 2'd3)
         fail($sformatf("record %h for queued picture %0d", info, pic));
+      else if (bytes != 0 || offset != 0 || info[13:8] != 0 || info[2])
+        fail($sformatf("discarded record of queued picture %0d: %0d bytes at %0d, info %h",
+                       pic, bytes, offset, info));
     end
     $fdisplay(log_fd, "%0d queued commands discarded", pushed - collected - 1);
     read_reg(RegStatus, data);

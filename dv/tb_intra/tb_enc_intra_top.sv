@@ -601,6 +601,8 @@ module tb_enc_intra_top;
   task automatic recover_from_abort();
     logic [31:0] data;
     logic [31:0] info;
+    logic [31:0] bytes;
+    logic [31:0] offset;
     int unsigned waited = 0;
     do begin
       read_reg(RegStatus, data);
@@ -610,8 +612,12 @@ module tb_enc_intra_top;
       fail($sformatf("STATUS %h after the abort, expected HALTED and IDR_REQUIRED", data));
     end
     while (commands_queued > 0) begin
+      read_reg(RegDoneBytes, bytes);
+      read_reg(RegDoneOffset, offset);
       read_reg(RegDoneInfo, info);
       if (!info[31] || info[1:0] != 2'd3) fail($sformatf("record %h for a queued command", info));
+      else if (bytes != 0 || offset != 0 || info[13:8] != 0 || info[2])
+        fail($sformatf("discarded record: %0d bytes at %0d, info %h", bytes, offset, info));
       commands_queued--;
     end
     read_reg(RegStatus, data);
