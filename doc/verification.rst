@@ -557,19 +557,23 @@ lines and half on data lines, and later draws only add rows. A later draw can be
 to a list of files (``scripts/mutants.sh draw SEED COUNT LIST``). It then takes one line
 from each listed file, still half control and half data where the files allow it.
 
-The table holds 63 rows. M01 to M57 come from four draws, and M58 to M63 were placed by
-hand (see Faults placed by hand). The three later draws use seed 20261221 and take one
-row a file from the lists in ``dv/mutants``:
+The table holds 63 rows. M01 to M57 come from four draws, M58 to M63 were placed by
+hand (see Faults placed by hand), and M64 comes from a fifth draw. M13 left the table
+because its line is gone from ``kul_ipe_decide`` since its cost and decision steps were
+rebuilt, and M64 was drawn from that file in its place. The three draws after the first
+use seed 20261221, the fifth seed 20261222, and each takes one row a file from a list in
+``dv/mutants``:
 
 .. csv-table::
    :header-rows: 1
 
    Rows, Drawn from, Killed, Proved equivalent, Waived
-   M01 to M30, every unit, 25, "M03, M16, M17, M29", M36
+   "M01 to M30, without M13", every unit, 24, "M03, M16, M17, M29", M36
    M31 to M43, the files added since the first draw (``draw_added.txt``), 10, "M31, M34", M38
    M44 to M55, the files that still had no row (``draw_remaining.txt``), 7, "M44, M45, M47, M48, M55", none
    M56 and M57, the files of the ``kul_fme`` and ``kul_nal`` splits (``draw_split.txt``), 1, M56, none
    M58 to M63, placed by hand in the modules rebuilt for 384 MHz, 6, none, none
+   M64, the rebuilt ``kul_ipe_decide`` (``draw_rebuilt.txt``), 1, none, none
 
 Every row runs in ``make ci`` once the test of its row has passed. In the ``make ci`` of
 3c79332 the 57 rows M01 to M57 gave 43 kills, 12 proved equivalent and 2 waived, with

@@ -55,7 +55,7 @@ draw() {
   local seed=$1 count=$2 list=${3:-} want_control=$(( $2 / 2 )) want_data got_control=0 got_data=0
   want_data=$(( count - want_control ))
   [ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
-  local next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+  local next=$(( $(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed "s/^0*//") + 1 ))
   local drawn
   drawn=$(mktemp)
 
