@@ -34,10 +34,12 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # The router left kul_nal_stream with about 1,200 line-end and spacing violations on M2
-# and M3 while global routing had no overflow. Placement had packed its cells at the
-# target density against the two edges that hold its pins, so we pad each cell by one
-# site there to spread the rows and leave room for the pin access.
+# and M3 while global routing had no overflow, with and without one site of padding.
+# Most of them are end-of-line rules on M2, where the pins are reached, and its cells have
+# the most pins per area of the units. So we pad each cell by two sites and lower the
+# utilization to make room for the padding.
 ifeq ($(KUL_TOP),kul_nal_stream)
-export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
-export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+export CORE_UTILIZATION = 30
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 2
 endif
