@@ -32,14 +32,3 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
-
-# The router left kul_nal_stream with about 1,200 line-end and spacing violations on M2
-# and M3 while global routing had no overflow, with and without one site of padding.
-# Most of them are end-of-line rules on M2, where the pins are reached, and its cells have
-# the most pins per area of the units. So we pad each cell by two sites and lower the
-# utilization to make room for the padding.
-ifeq ($(KUL_TOP),kul_nal_stream)
-export CORE_UTILIZATION = 30
-export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
-export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 2
-endif
