@@ -80,6 +80,14 @@ if [ "$unit" = kul_enc_intra_top ] && [ -z "${KUL_CFG:-}" ]; then
 fi
 parts=${KUL_PARTS-$(default_parts "$unit")}
 parts=$(echo $parts)
+
+# The frame encoder does not fit in memory when linked whole, so by default its units
+# are timed alone and their timing models are linked in their place (KUL_HIER=1 for
+# any unit with parts, KUL_HIER=0 to link the frame encoder flat)
+hier=${KUL_HIER:-}
+[ -n "$hier" ] || [ "$unit" != kul_enc_top ] || hier=1
+{ [ "$hier" = 1 ] && [ -n "$parts" ] && [ "$layout" != netlist ] && [ "$layout" != pnr ] \
+  && [ "$layout" != report ]; } || hier=
 results=$work/results/asap7/$unit/base
 
 # KUL_CFG names a configuration of kul_pkg (IntraSmallCfg) that overrides the Cfg parameter
@@ -192,10 +200,12 @@ fi
 
 if [ "$layout" = netlist ]; then
   key=$(cache_key) || fail "could not list the sources of $unit, see $work/deps.log"
+  echo "$key" > "$work/source_key"
   mkdir -p "$cache/$unit"
   if complete "$cache/$unit/$key"; then
     echo "part $unit: netlist from the cache ($cache/$unit/$key)"
-    cp "$cache/$unit/$key/netlist.v" "$cache/$unit/$key/checks" "$work/"
+    rm -f "$work/shell.v"
+    cp "$cache/$unit/$key"/{netlist.v,checks} "$cache/$unit/$key"/{synth_*.txt,shell.v} "$work/" 2>/dev/null
     exit 0
   fi
   entry_key=$key
@@ -215,13 +225,34 @@ if [ "$layout" = netlist ]; then
   if complete "$entry"; then
     echo "part $unit: netlist from the cache ($entry, elaborated alike)"
     [ "$entry_key" = "$key" ] || ln -sfn "$entry_key" "$cache/$unit/$key"
-    cp "$entry/netlist.v" "$entry/checks" "$work/"
+    rm -f "$work/shell.v"
+    cp "$entry"/{netlist.v,checks} "$entry"/{synth_*.txt,shell.v} "$work/" 2>/dev/null
     exit 0
   fi
 fi
 
+shell_netlist=$work/shell/results/asap7/$unit/base/1_2_yosys.v
 if [ "$layout" = sta ] || [ "$layout" = report ]; then
-  [ -f "$results/1_synth.odb" ] || fail "no earlier synthesis to time"
+  [ -f "$results/1_synth.odb" ] || [ -n "$hier" ] || fail "no earlier synthesis to time"
+elif [ -n "$hier" ]; then
+  # Each part is timed first, by its own parts where it has them, and its timing model
+  # stands in for it in the unit
+  "$0" "$out" "$unit" netlist || fail "could not map $unit"
+  mkdir -p "$work/shell"
+  if [ -f "$work/shell.v" ]; then
+    mkdir -p "$(dirname "$shell_netlist")"
+    cp "$work/shell.v" "$shell_netlist"
+  else
+    run_synth "$work/shell" SYNTH_BLACKBOXES="$parts" "$shell_netlist"
+  fi
+  for part in $parts; do
+    [ "$(cat "$out/$part/model/key" 2>/dev/null)" = "$(cat "$out/$part/source_key")" ] \
+      || env -u KUL_PARTS KUL_HIER=1 "$0" "$out" "$part" || fail "could not time part $part"
+  done
+elif [ "$layout" != netlist ]; then
+  # A unit that has not changed since it was last mapped is taken from the cache
+  "$0" "$out" "$unit" netlist || fail "could not map $unit"
+  run_synth "$work" SYNTH_NETLIST_FILES="$work/netlist.v" synth
 elif [ -z "$parts" ]; then
   rm -f "$work/netlist.v"
   run_synth "$work" synth
@@ -236,17 +267,14 @@ else
 
   # The unit with its parts as black boxes, then the linked netlist
   mkdir -p "$work/shell"
-  run_synth "$work/shell" SYNTH_BLACKBOXES="$parts" \
-    "$work/shell/results/asap7/$unit/base/1_2_yosys.v"
+  run_synth "$work/shell" SYNTH_BLACKBOXES="$parts" "$shell_netlist"
   wait_parts
   python3 "$repo/syn/link_parts.py" link "$work/netlist.v" "$parts" \
-    "$work/shell/results/asap7/$unit/base/1_2_yosys.v" $part_netlists \
-    || fail "could not link the parts"
-  run_synth "$work" SYNTH_NETLIST_FILES="$work/netlist.v" synth
+    "$shell_netlist" $part_netlists || fail "could not link the parts"
 fi
 
 # What the front end and the checks said, summed over the unit and its parts
-if [ "$layout" != sta ] && [ "$layout" != report ]; then
+if [ "$layout" = netlist ]; then
   home=$work
   [ -z "$parts" ] || home=$work/shell
   logs=$home/logs/asap7/$unit/base
@@ -265,7 +293,9 @@ if [ "$layout" != sta ] && [ "$layout" != report ]; then
 fi
 if [ "$layout" = netlist ]; then
   staging=$(mktemp -d "$cache/$unit/.new.XXXXXX") || fail "cannot write to $cache"
-  cp "$work/netlist.v" "$work/checks" "$staging/"
+  cp "$work/netlist.v" "$work/checks" "$reports/synth_stat.txt" "$reports/synth_check.txt" "$staging/"
+  [ -z "$parts" ] || cp "$shell_netlist" "$staging/shell.v"
+  cp "$staging"/synth_*.txt "$staging"/shell.v "$work/" 2>/dev/null
   rm -rf "$entry"
   mv -T "$staging" "$entry" || fail "could not file the netlist in $entry"
   [ "$entry_key" = "$key" ] || ln -sfn "$entry_key" "$cache/$unit/$key"
@@ -276,7 +306,25 @@ fi
 # Post-synthesis timing
 summary=$work/summary.txt
 rm -f "$summary"
-if ! KUL_SUMMARY="$summary" flow "$work" run RUN_SCRIPT="$repo/syn/sta_synth.tcl" \
+models=""
+if [ -n "$hier" ]; then
+  mkdir -p "$results"
+  cp "$shell_netlist" "$results/1_2_yosys.v"
+  cp "$repo/syn/constraint.sdc" "$results/1_synth.sdc"
+  for part in $parts; do
+    models="$models $out/$part/model"
+  done
+fi
+
+# Only a part of another unit needs a timing model
+rm -rf "$work/model"
+model_dir=
+for owner in kul_ime kul_fme kul_rec kul_ipe kul_enc_top kul_enc_intra_top; do
+  [[ " $(echo $(default_parts $owner)) " == *" $unit "* ]] && model_dir=$work/model
+done
+[ -z "$model_dir" ] || mkdir -p "$model_dir"
+if ! KUL_SUMMARY="$summary" KUL_MODELS="$models" KUL_MODEL_DIR="$model_dir" \
+    flow "$work" run RUN_SCRIPT="$repo/syn/sta_synth.tcl" \
     RUN_LOG_NAME_STEM=1_3_sta > "$work/sta.log" 2>&1; then
   tail -20 "$work/sta.log"
   fail "timing run failed, see $work/sta.log"
@@ -312,8 +360,10 @@ path_report "" "worst setup slack (WC)"
 path_report internal_ "worst register-to-register setup slack (WC)"
 path_report buffered_ "worst setup slack after fanout buffering (WC)"
 
+[ -z "$model_dir" ] || cp "$work/source_key" "$model_dir/key"
+
 # Cells by submodule kept in the netlist
-if [ -n "$parts" ]; then
+if [ -n "$parts" ] && [ -z "$hier" ]; then
   python3 "$repo/syn/link_parts.py" cells "$results/1_2_yosys.v" "$unit" \
     || fail "could not count the cells by submodule"
 fi

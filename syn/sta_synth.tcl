@@ -1,6 +1,18 @@
 # Post-synthesis timing at the slow corner, summarized for scripts/synth.sh
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+
+# A unit timed by parts reads its own netlist with the timing model and a pin-only LEF
+# of each part in its place
+if { [string trim $::env(KUL_MODELS)] != "" } {
+  foreach model $::env(KUL_MODELS) {
+    append ::env(WC_LIB_FILES) " $model/model_wc.lib"
+    append ::env(BC_LIB_FILES) " $model/model_wc.lib"
+    append ::env(ADDITIONAL_LEFS) " $model/model.lef"
+  }
+  load_design 1_2_yosys.v 1_synth.sdc
+} else {
+  load_design 1_synth.odb 1_synth.sdc
+}
 
 # Resets are still one unbuffered net, so recovery and removal wait for placement
 set sta_recovery_removal_checks_enabled 0
@@ -107,3 +119,23 @@ summarize $summary "buffered_" [find_timing_paths -path_delay max -group_path_co
 close $summary
 report_checks -path_delay max -scenes WC -group_path_count 5 -format full \
   -fields {fanout net} > $reports/synth_setup_buffered_wc.rpt
+
+# Timing model of the buffered unit at WC, with a LEF that holds only its pins so that
+# OpenROAD can link it. The LEF size gives the model the unit's cell area. The fast
+# corner reads the same model, so a unit timed by parts has no meaningful BC figure.
+if { $::env(KUL_MODEL_DIR) != "" } {
+  set top [$block getName]
+  set models $::env(KUL_MODEL_DIR)
+  write_timing_model -scene WC -library_name ${top}_wc -cell_name $top $models/model_wc.lib
+  set side [format %.3f [expr { sqrt($area) }]]
+  set lef [open $models/model.lef w]
+  puts $lef "VERSION 5.8 ;\nBUSBITCHARS \"\[\]\" ;\nDIVIDERCHAR \"/\" ;\n"
+  puts $lef "MACRO $top\n  CLASS BLOCK ;\n  ORIGIN 0 0 ;\n  SIZE $side BY $side ;"
+  foreach bterm [$block getBTerms] {
+    set name [$bterm getName]
+    puts $lef "  PIN $name\n    DIRECTION [$bterm getIoType] ;\n    USE SIGNAL ;"
+    puts $lef "    PORT\n      LAYER M4 ;\n        RECT 0 0 0.024 0.024 ;\n    END\n  END $name"
+  }
+  puts $lef "END $top\n\nEND LIBRARY"
+  close $lef
+}
