@@ -181,6 +181,109 @@ testbench also runs as ``kul_ime_small``, with the four search lanes of ``EncSma
 and the picture width of ``EncCfg``, so that the search in several passes is checked
 against the same model vectors as the 32-lane search.
 
+Initial values
+--------------
+
+No flop or RAM word may matter before it is written or reset, because the netlist starts
+from unknown values and the flow drops declared initial values. Every testbench therefore
+starts from random values (``--x-initial unique`` and ``+verilator+rand+reset+2``), and
+the explicit X assignments of the RTL take random values too (``--x-assign unique``).
+Both come from Verilator's seed. The stimulus has seeds of its own, so we can draw new
+initial values and keep the stimulus exactly as it was:
+
+- ``tb_enc_top`` draws the memory latencies and backpressure from ``+seed``, and
+  ``tb_enc_intra_top`` draws the pixel gaps and the sink backpressure from
+  ``+axis_seed``. Neither calls ``$urandom``.
+- The unit testbenches seed ``$urandom`` at time 0 with a constant of their own, or with
+  ``+seed`` (1 by default) in the ``kul_regs`` testbench.
+
+Two details of Verilator matter here. ``$urandom(seed)`` reseeds the generator of the
+thread, which the ``always`` blocks use, but a process that forks has a generator of its
+own, seeded from Verilator's seed, so the ``kul_nal_stream`` testbench also calls
+``process::self().srandom()``. A clock that starts at a random 1 and is then set to 0 in
+an ``initial`` block falls at time 0 and adds a draw to every ``always @(negedge clk)``
+block, so the testbench clocks are set where they are declared.
+
+``INIT_SEED=init_b scripts/run_case.sh CASE`` runs a case with the stimulus of ``SEED``
+and initial values from the named seed (a hash of the name), under the name
+``CASE_init_b``. ``KUL_SMALL=1`` runs it on the testbench built at the reduced
+configuration (``top_intra_small`` or ``top_small`` in the build folder, with its C++
+not optimized). For a unit testbench, ``make unit U=<unit> SEED=<n>`` changes only the
+initial values.
+
+A test list entry ``xinit CASE`` runs the case at ``init_a``, ``init_b`` and ``init_c``
+(``KUL_INIT_SEEDS`` sets others). Every run must pass as the case does, against the
+model byte for byte, and the runs must give the same stream, the same reconstruction
+and the same testbench log. The log holds every done record with its cycle count (for
+the intra-only build, the cycle it was read in) and the cycle at which the run ended, so
+a picture that takes one cycle longer at one seed fails the entry even when its bytes
+are right. ``xinit_small CASE`` builds the reduced configuration first and runs the
+case on it, as the netlist check runs ``intra_gate``.
+
+Reset in simulation
+~~~~~~~~~~~~~~~~~~~
+
+In silicon the asynchronous reset is level-sensitive and acts at once. In an event
+simulation the output of ``kul_reset_sync`` can start at 0, and then the core's reset
+net has no falling edge when ``rst_ni`` falls. Its flops keep their initial values up to
+the first rising clock edge, where the reset branch runs. The protocol checkers (APB,
+AXI and the AXI4-Stream rules) therefore apply their rules for the time in reset from
+the first rising edge after ``rst_ni`` falls, and they sample the ports at the falling
+edge after it. Before this, 5 of 15 seeds of ``intra_gate`` reported ``pready``, pixel
+``tready`` or bitstream ``tvalid`` high in reset, always at that first edge and never at
+a later one, and none did with every initial value 0 or every one 1.
+
+Limits
+~~~~~~
+
+A random start gives every bit a 0 or a 1, never X. A run therefore shows only a
+dependence that changes the outcome at one of its seeds, and a few seeds are a sample.
+It cannot see a dependence on a declared initial value either, because Verilator applies
+it. For those we read each build with Yosys as the elaboration does, run ``proc`` and
+``opt_clean`` and list the wires that still carry an initial value (``select -list
+a:init``). None is left in either build or in ``kul_ime_lane`` read on its own (on
+9edbcea). ``kul_stream_pass`` has no testbench of its own and is checked only through the
+intra-only cases.
+
+Results
+~~~~~~~
+
+The entries of the test list, run with ``scripts/run_tests.sh`` on two jobs without the
+coverage counters and with the compiler cache off, on 9edbcea:
+
+.. csv-table::
+   :header-rows: 1
+
+   Entry, init_a, init_b, init_c, CPU-seconds
+   ``xinit intra_gate``, pass, pass, pass, 2
+   ``xinit_small intra_gate``, pass, pass, pass, "89, about 86 of them the build"
+   ``known xinit width2``, pass, stops at the first clock edge, pass, 4
+   ``known xinit p_intra_width2``, pass, stops at the first clock edge, pass, 8
+   ``xinit intra_latency_w2_sink25``, pass, pass, pass, 2
+
+The five entries take 106 CPU-seconds. The two frame encoder cases will take about 8 more
+once ``init_b`` runs to the end. At ``init_b`` the frame encoder stops at the first rising
+edge (time 5, with ``rst_ni`` low since time 1) on the ``read_in_range`` assertion of the
+RAM wrapper in the ``kul_fme`` output FIFO, because the FIFO's read address has not
+been reset yet at that edge. Apart from that stop, every run passes and gives the same files as
+``init_a``.
+
+By hand, with ``scripts/run_case.sh`` as above, ``intra_gate`` passes at the 15 seeds
+``init_a`` to ``init_o`` at both configurations, and the stream and the whole testbench
+log are the same at all of them. The unit testbenches of the units on the intra-only
+data path, run at ``init_a``, ``init_b`` and ``init_c`` (``+verilator+seed`` of the
+hashed name), print the same lines and end at the same time:
+
+====================  ==========  ==========================
+Unit testbench        TEST lines  End time (testbench units)
+====================  ==========  ==========================
+``kul_stream_in``     6 pass      82,166
+``kul_nal_stream``    6 pass      13,764
+``kul_nal``           15 pass     59,304
+``kul_mb_ctrl``       32 pass     597,885
+``kul_regs``          25 pass     101,690
+====================  ==========  ==========================
+
 Checks that run in CI
 ---------------------
 
@@ -401,8 +504,9 @@ lines and half on data lines, and later draws only add rows. A later draw can be
 to a list of files (``scripts/mutants.sh draw SEED COUNT LIST``). It then takes one line
 from each listed file, still half control and half data where the files allow it.
 
-The table holds 57 rows from four draws. The three later draws use seed 20261221 and
-take one row a file from the lists in ``dv/mutants``:
+The table holds 63 rows. M01 to M57 come from four draws, and M58 to M63 were placed by
+hand (see Faults placed by hand). The three later draws use seed 20261221 and take one
+row a file from the lists in ``dv/mutants``:
 
 .. csv-table::
    :header-rows: 1
@@ -412,10 +516,13 @@ take one row a file from the lists in ``dv/mutants``:
    M31 to M43, the files added since the first draw (``draw_added.txt``), 10, "M31, M34", M38
    M44 to M55, the files that still had no row (``draw_remaining.txt``), 7, "M44, M45, M47, M48, M55", none
    M56 and M57, the files of the ``kul_fme`` and ``kul_nal`` splits (``draw_split.txt``), 1, M56, none
+   M58 to M63, placed by hand in the modules rebuilt for 384 MHz, 6, none, none
 
 Every row runs in ``make ci`` once the test of its row has passed, and the run at
-85af604 had no failure. A survivor with a proof in ``dv/mutants/equivalent.tsv`` or a
-reason in ``dv/mutants/waivers.tsv`` is reported as a note, neither passed nor failed.
+85af604 had no failure. M58 to M63 came later and were run with ``scripts/mutants.sh
+one`` on a1e79b4, not yet in a whole ``make ci``. A survivor with a proof in
+``dv/mutants/equivalent.tsv`` or a reason in ``dv/mutants/waivers.tsv`` is reported as a
+note, neither passed nor failed.
 ``kul_stream_pass`` is compiled by no unit testbench, so its row M53 runs the intra-only
 case ``intra_width2``, which builds the top-level testbench in the copy. The rows of
 ``kul_nal_stream`` run its own testbench.
@@ -552,10 +659,80 @@ file, so a copy compiles again only the files that its fault changes. Measured w
    Rows, CPU-seconds a copy
    "``kul_rec`` rows M01, M03, M47, M48, M54", "141, 165, 150, 153, 70"
    Rows of the other units, 4 to 96
+   M58 to M63 (on a1e79b4), 7 to 63
    M53 (builds the intra-only testbench), 290
 
 Building the 15 unit testbenches that have rows took 1,733 CPU-seconds, 567 of them for
 ``kul_rec`` (``make unit``, one job each, on 91f527f).
+
+Faults placed by hand
+~~~~~~~~~~~~~~~~~~~~~
+
+M58 to M63 were not drawn. Several modules were rebuilt for the 384 MHz clock after the
+last draw: the five-stage length pipeline of ``kul_cavlc_len``, the registered neighbour
+selection of ``kul_rec_nbr``, the registered ready of ``kul_rec_xform``, the line-buffer
+banks of ``kul_stream_in``, the search passes of ``kul_ime`` and ``kul_ime_sad``, and the
+registered filler start of ``kul_nal_out``. We planted realistic faults in them by hand to
+see whether the unit tests find them. Like every other row, these are deliberate test bugs
+that ``scripts/mutants.sh`` applies to copies only. We tried 21 such faults and every one
+is now killed. The table keeps six that are killed in about a minute of CPU or less. The
+faults of ``kul_rec_nbr`` and ``kul_rec_xform`` stay out, because a ``kul_rec`` copy takes
+79 to 206 CPU-seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 57 35
+
+   * - Row
+     - Fault
+     - Killed by
+   * - M58
+     - ``kul_cavlc_len`` adds the two bits of each level_prefix from 16 up one levelCode
+       late
+     - ``block_length_escapes`` (``kul_ec``)
+   * - M59
+     - ``kul_cavlc_len`` raises suffixLength at a level equal to the threshold
+     - ``block_length`` (``kul_ec``)
+   * - M60
+     - ``kul_stream_in`` starts a macroblock read at the column of the previous macroblock
+     - ``stream_in_widths``
+   * - M61
+     - ``kul_stream_in`` selects the bank of the next read address instead of the current one
+     - ``stream_in_widths``
+   * - M62
+     - ``kul_ime_sad`` compares lane 2 of each group of four twice and never lane 3
+     - ``ime_small_throughput`` (``kul_ime_small``)
+   * - M63
+     - ``kul_nal`` starts the filler body before the packer has sent the filler header
+     - the ``fill_after_drain`` assertion in ``filler_behind_full_ring`` (``kul_nal``)
+
+M58 and M63 survived the tests of their units at first. The random blocks of
+``block_length`` almost never give a levelCode exactly at the first code of a prefix, so
+``block_length_escapes`` sends 108 blocks through the length stage alone, with the last
+level one below, at and one above the first code of every escape prefix. Those are
+prefixes 14 to 19 at suffixLength 0 and 15 to 19 at suffixLength 1 to 6. Leading levels
+of 100 raise suffixLength by one each, the test checks with its own walk that the last
+level meets the intended suffixLength, and the expected lengths come from the model.
+
+The filler header of M63 waits in the packer only when the ring writer cannot take it,
+which needs a full ring and a header that crosses a 16-byte beat. ``filler_behind_full_ring``
+codes ten pictures with fillers of 7 to 70 bytes behind a reader that takes a byte in
+about one cycle in twenty. It fails unless a header waited at least once (for 605
+cycles in all with seed 1). With the two filler assertions of ``kul_nal_out`` and
+``kul_nal_ring`` taken out, its stream check still fails on three of the ten fillers.
+
+The two ready faults of ``kul_rec_xform`` were killed only by the module's own
+assertions (``ready_matches_engine``, and ``inverse_own_s6`` once that one is taken out).
+With every assertion of the module taken out, a ready one cycle early let a 4x4 block
+overwrite the op that tags the residual of the 8x8 block ahead of it, and the ``kul_rec``
+testbench still passed, because its transform test compared the residual values but not
+their tag. The transform test now also checks that each residual carries the op it was
+issued with, and it kills that fault with the assertions taken out.
+
+The six rows add about 150 CPU-seconds to ``make ci`` with warm caches and at most 196
+when the faulty files compile for the first time. The two new tests add about
+4 CPU-seconds to the ``kul_ec`` and ``kul_nal`` entries. The tag check of the transform
+test was not timed on its own.
 
 Coverage
 --------
@@ -767,6 +944,89 @@ each group:
    ``regs.irq_*`` (seven IRQ_STATUS events), 7, 7, 1
    "``dma.read_slverr``, ``read_decerr``, ``write_slverr``, ``write_decerr``", 4, 4, 3
 
+Netlist checks
+--------------
+
+The netlist checks of ``make gate`` are described with their results in the synthesis
+document ("Synthesis and timing", section Netlist checks). This section covers how we
+traced the unknowns that the ``intra_gate`` case met on the intra-only netlist when every
+flop and RAM output started at X.
+
+We replayed one unit's netlist at a time in Icarus with the port values of its instance
+in the RTL run of ``intra_gate`` at ``IntraSmallCfg`` (Verilator, seed 1, 1,688 rising
+edges), and compared its outputs with the RTL cycle by cycle. Cycles below count the
+rising edges of that run. The units below the
+replayed one can be driven from the same record, so the top's own logic (``kul_regs``,
+``kul_stream_in`` and ``kul_nal``) and the own logic of ``kul_rec`` were replayed alone
+too. Every flop output and RAM read port was dumped, and an unknown net was followed
+back through the cells offline, with the functions of the ASAP7 cell models. To tell
+pessimism from a real dependence, we set the unknown sources of the net to 64 random
+binary values and evaluated the net again. A net that keeps one value under all of them
+does not depend on those sources. The replay harness is not part of the repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Netlist replayed
+     - Outcome with every flop and RAM output starting at X
+   * - ``kul_mb_ctrl``, ``kul_rc``, ``kul_ec``
+     - Outputs equal the RTL in every cycle
+   * - Top's own logic, units from the record
+     - Top outputs equal the RTL in every cycle
+   * - ``kul_stream_pass``
+     - X only in the result and beat payload while ``out_valid_o`` is 0
+   * - Own logic of ``kul_rec``, parts from the record
+     - X only in the upper-neighbour data read from its row store, which a row slice
+       never writes
+   * - ``kul_ipe``
+     - The first result (cycle 526) and the later ones carry X in the Intra4x4, Intra8x8
+       and Intra16x16 fields of ``out_o`` while ``out_valid_o`` is 1
+
+In ``kul_ipe`` the first flops with a reset to turn X are ``best_cost_q`` of
+``kul_ipe_decide``, at cycle 326. At cycle 325 the D input of ``best_cost_q[4]`` is X,
+and its cone has eight unknown sources, all bits of ``u_row_store.rdata_o``. These are
+the modes of the macroblock above, which the row store has never been written with. The
+net is 1 under all 64 binary values of them, and the unknown becomes pessimistic at the
+cell below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Pin
+     - Net at cycle 325
+   * - A1
+     - X, from NAND3x1 ``_3943_`` with inputs 1, ``_0927_`` and 1, which is the inverse of
+       ``_0927_``
+   * - A2
+     - X, from AO21x1 ``_3946_`` with inputs 1, ``_0927_`` and 0, which is ``_0927_``
+   * - B
+     - 0
+   * - Y
+     - X in the model, 1 for either value of ``_0927_``
+
+The cell is AOI21x1 ``_4032_`` of ``kul_ipe_decide``. A1 and A2 are never 1 together,
+because one is the inverse of the other, so Y is 1 whatever the upper modes are. The model
+sees two unknown inputs and gives X. Net ``_0927_`` is unknown because it is derived from
+the comparison of the left and upper modes for the predicted Intra4x4 mode. The upper
+modes are selected only for the blocks in the top row of the macroblock, and there
+``mb_up_i`` (0 in every macroblock of a row slice) makes the predicted mode 2 whatever the
+row store holds, as the RTL states.
+
+The case run therefore starts the storage without reset at 0: ``dv/gate/kul_gate_init.v``
+gives the flop primitive of the unreset ASAP7 flops (``DFFHQx4`` in these netlists) an
+initial value of 0, and ``KUL_GATE_INIT`` does the same for the RAM models. The flops
+with a reset have their own primitive and still start at X. The reset check is built
+without either, so it still starts every flop and RAM output at X. With the new start,
+the ``kul_ipe`` replay has no X, and every result it marks valid equals the RTL. The
+replays of the other parts of ``kul_rec`` (all but the combinational ``kul_rec_issue``),
+of its own logic and of the top's own logic have no X on any output either. Their data
+outputs differ from the RTL where they come from storage that the RTL run starts at
+random values, and those differences were not checked against the valids. A Verilator run of the netlist at two seeds was not made. In RTL simulation at
+``IntraSmallCfg``, ``intra_gate`` passes at seeds 1 and 2, each with its own initial
+values.
+
 Not yet run
 -----------
 
@@ -780,7 +1040,7 @@ timing", sections Layout and Netlist checks) gives their results.
 
 These have not been run: a layout of any unit but ``kul_mb_ctrl`` and
 ``kul_stream_pass``, a timing run of either top or of the linked ``kul_rec`` since its
-level length walk and neighbour register changed, a synthesis of either netlist from the
+level length walk and neighbour register changed, a synthesis of the frame encoder's netlist from the
 current RTL, the netlist checks of the frame encoder, and one whole ``make regress``. The figures of the ``regress`` cases come from single
 runs of those cases with ``scripts/run_case.sh``. The 3840x2160 model runs of
 ``make regress`` (``selfcheck.sh BUILD uhd``) were made one or two at a time, because one
