@@ -81,11 +81,15 @@ fi
 parts=${KUL_PARTS-$(default_parts "$unit")}
 parts=$(echo $parts)
 
-# The frame encoder does not fit in memory when linked whole, so by default its units
-# are timed alone and their timing models are linked in their place (KUL_HIER=1 for
-# any unit with parts, KUL_HIER=0 to link the frame encoder flat)
+# The frame encoder does not fit in memory when linked whole, and the resizer does not
+# finish on the 32 lanes of kul_ime, so by default these two are timed by parts: each
+# part is timed alone and its timing model is linked in its place. KUL_HIER=1 does the
+# same for any unit with parts and KUL_HIER=0 links a unit flat. It applies to the named
+# unit only, and each part keeps its own default.
 hier=${KUL_HIER:-}
-[ -n "$hier" ] || [ "$unit" != kul_enc_top ] || hier=1
+case "$unit" in
+  kul_enc_top | kul_ime) [ -n "$hier" ] || hier=1 ;;
+esac
 { [ "$hier" = 1 ] && [ -n "$parts" ] && [ "$layout" != netlist ] && [ "$layout" != pnr ] \
   && [ "$layout" != report ]; } || hier=
 results=$work/results/asap7/$unit/base
@@ -246,8 +250,10 @@ elif [ -n "$hier" ]; then
     run_synth "$work/shell" SYNTH_BLACKBOXES="$parts" "$shell_netlist"
   fi
   for part in $parts; do
-    [ "$(cat "$out/$part/model/key" 2>/dev/null)" = "$(cat "$out/$part/source_key")" ] \
-      || env -u KUL_PARTS KUL_HIER=1 "$0" "$out" "$part" || fail "could not time part $part"
+    env -u KUL_PARTS -u KUL_HIER "$0" "$out" "$part" netlist || fail "could not map part $part"
+    key=$(cat "$out/$part/source_key")
+    { [ -n "$key" ] && [ "$(cat "$out/$part/model/key" 2>/dev/null)" = "$key" ]; } \
+      || env -u KUL_PARTS -u KUL_HIER "$0" "$out" "$part" || fail "could not time part $part"
   done
 elif [ "$layout" != netlist ]; then
   # A unit that has not changed since it was last mapped is taken from the cache
@@ -309,7 +315,8 @@ rm -f "$summary"
 models=""
 if [ -n "$hier" ]; then
   mkdir -p "$results"
-  cp "$shell_netlist" "$results/1_2_yosys.v"
+  python3 "$repo/syn/link_parts.py" link "$results/1_2_yosys.v" "$parts" "$shell_netlist" \
+    || fail "could not take the parameters off the parts"
   cp "$repo/syn/constraint.sdc" "$results/1_synth.sdc"
   for part in $parts; do
     models="$models $out/$part/model"
@@ -323,17 +330,56 @@ for owner in kul_ime kul_fme kul_rec kul_ipe kul_enc_top kul_enc_intra_top; do
   [[ " $(echo $(default_parts $owner)) " == *" $unit "* ]] && model_dir=$work/model
 done
 [ -z "$model_dir" ] || mkdir -p "$model_dir"
-if ! KUL_SUMMARY="$summary" KUL_MODELS="$models" KUL_MODEL_DIR="$model_dir" \
-    flow "$work" run RUN_SCRIPT="$repo/syn/sta_synth.tcl" \
-    RUN_LOG_NAME_STEM=1_3_sta > "$work/sta.log" 2>&1; then
-  tail -20 "$work/sta.log"
-  fail "timing run failed, see $work/sta.log"
+sta_run() {
+  local pass=$1 stage=$2 file=$3 log=$4
+  if ! KUL_SUMMARY="$file" KUL_MODELS="$models" KUL_MODEL_DIR="$model_dir" KUL_PASS="$pass" \
+      KUL_MODEL_STAGE="$stage" flow "$work" run RUN_SCRIPT="$repo/syn/sta_synth.tcl" \
+      RUN_LOG_NAME_STEM=1_3_sta_$pass > "$log" 2>&1; then
+    tail -20 "$log"
+    fail "timing run failed, see $log"
+  fi
+}
+if [ -z "$hier" ]; then
+  sta_run all none "$summary" "$work/sta.log"
+else
+  sta_run raw raw "$work/summary_raw.txt" "$work/sta_raw.log"
+  sta_run buffered buffered "$work/summary_buffered.txt" "$work/sta.log"
+  grep -v '^buffered_' "$work/summary_raw.txt" > "$summary"
+  grep '^buffered_' "$work/summary_buffered.txt" >> "$summary"
 fi
 
 field() {
   sed -n "s/^$1 //p" "$summary" 2>/dev/null
 }
 number='^-?[0-9]+(\.[0-9]+)?$'
+
+# The models leave out the register-to-register paths inside each part, so a unit timed
+# by parts takes the worst of these from the part's own run where it is worse
+take_part_path() {
+  local part=$1 mine=$2 theirs=$3 value current key
+  value=$(sed -n "s/^${theirs}slack //p" "$out/$part/summary.txt")
+  [ "$value" = none ] && return
+  [[ "$value" =~ $number ]] || fail "could not parse ${theirs}slack of part $part"
+  current=$(field "${mine}slack")
+  [ "$current" = none ] || awk -v a="$value" -v b="$current" 'BEGIN { exit !(a < b) }' || return
+  grep -v -E "^${mine}(slack|startpoint|endpoint|logic_levels|logic) " "$summary" > "$summary.new"
+  for key in slack startpoint endpoint logic_levels logic; do
+    value=$(sed -n "s/^${theirs}$key //p" "$out/$part/summary.txt")
+    case $key in
+      startpoint | endpoint) value="$part/$value" ;;
+    esac
+    echo "${mine}$key $value" >> "$summary.new"
+  done
+  mv "$summary.new" "$summary"
+}
+if [ -n "$hier" ]; then
+  for part in $parts; do
+    take_part_path "$part" "" internal_
+    take_part_path "$part" internal_ internal_
+    take_part_path "$part" buffered_ buffered_internal_
+    take_part_path "$part" buffered_internal_ buffered_internal_
+  done
+fi
 for key in cells macros area; do
   [[ "$(field $key)" =~ $number ]] || fail "could not parse $key in $summary"
 done
@@ -359,13 +405,19 @@ echo "area $(field area) um^2"
 path_report "" "worst setup slack (WC)"
 path_report internal_ "worst register-to-register setup slack (WC)"
 path_report buffered_ "worst setup slack after fanout buffering (WC)"
+path_report buffered_internal_ "worst register-to-register setup slack after fanout buffering (WC)"
 
 [ -z "$model_dir" ] || cp "$work/source_key" "$model_dir/key"
 
-# Cells by submodule kept in the netlist
+# Cells by submodule kept in the netlist, or by part from their models
 if [ -n "$parts" ] && [ -z "$hier" ]; then
   python3 "$repo/syn/link_parts.py" cells "$results/1_2_yosys.v" "$unit" \
     || fail "could not count the cells by submodule"
+elif [ -n "$hier" ]; then
+  for part in $parts; do
+    count=$(grep -c -E "^ +$part " "$results/1_2_yosys.v")
+    echo "cells $part $count x $(sed -n 's/^cells \([0-9]*\) .*/\1/p' "$out/$part/model/counts")"
+  done
 fi
 
 read -r warnings problems latches < "$work/checks" || fail "no check counts in $work/checks"
