@@ -84,13 +84,16 @@ parts=$(echo $parts)
 # The frame encoder does not fit in memory when linked whole, and the resizer does not
 # finish on the 32 lanes of kul_ime, so by default these two are timed by parts: each
 # part is timed alone and its timing model is linked in its place. KUL_HIER=1 does the
-# same for any unit with parts and KUL_HIER=0 links a unit flat. It applies to the named
-# unit only, and each part keeps its own default.
+# same for any unit with parts and KUL_HIER=0 links a unit flat. These apply to the named
+# unit only, and each part keeps its own default. KUL_HIER=all times the parts with
+# parts of their own by parts too.
 hier=${KUL_HIER:-}
 case "$unit" in
   kul_enc_top | kul_ime) [ -n "$hier" ] || hier=1 ;;
 esac
-{ [ "$hier" = 1 ] && [ -n "$parts" ] && [ "$layout" != netlist ] && [ "$layout" != pnr ] \
+part_hier="-u KUL_HIER"
+[ "$hier" != all ] || part_hier=KUL_HIER=all
+{ { [ "$hier" = 1 ] || [ "$hier" = all ]; } && [ -n "$parts" ] && [ "$layout" != netlist ] && [ "$layout" != pnr ] \
   && [ "$layout" != report ]; } || hier=
 results=$work/results/asap7/$unit/base
 
@@ -253,7 +256,7 @@ elif [ -n "$hier" ]; then
     env -u KUL_PARTS -u KUL_HIER "$0" "$out" "$part" netlist || fail "could not map part $part"
     key=$(cat "$out/$part/source_key")
     { [ -n "$key" ] && [ "$(cat "$out/$part/model/key" 2>/dev/null)" = "$key" ]; } \
-      || env -u KUL_PARTS -u KUL_HIER "$0" "$out" "$part" || fail "could not time part $part"
+      || env -u KUL_PARTS $part_hier "$0" "$out" "$part" || fail "could not time part $part"
   done
 elif [ "$layout" != netlist ]; then
   # A unit that has not changed since it was last mapped is taken from the cache
