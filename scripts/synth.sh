@@ -80,6 +80,21 @@ if [ "$unit" = kul_enc_intra_top ] && [ -z "${KUL_CFG:-}" ]; then
 fi
 parts=${KUL_PARTS-$(default_parts "$unit")}
 parts=$(echo $parts)
+
+# The frame encoder does not fit in memory when linked whole, and the resizer does not
+# finish on the 32 lanes of kul_ime, so by default these two are timed by parts: each
+# part is timed alone and its timing model is linked in its place. KUL_HIER=1 does the
+# same for any unit with parts and KUL_HIER=0 links a unit flat. These apply to the named
+# unit only, and each part keeps its own default. KUL_HIER=all times the parts with
+# parts of their own by parts too.
+hier=${KUL_HIER:-}
+case "$unit" in
+  kul_enc_top | kul_ime) [ -n "$hier" ] || hier=1 ;;
+esac
+part_hier="-u KUL_HIER"
+[ "$hier" != all ] || part_hier=KUL_HIER=all
+{ { [ "$hier" = 1 ] || [ "$hier" = all ]; } && [ -n "$parts" ] && [ "$layout" != netlist ] && [ "$layout" != pnr ] \
+  && [ "$layout" != report ]; } || hier=
 results=$work/results/asap7/$unit/base
 
 # KUL_CFG names a configuration of kul_pkg (IntraSmallCfg) that overrides the Cfg parameter
@@ -192,10 +207,12 @@ fi
 
 if [ "$layout" = netlist ]; then
   key=$(cache_key) || fail "could not list the sources of $unit, see $work/deps.log"
+  echo "$key" > "$work/source_key"
   mkdir -p "$cache/$unit"
   if complete "$cache/$unit/$key"; then
     echo "part $unit: netlist from the cache ($cache/$unit/$key)"
-    cp "$cache/$unit/$key/netlist.v" "$cache/$unit/$key/checks" "$work/"
+    rm -f "$work/shell.v"
+    cp "$cache/$unit/$key"/{netlist.v,checks} "$cache/$unit/$key"/{synth_*.txt,shell.v} "$work/" 2>/dev/null
     exit 0
   fi
   entry_key=$key
@@ -215,13 +232,36 @@ if [ "$layout" = netlist ]; then
   if complete "$entry"; then
     echo "part $unit: netlist from the cache ($entry, elaborated alike)"
     [ "$entry_key" = "$key" ] || ln -sfn "$entry_key" "$cache/$unit/$key"
-    cp "$entry/netlist.v" "$entry/checks" "$work/"
+    rm -f "$work/shell.v"
+    cp "$entry"/{netlist.v,checks} "$entry"/{synth_*.txt,shell.v} "$work/" 2>/dev/null
     exit 0
   fi
 fi
 
+shell_netlist=$work/shell/results/asap7/$unit/base/1_2_yosys.v
 if [ "$layout" = sta ] || [ "$layout" = report ]; then
-  [ -f "$results/1_synth.odb" ] || fail "no earlier synthesis to time"
+  [ -f "$results/1_synth.odb" ] || [ -n "$hier" ] || fail "no earlier synthesis to time"
+elif [ -n "$hier" ]; then
+  # Each part is timed first, by its own parts where it has them, and its timing model
+  # stands in for it in the unit
+  "$0" "$out" "$unit" netlist || fail "could not map $unit"
+  mkdir -p "$work/shell"
+  if [ -f "$work/shell.v" ]; then
+    mkdir -p "$(dirname "$shell_netlist")"
+    cp "$work/shell.v" "$shell_netlist"
+  else
+    run_synth "$work/shell" SYNTH_BLACKBOXES="$parts" "$shell_netlist"
+  fi
+  for part in $parts; do
+    env -u KUL_PARTS -u KUL_HIER "$0" "$out" "$part" netlist || fail "could not map part $part"
+    key=$(cat "$out/$part/source_key")
+    { [ -n "$key" ] && [ "$(cat "$out/$part/model/key" 2>/dev/null)" = "$key" ]; } \
+      || env -u KUL_PARTS $part_hier "$0" "$out" "$part" || fail "could not time part $part"
+  done
+elif [ "$layout" != netlist ]; then
+  # A unit that has not changed since it was last mapped is taken from the cache
+  "$0" "$out" "$unit" netlist || fail "could not map $unit"
+  run_synth "$work" SYNTH_NETLIST_FILES="$work/netlist.v" synth
 elif [ -z "$parts" ]; then
   rm -f "$work/netlist.v"
   run_synth "$work" synth
@@ -236,17 +276,14 @@ else
 
   # The unit with its parts as black boxes, then the linked netlist
   mkdir -p "$work/shell"
-  run_synth "$work/shell" SYNTH_BLACKBOXES="$parts" \
-    "$work/shell/results/asap7/$unit/base/1_2_yosys.v"
+  run_synth "$work/shell" SYNTH_BLACKBOXES="$parts" "$shell_netlist"
   wait_parts
   python3 "$repo/syn/link_parts.py" link "$work/netlist.v" "$parts" \
-    "$work/shell/results/asap7/$unit/base/1_2_yosys.v" $part_netlists \
-    || fail "could not link the parts"
-  run_synth "$work" SYNTH_NETLIST_FILES="$work/netlist.v" synth
+    "$shell_netlist" $part_netlists || fail "could not link the parts"
 fi
 
 # What the front end and the checks said, summed over the unit and its parts
-if [ "$layout" != sta ] && [ "$layout" != report ]; then
+if [ "$layout" = netlist ]; then
   home=$work
   [ -z "$parts" ] || home=$work/shell
   logs=$home/logs/asap7/$unit/base
@@ -265,7 +302,9 @@ if [ "$layout" != sta ] && [ "$layout" != report ]; then
 fi
 if [ "$layout" = netlist ]; then
   staging=$(mktemp -d "$cache/$unit/.new.XXXXXX") || fail "cannot write to $cache"
-  cp "$work/netlist.v" "$work/checks" "$staging/"
+  cp "$work/netlist.v" "$work/checks" "$reports/synth_stat.txt" "$reports/synth_check.txt" "$staging/"
+  [ -z "$parts" ] || cp "$shell_netlist" "$staging/shell.v"
+  cp "$staging"/synth_*.txt "$staging"/shell.v "$work/" 2>/dev/null
   rm -rf "$entry"
   mv -T "$staging" "$entry" || fail "could not file the netlist in $entry"
   [ "$entry_key" = "$key" ] || ln -sfn "$entry_key" "$cache/$unit/$key"
@@ -276,16 +315,74 @@ fi
 # Post-synthesis timing
 summary=$work/summary.txt
 rm -f "$summary"
-if ! KUL_SUMMARY="$summary" flow "$work" run RUN_SCRIPT="$repo/syn/sta_synth.tcl" \
-    RUN_LOG_NAME_STEM=1_3_sta > "$work/sta.log" 2>&1; then
-  tail -20 "$work/sta.log"
-  fail "timing run failed, see $work/sta.log"
+models=""
+if [ -n "$hier" ]; then
+  mkdir -p "$results"
+  python3 "$repo/syn/link_parts.py" link "$results/1_2_yosys.v" "$parts" "$shell_netlist" \
+    || fail "could not take the parameters off the parts"
+  cp "$repo/syn/constraint.sdc" "$results/1_synth.sdc"
+  for part in $parts; do
+    models="$models $out/$part/model"
+  done
+fi
+
+# Only a part of another unit needs a timing model
+rm -rf "$work/model"
+model_dir=
+for owner in kul_ime kul_fme kul_rec kul_ipe kul_enc_top kul_enc_intra_top; do
+  [[ " $(echo $(default_parts $owner)) " == *" $unit "* ]] && model_dir=$work/model
+done
+[ -z "$model_dir" ] || mkdir -p "$model_dir"
+sta_run() {
+  local pass=$1 stage=$2 file=$3 log=$4
+  if ! KUL_SUMMARY="$file" KUL_MODELS="$models" KUL_MODEL_DIR="$model_dir" KUL_PASS="$pass" \
+      KUL_MODEL_STAGE="$stage" flow "$work" run RUN_SCRIPT="$repo/syn/sta_synth.tcl" \
+      RUN_LOG_NAME_STEM=1_3_sta_$pass > "$log" 2>&1; then
+    tail -20 "$log"
+    fail "timing run failed, see $log"
+  fi
+}
+if [ -z "$hier" ]; then
+  sta_run all none "$summary" "$work/sta.log"
+else
+  sta_run raw raw "$work/summary_raw.txt" "$work/sta_raw.log"
+  sta_run buffered buffered "$work/summary_buffered.txt" "$work/sta.log"
+  grep -v '^buffered_' "$work/summary_raw.txt" > "$summary"
+  grep '^buffered_' "$work/summary_buffered.txt" >> "$summary"
 fi
 
 field() {
   sed -n "s/^$1 //p" "$summary" 2>/dev/null
 }
 number='^-?[0-9]+(\.[0-9]+)?$'
+
+# The models leave out the register-to-register paths inside each part, so a unit timed
+# by parts takes the worst of these from the part's own run where it is worse
+take_part_path() {
+  local part=$1 mine=$2 theirs=$3 value current key
+  value=$(sed -n "s/^${theirs}slack //p" "$out/$part/summary.txt")
+  [ "$value" = none ] && return
+  [[ "$value" =~ $number ]] || fail "could not parse ${theirs}slack of part $part"
+  current=$(field "${mine}slack")
+  [ "$current" = none ] || awk -v a="$value" -v b="$current" 'BEGIN { exit !(a < b) }' || return
+  grep -v -E "^${mine}(slack|startpoint|endpoint|logic_levels|logic) " "$summary" > "$summary.new"
+  for key in slack startpoint endpoint logic_levels logic; do
+    value=$(sed -n "s/^${theirs}$key //p" "$out/$part/summary.txt")
+    case $key in
+      startpoint | endpoint) value="$part/$value" ;;
+    esac
+    echo "${mine}$key $value" >> "$summary.new"
+  done
+  mv "$summary.new" "$summary"
+}
+if [ -n "$hier" ]; then
+  for part in $parts; do
+    take_part_path "$part" "" internal_
+    take_part_path "$part" internal_ internal_
+    take_part_path "$part" buffered_ buffered_internal_
+    take_part_path "$part" buffered_internal_ buffered_internal_
+  done
+fi
 for key in cells macros area; do
   [[ "$(field $key)" =~ $number ]] || fail "could not parse $key in $summary"
 done
@@ -311,11 +408,19 @@ echo "area $(field area) um^2"
 path_report "" "worst setup slack (WC)"
 path_report internal_ "worst register-to-register setup slack (WC)"
 path_report buffered_ "worst setup slack after fanout buffering (WC)"
+path_report buffered_internal_ "worst register-to-register setup slack after fanout buffering (WC)"
 
-# Cells by submodule kept in the netlist
-if [ -n "$parts" ]; then
+[ -z "$model_dir" ] || cp "$work/source_key" "$model_dir/key"
+
+# Cells by submodule kept in the netlist, or by part from their models
+if [ -n "$parts" ] && [ -z "$hier" ]; then
   python3 "$repo/syn/link_parts.py" cells "$results/1_2_yosys.v" "$unit" \
     || fail "could not count the cells by submodule"
+elif [ -n "$hier" ]; then
+  for part in $parts; do
+    count=$(grep -c -E "^ +$part " "$results/1_2_yosys.v")
+    echo "cells $part $count x $(sed -n 's/^cells \([0-9]*\) .*/\1/p' "$out/$part/model/counts")"
+  done
 fi
 
 read -r warnings problems latches < "$work/checks" || fail "no check counts in $work/checks"
