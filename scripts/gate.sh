@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
 # Netlist checks of both builds at the reduced configuration: gate.sh OUTDIR [STEP...]
-# Steps: netlists, reset, case (all of them by default)
+# Steps: netlists, cells, reset, case (all of them by default)
 set -u -o pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
 out=$(realpath -m "${1:-build/gate}")
 shift
-steps=${*:-netlists reset case}
+steps=${*:-netlists cells reset case}
 mkdir -p "$out"
 failed=0
 
@@ -39,15 +39,23 @@ cell_models() {
   ls "$cells_dir"/*RVT*.v "$cells_dir"/empty.v 2>/dev/null
 }
 
+# The frame encoder is simulated with every cell rewritten into UDPs placed in its parent
+# module (syn/inline_cells.py), because with the cell models its compile would not fit in
+# memory. The cells step checks these forms against the models.
+declare -A udp_form=([kul_enc_top]=1)
+cell_tables=$out/cells/tables.v
+
 # Icarus takes about 12 KB a cell to compile a netlist with these models (11.9 KB measured
-# between the kul_stream_pass and kul_regs netlists) and a third of that to run it. A compile
-# that would not fit in the free memory is refused rather than started, because running out
-# of memory takes other jobs of the machine with it.
+# between the kul_stream_pass and kul_regs netlists) and a third of that to run it, and about
+# 3 KB a cell in the UDP form (2.8 KB between kul_mb_ctrl and kul_rc). A compile that would
+# not fit in the free memory is refused rather than started, because running out of memory
+# takes other jobs of the machine with it.
 icarus_kb() {
-  local cells
+  local cells per_cell=12
   cells=$(python3 "$repo/syn/link_parts.py" cells "$1" "$2" | awk 'NR == 1 { print $3 }')
   [[ "$cells" =~ ^[0-9]+$ ]] || return 1
-  echo $((cells * 12 + 200000)) "$cells"
+  [ -n "${udp_form[$2]:-}" ] && per_cell=4
+  echo $((cells * per_cell + 200000)) "$cells"
 }
 
 icarus_fits() {
@@ -73,6 +81,44 @@ fresh() {
 
 netlist_of() {
   echo "$out/synth/$1/netlist.v"
+}
+
+# The netlist that Icarus reads, rewritten into UDPs for the tops that take that form
+sim_netlist_of() {
+  if [ -n "${udp_form[$1]:-}" ]; then
+    echo "$out/$1.udp.v"
+  else
+    netlist_of "$1"
+  fi
+}
+
+sim_models() {
+  if [ -n "${udp_form[$1]:-}" ]; then
+    echo "$cell_tables"
+  else
+    cell_models
+  fi
+}
+
+# Rewrites the netlist when it is newer than the rewritten copy. Prints the reason and
+# returns 1 when it cannot.
+make_sim_netlist() {
+  local top=$1 netlist target
+  netlist=$(netlist_of "$top")
+  target=$(sim_netlist_of "$top")
+  [ "$target" = "$netlist" ] && return 0
+  if [ ! -s "$cell_tables" ]; then
+    echo "no cell tables, the cells step has not run"
+    return 1
+  fi
+  [ -s "$target" ] && [ "$target" -nt "$netlist" ] && [ "$target" -nt "$cell_tables" ] && return 0
+  if ! python3 "$repo/syn/inline_cells.py" rewrite "$netlist" "$target.tmp" \
+      > "$out/$top.udp.log" 2>&1; then
+    rm -f "$target.tmp"
+    echo "netlist rewrite failed: $(tail -1 "$out/$top.udp.log")"
+    return 1
+  fi
+  mv "$target.tmp" "$target"
 }
 
 # The top module of a netlist with its port widths, or a failure naming what differs
@@ -117,6 +163,69 @@ if [[ " $steps " == *" netlists "* ]]; then
   done
 fi
 
+# Every ASAP7 cell against its UDP form in all four states, then one part's netlist run in
+# both forms side by side. A passed cell check is kept until the models or the script change.
+cells_fresh() {
+  local source
+  [ -s "$cell_tables" ] || return 1
+  grep -q '^PASS cell check' "$out/cells/check.log" 2>/dev/null || return 1
+  for source in "$repo/syn/inline_cells.py" $(cell_models); do
+    [ "$cell_tables" -nt "$source" ] || return 1
+  done
+}
+
+if [[ " $steps " == *" cells "* ]]; then
+  mkdir -p "$out/cells"
+  checked="$(grep -c '^CELL .* PASS' "$out/cells/check.log" 2>/dev/null) cell types"
+  if [ -z "$(cell_models)" ]; then
+    result gate_cells FAIL "no ASAP7 cell models under $cells_dir"
+  elif cells_fresh; then
+    result gate_cells PASS "$checked, checked before with the same models and script"
+  elif ! (cd "$out/cells" && python3 "$repo/syn/inline_cells.py" primitives tables.v.tmp &&
+      python3 "$repo/syn/inline_cells.py" wrappers wrappers.v &&
+      python3 "$repo/syn/inline_cells.py" checks check.v) > "$out/cells/build.log" 2>&1; then
+    result gate_cells FAIL "could not derive the tables, see $out/cells/build.log"
+  elif ! iverilog -g2012 -o "$out/cells/check.vvp" -s tb_cell_check "$out/cells/tables.v.tmp" \
+      $(cell_models) "$out/cells/wrappers.v" "$out/cells/check.v" \
+      >> "$out/cells/build.log" 2>&1; then
+    result gate_cells FAIL "Icarus build failed, see $out/cells/build.log"
+  else
+    vvp -n "$out/cells/check.vvp" > "$out/cells/check.log" 2>&1
+    grep -v -e '^CELL .* PASS' -e '$finish' "$out/cells/check.log" | sed 's/^/  /'
+    if grep -q '^PASS cell check' "$out/cells/check.log"; then
+      mv "$out/cells/tables.v.tmp" "$cell_tables"
+      result gate_cells PASS "$(grep -c '^CELL .* PASS' "$out/cells/check.log") cell types"
+    else
+      rm -f "$cell_tables"
+      result gate_cells FAIL "see $out/cells/check.log"
+    fi
+  fi
+
+  compare=$out/cells/compare
+  part_netlist=$out/synth/kul_rc/netlist.v
+  mkdir -p "$compare"
+  if [ ! -s "$cell_tables" ]; then
+    result gate_compare_kul_rc FAIL "no checked cell tables"
+  elif [ ! -s "$part_netlist" ]; then
+    result gate_compare_kul_rc FAIL "no netlist of kul_rc, the netlists step has not run"
+  elif ! (python3 "$repo/syn/inline_cells.py" rewrite "$part_netlist" "$compare/udp.v" &&
+      python3 "$repo/syn/inline_cells.py" rename "$compare/udp.v" "$compare/kul_rc_udp.v" &&
+      python3 "$repo/syn/inline_cells.py" compare "$compare/tb.v" "$part_netlist" kul_rc 1000 &&
+      iverilog -g2012 -o "$compare/compare.vvp" -s tb_netlist_compare "$compare/tb.v" \
+        "$part_netlist" "$compare/kul_rc_udp.v" "$cell_tables" $(cell_models)) \
+      > "$compare/build.log" 2>&1; then
+    result gate_compare_kul_rc FAIL "could not build the comparison, see $compare/build.log"
+  else
+    vvp -n "$compare/compare.vvp" > "$compare/compare.log" 2>&1
+    grep -v -e '^PASS' -e '$finish' "$compare/compare.log" | head -12 | sed 's/^/  /'
+    if grep -q '^PASS netlist compare' "$compare/compare.log"; then
+      result gate_compare_kul_rc PASS
+    else
+      result gate_compare_kul_rc FAIL "see $compare/compare.log"
+    fi
+  fi
+fi
+
 # Icarus compile of a testbench with a netlist, under a memory limit from its cell count.
 # Prints the reason and returns 1 when the compile is not started or fails.
 icarus_build() {
@@ -130,13 +239,20 @@ icarus_build() {
     return 1
   fi
   echo "$need" > "$vvp_file.kb"
-  if ! (ulimit -v $((need * 2)) && iverilog -g2012 -o "$vvp_file" -s "$tb_top" "$@" "$netlist" \
-      "$repo/dv/gate/kul_fakeram_models.v" $(cell_models)) > "$log" 2>&1; then
+  if ! (ulimit -v $((need * 2)) && /usr/bin/time -f "%M %e" -o "$vvp_file.usage" \
+      iverilog -g2012 -o "$vvp_file" -s "$tb_top" "$@" "$(sim_netlist_of "$top")" \
+      "$repo/dv/gate/kul_fakeram_models.v" $(sim_models "$top")) > "$log" 2>&1; then
     rm -f "$vvp_file"
     grep -m 5 -i error "$log" | sed 's/^/  /' >&2
     echo "Icarus build failed, see $log"
     return 1
   fi
+  usage "Icarus compile" "$vvp_file.usage" >&2
+}
+
+# Peak memory and run time from a /usr/bin/time -f "%M %e" file
+usage() {
+  awk -v what="$1" '{ printf "  %s: %.2f GB peak, %d s\n", what, $1 / 1e6, $2 }' "$2"
 }
 
 # The checks below need the netlist with the expected ports and the cell models
@@ -163,13 +279,19 @@ if [[ " $steps " == *" reset "* ]]; then
       result "$name" FAIL "$problem"
       continue
     fi
+    if ! problem=$(make_sim_netlist "$top"); then
+      result "$name" FAIL "not run: $problem"
+      continue
+    fi
     if ! problem=$(icarus_build "$tb_top" "$vvp_file" "$out/reset_$top.build.log" "$top" \
         "$netlist" "$repo/dv/gate/$tb_top.sv" "$repo/dv/gate/kul_gate_reset_check.sv"); then
       result "$name" FAIL "not run: $problem"
       continue
     fi
     limit=$(($(cat "$vvp_file.kb") * 2))
-    (ulimit -v $limit && vvp -n "$vvp_file") > "$out/reset_$top.log" 2>&1
+    (ulimit -v $limit && /usr/bin/time -f "%M %e" -o "$vvp_file.run" vvp -n "$vvp_file") \
+      > "$out/reset_$top.log" 2>&1
+    usage "Icarus reset run" "$vvp_file.run"
     (ulimit -v $limit && vvp -n "$vvp_file" +no_reset) > "$out/reset_$top.no_reset.log" 2>&1
     sed 's/^/  /' "$out/reset_$top.log" | grep -E 'ok|FAIL|PASS|note'
     if ! grep -q '^PASS reset check' "$out/reset_$top.log"; then
@@ -211,6 +333,12 @@ if [[ " $steps " == *" case "* ]]; then
       result "$name" FAIL "see $out/case.log"
     fi
   fi
+fi
+
+# A frame encoder case needs a plain Verilog testbench with an AXI memory, which Icarus can
+# take, and there is none yet
+if [[ " $steps " == *" case "* ]] && [[ " $tops " == *" kul_enc_top "* ]]; then
+  result gate_case_width2 FAIL "not run: no netlist testbench of the frame encoder"
 fi
 
 exit $failed
