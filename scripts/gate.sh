@@ -54,7 +54,7 @@ icarus_kb() {
   local cells per_cell=12
   cells=$(python3 "$repo/syn/link_parts.py" cells "$1" "$2" | awk 'NR == 1 { print $3 }')
   [[ "$cells" =~ ^[0-9]+$ ]] || return 1
-  [ -n "${udp_form[$2]:-}" ] && per_cell=4
+  [ -n "${udp_form[$2]:-}" ] && per_cell=3
   echo $((cells * per_cell + 200000)) "$cells"
 }
 

@@ -159,22 +159,29 @@ class Cell:
             return set()
         return set().union(*(self.support(a) for a in self.gates[net][1]))
 
-    def level(self, net, values):
-        if self.pin_of(net) or net in self.state:
-            return values[self.pin_of(net) or net]
-        if re.fullmatch(r"1'b[01]", net):
-            return net[-1]
-        kind, args = self.gates[net]
-        return evaluate(kind, [self.level(a, values) for a in args])
+    def order(self, net, nets):
+        """The gate outputs below net, each after the nets it reads."""
+        if net in self.gates and net not in nets:
+            for arg in self.gates[net][1]:
+                self.order(arg, nets)
+            nets.append(net)
+        return nets
 
     def table(self, net):
         """The inputs of a combinational net and the table rows that give 0 or 1."""
         inputs = [p for p in self.inputs + self.state if p in self.support(net)]
+        names = {p: p for p in inputs}
+        names.update({f"delayed_{p}": p for p in inputs})
+        steps = self.order(net, [])
         rows = []
         for values in itertools.product(LEVELS, repeat=len(inputs)):
-            out = self.level(net, dict(zip(inputs, values)))
-            if out != "x":
-                rows.append((values, out))
+            known = {"1'b0": "0", "1'b1": "1"}
+            known.update((alias, values[inputs.index(p)]) for alias, p in names.items())
+            for gate in steps:
+                kind, args = self.gates[gate]
+                known[gate] = evaluate(kind, [known[a] for a in args])
+            if known[net] != "x":
+                rows.append((values, known[net]))
         return inputs, compress(rows)
 
     def plan(self, udps):
