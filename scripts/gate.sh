@@ -79,8 +79,9 @@ fresh() {
   done
 }
 
+# Each top has its own synthesis folder, because its parts take its configuration
 netlist_of() {
-  echo "$out/synth/$1/netlist.v"
+  echo "$out/synth/$1/$1/netlist.v"
 }
 
 # The netlist that Icarus reads, rewritten into UDPs for the tops that take that form
@@ -149,10 +150,10 @@ EOF
 if [[ " $steps " == *" netlists "* ]]; then
   for top in $tops; do
     log=$out/synth_$top.log
-    if KUL_CFG=${cfg[$top]} KUL_PARTS=${parts[$top]} "$repo/scripts/synth.sh" "$out/synth" "$top" \
+    if KUL_CFG=${cfg[$top]} KUL_PARTS=${parts[$top]} "$repo/scripts/synth.sh" "$out/synth/$top" "$top" \
         netlist > "$log" 2>&1 &&
         [ -s "$(netlist_of "$top")" ]; then
-      read -r warnings problems latches < "$out/synth/$top/checks"
+      read -r warnings problems latches < "$(dirname "$(netlist_of "$top")")/checks"
       cells=$(python3 "$repo/syn/link_parts.py" cells "$(netlist_of "$top")" "$top" | head -1)
       echo "  $top at ${cfg[$top]}: $cells, check problems $problems, latches $latches"
       result "gate_netlist_$top" PASS
@@ -202,7 +203,7 @@ if [[ " $steps " == *" cells "* ]]; then
   fi
 
   compare=$out/cells/compare
-  part_netlist=$out/synth/kul_rc/netlist.v
+  part_netlist=$out/synth/kul_enc_top/kul_rc/netlist.v
   mkdir -p "$compare"
   if [ ! -s "$cell_tables" ]; then
     result gate_compare_kul_rc FAIL "no checked cell tables"
