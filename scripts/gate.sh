@@ -26,7 +26,6 @@ declare -A parts=(
   [kul_enc_intra_top]="kul_ipe kul_ec kul_rc kul_mb_ctrl kul_stream_pass kul_rec"
   [kul_enc_top]="kul_ime kul_fme kul_rec kul_ipe kul_ec kul_rc kul_mb_ctrl"
 )
-gate_case=${KUL_GATE_CASE:-dv/tests/cases/intra_gate.case}
 
 # Port widths of the flattened port structs, which the testbenches take by bit
 declare -A ports=(
@@ -42,7 +41,7 @@ cell_models() {
 # The frame encoder is simulated with every cell rewritten into UDPs placed in its parent
 # module (syn/inline_cells.py), because with the cell models its compile would not fit in
 # memory. The cells step checks these forms against the models.
-declare -A udp_form=([kul_enc_top]=1)
+declare -A udp_form=([kul_enc_top]=1 [kul_enc_intra_top]=1)
 cell_tables=$out/cells/tables.v
 
 # Icarus takes about 12 KB a cell to compile a netlist with these models (11.9 KB measured
@@ -305,45 +304,61 @@ if [[ " $steps " == *" reset "* ]]; then
   done
 fi
 
-# One top-level case of the intra-only build on its netlist in Icarus. A wrapper under the
-# testbench's usual name lets run_case.sh check the stream and records as for the RTL.
-# The flops without reset and the RAM contents start at 0 here (kul_gate_init.v), and
-# every flop with a reset still starts at X.
-if [[ " $steps " == *" case "* ]]; then
-  top=kul_enc_intra_top
-  case_name=$(basename "$gate_case" .case)
+# One top-level case on a netlist in Icarus. A wrapper under the RTL testbench's name lets
+# run_case.sh check the stream and records as for the RTL. The flops without reset and the
+# RAM contents start at 0 here (KUL_GATE_INIT), and every flop with a reset still starts at X.
+gate_case() {
+  local top=$1 case_file=$2 tb_top=$3 sim=$4 case_name name netlist sim_build vvp_file
+  local problem init
+  case_name=$(basename "$case_file" .case)
   name=gate_case_$case_name
   netlist=$(netlist_of "$top")
-  sim_build=$out/case
-  vvp_file=$sim_build/tb_gate_case_intra.vvp
-  mkdir -p "$sim_build/top_intra"
+  sim_build=$out/case_$case_name
+  vvp_file=$sim_build/$tb_top.vvp
+  mkdir -p "$sim_build/$(dirname "$sim")"
+  init=$repo/dv/gate/kul_gate_init.v
+  [ -n "${udp_form[$top]:-}" ] && init=
   if ! problem=$(usable "$top" "$netlist"); then
     result "$name" FAIL "$problem"
-  elif ! fresh "$vvp_file" "$netlist" "$repo/dv/gate/tb_gate_case_intra.sv" \
-      "$repo/dv/gate/kul_gate_init.v" &&
-      ! problem=$(icarus_build tb_gate_case_intra "$vvp_file" "$sim_build/build.log" "$top" \
-        "$netlist" -DKUL_GATE_INIT "$repo/dv/gate/kul_gate_init.v" \
-        "$repo/dv/gate/tb_gate_case_intra.sv"); then
-    result "$name" FAIL "not run: $problem"
-  else
-    printf '#!/bin/sh\nulimit -v %s\nexec vvp -n "%s" "$@"\n' "$(($(cat "$vvp_file.kb") * 2))" \
-      "$vvp_file" > "$sim_build/top_intra/Vtb_enc_intra_top"
-    chmod +x "$sim_build/top_intra/Vtb_enc_intra_top"
-    KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=${KUL_GATE_TIMEOUT:-14400} \
-      "$repo/scripts/run_case.sh" "$repo/$gate_case" "$sim_build" > "$out/case.log" 2>&1
-    sed 's/^/  /' "$out/case.log"
-    if grep -q "^TEST $case_name PASS" "$out/case.log"; then
-      result "$name" PASS
-    else
-      result "$name" FAIL "see $out/case.log"
-    fi
+    return
   fi
-fi
+  if ! problem=$(make_sim_netlist "$top"); then
+    result "$name" FAIL "not run: $problem"
+    return
+  fi
+  if ! fresh "$vvp_file" "$(sim_netlist_of "$top")" "$repo/dv/gate/$tb_top.v" \
+      "$repo/dv/gate/kul_gate_init.v" $(sim_models "$top") &&
+      ! problem=$(icarus_build "$tb_top" "$vvp_file" "$sim_build/build.log" "$top" \
+        "$netlist" -DKUL_GATE_INIT $init "$repo/dv/gate/$tb_top.v"); then
+    result "$name" FAIL "not run: $problem"
+    return
+  fi
+  printf '#!/bin/sh\nulimit -v %s\nexec /usr/bin/time -f "%%M %%e" -o "%s" vvp -n "%s" "$@"\n' \
+    "$(($(cat "$vvp_file.kb") * 2))" "$vvp_file.run" "$vvp_file" > "$sim_build/$sim"
+  chmod +x "$sim_build/$sim"
+  KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=${KUL_GATE_TIMEOUT:-14400} \
+    "$repo/scripts/run_case.sh" "$case_file" "$sim_build" > "$out/case_$case_name.log" 2>&1
+  sed 's/^/  /' "$out/case_$case_name.log"
+  [ -s "$vvp_file.run" ] && usage "Icarus case run" "$vvp_file.run"
+  if grep -q "^TEST $case_name PASS" "$out/case_$case_name.log"; then
+    result "$name" PASS
+  else
+    result "$name" FAIL "see $out/case_$case_name.log"
+  fi
+}
 
-# A frame encoder case needs a plain Verilog testbench with an AXI memory, which Icarus can
-# take, and there is none yet
-if [[ " $steps " == *" case "* ]] && [[ " $tops " == *" kul_enc_top "* ]]; then
-  result gate_case_width2 FAIL "not run: no netlist testbench of the frame encoder"
+if [[ " $steps " == *" case "* ]]; then
+  for top in $tops; do
+    case $top in
+      kul_enc_intra_top)
+        gate_case "$top" "$repo/${KUL_GATE_CASE:-dv/tests/cases/intra_gate.case}" \
+          tb_gate_case_intra top_intra/Vtb_enc_intra_top
+        ;;
+      kul_enc_top)
+        result gate_case_width2 FAIL "not run: no netlist testbench of the frame encoder"
+        ;;
+    esac
+  done
 fi
 
 exit $failed

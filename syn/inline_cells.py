@@ -114,7 +114,10 @@ class Udp:
         name = f"{self.name}_{suffix}"
         ports = [self.ports[0]] + [p for i, p in enumerate(self.ports[1:]) if i not in dropped]
         text = (f"primitive {name} ({', '.join(ports)});\n  output {ports[0]};\n"
-                f"  reg {ports[0]};\n  input {', '.join(ports[1:])};\n  table\n")
+                f"  reg {ports[0]};\n  input {', '.join(ports[1:])};\n")
+        if self.name == "altos_dff":
+            text += f"`ifdef KUL_GATE_INIT\n  initial {ports[0]} = 1'b0;\n`endif\n"
+        text += "  table\n"
         text += "".join(f"    {row}\n" for row in rows)
         return name, text + "  endtable\nendprimitive\n"
 

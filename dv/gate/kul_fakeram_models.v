@@ -78,236 +78,65 @@ module kul_gate_regfile #(
 
 endmodule
 
-module fakeram_256x128 (
-    input          clk,
-    input          ce_in,
-    input          we_in,
-    input  [  7:0] addr_in,
-    input  [127:0] wd_in,
-    output [127:0] rd_out
-);
+// Each macro of the platform is a thin shell around the model of its kind
+`define KUL_GATE_RAM_SP(name, depth, width, addr_width) \
+  module name ( \
+      input clk, \
+      input ce_in, \
+      input we_in, \
+      input [addr_width-1:0] addr_in, \
+      input [width-1:0] wd_in, \
+      output [width-1:0] rd_out \
+  ); \
+    kul_gate_ram_sp #( \
+        .Depth(depth), \
+        .Width(width), \
+        .AddrWidth(addr_width) \
+    ) u_model ( \
+        .clk(clk), \
+        .ce_in(ce_in), \
+        .we_in(we_in), \
+        .addr_in(addr_in), \
+        .wd_in(wd_in), \
+        .rd_out(rd_out) \
+    ); \
+  endmodule
 
-  kul_gate_ram_sp #(
-      .Depth    (256),
-      .Width    (128),
-      .AddrWidth(8)
-  ) u_model (
-      .clk    (clk),
-      .ce_in  (ce_in),
-      .we_in  (we_in),
-      .addr_in(addr_in),
-      .wd_in  (wd_in),
-      .rd_out (rd_out)
-  );
+`define KUL_GATE_REGFILE(name, depth, width, addr_width) \
+  module name ( \
+      input wclk, \
+      input wen_in, \
+      input [addr_width-1:0] waddr_in, \
+      input [width-1:0] wdata_in, \
+      input [width-1:0] wmask_in, \
+      input rclk, \
+      input ren_in, \
+      input [addr_width-1:0] raddr_in, \
+      output [width-1:0] rdata_out \
+  ); \
+    kul_gate_regfile #( \
+        .Depth(depth), \
+        .Width(width), \
+        .AddrWidth(addr_width) \
+    ) u_model ( \
+        .wclk(wclk), \
+        .wen_in(wen_in), \
+        .waddr_in(waddr_in), \
+        .wdata_in(wdata_in), \
+        .wmask_in(wmask_in), \
+        .rclk(rclk), \
+        .ren_in(ren_in), \
+        .raddr_in(raddr_in), \
+        .rdata_out(rdata_out) \
+    ); \
+  endmodule
 
-endmodule
-
-module fakeram_256x64 (
-    input         clk,
-    input         ce_in,
-    input         we_in,
-    input  [ 7:0] addr_in,
-    input  [63:0] wd_in,
-    output [63:0] rd_out
-);
-
-  kul_gate_ram_sp #(
-      .Depth    (256),
-      .Width    (64),
-      .AddrWidth(8)
-  ) u_model (
-      .clk    (clk),
-      .ce_in  (ce_in),
-      .we_in  (we_in),
-      .addr_in(addr_in),
-      .wd_in  (wd_in),
-      .rd_out (rd_out)
-  );
-
-endmodule
-
-module fakeram7_128x64 (
-    input         clk,
-    input         ce_in,
-    input         we_in,
-    input  [ 6:0] addr_in,
-    input  [63:0] wd_in,
-    output [63:0] rd_out
-);
-
-  kul_gate_ram_sp #(
-      .Depth    (128),
-      .Width    (64),
-      .AddrWidth(7)
-  ) u_model (
-      .clk    (clk),
-      .ce_in  (ce_in),
-      .we_in  (we_in),
-      .addr_in(addr_in),
-      .wd_in  (wd_in),
-      .rd_out (rd_out)
-  );
-
-endmodule
-
-module fakeram7_256x32 (
-    input         clk,
-    input         ce_in,
-    input         we_in,
-    input  [ 7:0] addr_in,
-    input  [31:0] wd_in,
-    output [31:0] rd_out
-);
-
-  kul_gate_ram_sp #(
-      .Depth    (256),
-      .Width    (32),
-      .AddrWidth(8)
-  ) u_model (
-      .clk    (clk),
-      .ce_in  (ce_in),
-      .we_in  (we_in),
-      .addr_in(addr_in),
-      .wd_in  (wd_in),
-      .rd_out (rd_out)
-  );
-
-endmodule
-
-module fakeram7_64x256 (
-    input          clk,
-    input          ce_in,
-    input          we_in,
-    input  [  5:0] addr_in,
-    input  [255:0] wd_in,
-    output [255:0] rd_out
-);
-
-  kul_gate_ram_sp #(
-      .Depth    (64),
-      .Width    (256),
-      .AddrWidth(6)
-  ) u_model (
-      .clk    (clk),
-      .ce_in  (ce_in),
-      .we_in  (we_in),
-      .addr_in(addr_in),
-      .wd_in  (wd_in),
-      .rd_out (rd_out)
-  );
-
-endmodule
-
-module fakeram_512x8 (
-    input        clk,
-    input        ce_in,
-    input        we_in,
-    input  [8:0] addr_in,
-    input  [7:0] wd_in,
-    output [7:0] rd_out
-);
-
-  kul_gate_ram_sp #(
-      .Depth    (512),
-      .Width    (8),
-      .AddrWidth(9)
-  ) u_model (
-      .clk    (clk),
-      .ce_in  (ce_in),
-      .we_in  (we_in),
-      .addr_in(addr_in),
-      .wd_in  (wd_in),
-      .rd_out (rd_out)
-  );
-
-endmodule
-
-module fakeregfile_128x64 (
-    input         wclk,
-    input         wen_in,
-    input  [ 6:0] waddr_in,
-    input  [63:0] wdata_in,
-    input  [63:0] wmask_in,
-    input         rclk,
-    input         ren_in,
-    input  [ 6:0] raddr_in,
-    output [63:0] rdata_out
-);
-
-  kul_gate_regfile #(
-      .Depth    (128),
-      .Width    (64),
-      .AddrWidth(7)
-  ) u_model (
-      .wclk     (wclk),
-      .wen_in   (wen_in),
-      .waddr_in (waddr_in),
-      .wdata_in (wdata_in),
-      .wmask_in (wmask_in),
-      .rclk     (rclk),
-      .ren_in   (ren_in),
-      .raddr_in (raddr_in),
-      .rdata_out(rdata_out)
-  );
-
-endmodule
-
-module fakeregfile_64x64 (
-    input         wclk,
-    input         wen_in,
-    input  [ 5:0] waddr_in,
-    input  [63:0] wdata_in,
-    input  [63:0] wmask_in,
-    input         rclk,
-    input         ren_in,
-    input  [ 5:0] raddr_in,
-    output [63:0] rdata_out
-);
-
-  kul_gate_regfile #(
-      .Depth    (64),
-      .Width    (64),
-      .AddrWidth(6)
-  ) u_model (
-      .wclk     (wclk),
-      .wen_in   (wen_in),
-      .waddr_in (waddr_in),
-      .wdata_in (wdata_in),
-      .wmask_in (wmask_in),
-      .rclk     (rclk),
-      .ren_in   (ren_in),
-      .raddr_in (raddr_in),
-      .rdata_out(rdata_out)
-  );
-
-endmodule
-
-module fakeregfile_32x46 (
-    input         wclk,
-    input         wen_in,
-    input  [ 4:0] waddr_in,
-    input  [45:0] wdata_in,
-    input  [45:0] wmask_in,
-    input         rclk,
-    input         ren_in,
-    input  [ 4:0] raddr_in,
-    output [45:0] rdata_out
-);
-
-  kul_gate_regfile #(
-      .Depth    (32),
-      .Width    (46),
-      .AddrWidth(5)
-  ) u_model (
-      .wclk     (wclk),
-      .wen_in   (wen_in),
-      .waddr_in (waddr_in),
-      .wdata_in (wdata_in),
-      .wmask_in (wmask_in),
-      .rclk     (rclk),
-      .ren_in   (ren_in),
-      .raddr_in (raddr_in),
-      .rdata_out(rdata_out)
-  );
-
-endmodule
+`KUL_GATE_RAM_SP(fakeram_256x128, 256, 128, 8)
+`KUL_GATE_RAM_SP(fakeram_256x64, 256, 64, 8)
+`KUL_GATE_RAM_SP(fakeram7_128x64, 128, 64, 7)
+`KUL_GATE_RAM_SP(fakeram7_256x32, 256, 32, 8)
+`KUL_GATE_RAM_SP(fakeram7_64x256, 64, 256, 6)
+`KUL_GATE_RAM_SP(fakeram_512x8, 512, 8, 9)
+`KUL_GATE_REGFILE(fakeregfile_128x64, 128, 64, 7)
+`KUL_GATE_REGFILE(fakeregfile_64x64, 64, 64, 6)
+`KUL_GATE_REGFILE(fakeregfile_32x46, 32, 46, 5)
