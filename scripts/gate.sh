@@ -333,9 +333,14 @@ gate_case() {
     result "$name" FAIL "not run: $problem"
     return
   fi
+  if ! make -C "$repo" model BUILD="$sim_build" > "$sim_build/model.log" 2>&1; then
+    result "$name" FAIL "reference model not built, see $sim_build/model.log"
+    return
+  fi
   printf '#!/bin/sh\nulimit -v %s\nexec /usr/bin/time -f "%%M %%e" -o "%s" vvp -n "%s" "$@"\n' \
     "$(($(cat "$vvp_file.kb") * 2))" "$vvp_file.run" "$vvp_file" > "$sim_build/$sim"
   chmod +x "$sim_build/$sim"
+  rm -f "$vvp_file.run"
   KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=${KUL_GATE_TIMEOUT:-14400} \
     "$repo/scripts/run_case.sh" "$case_file" "$sim_build" > "$out/case_$case_name.log" 2>&1
   sed 's/^/  /' "$out/case_$case_name.log"
