@@ -22,6 +22,7 @@ COVERAGE ?= 0
 # reduced configuration can stand beside a plain one
 TOP_DIR ?= $(BUILD)/top
 INTRA_DIR ?= $(BUILD)/top_intra
+GATE_TB_DIR ?= $(BUILD)/top_gate
 # Extra testbench defines, for example +define+KUL_SMALL_CFG for the reduced configuration
 TB_DEFINES ?=
 ifeq ($(COVERAGE),1)
@@ -40,7 +41,7 @@ UNIT_VFLAGS := $(VBASE) -CFLAGS "-O0" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLO
   -MAKEFLAGS OPT_GLOBAL=-O0 --output-groups 0
 MODEL_SRC := $(wildcard dv/model/*.c)
 
-.PHONY: all lint elab test unit top top_intra model mutants synth pnr formal clean ci regress \
+.PHONY: all lint elab test unit top top_intra top_gate model mutants synth pnr formal clean ci regress \
   coverage gate
 
 all: lint elab test
@@ -77,6 +78,14 @@ top_intra:
 	$(VERILATOR) $(VFLAGS) $(TB_DEFINES) -f dv/tb_intra/files.f $(COVER_FILES) --top-module tb_enc_intra_top \
 	  -Mdir $(INTRA_DIR) -o Vtb_enc_intra_top $(MODEL_SRC) -CFLAGS "-I$(CURDIR)/dv/model" > $(INTRA_DIR)/build.log 2>&1 \
 	  || (tail -40 $(INTRA_DIR)/build.log; exit 1)
+
+# The frame encoder's netlist case testbench, built against the RTL so that a netlist
+# failure can be told from a testbench fault. The RTL takes the testbench's time unit.
+top_gate:
+	@mkdir -p $(GATE_TB_DIR)
+	$(VERILATOR) $(VFLAGS) $(TB_DEFINES) --timescale 1ns/1ps -f rtl/kul_enc.f dv/gate/tb_gate_case_enc.v --top-module tb_gate_case_enc \
+	  -Mdir $(GATE_TB_DIR) -o Vtb_gate_case_enc > $(GATE_TB_DIR)/build.log 2>&1 \
+	  || (tail -40 $(GATE_TB_DIR)/build.log; exit 1)
 
 # Reference model command-line encoder
 model:
