@@ -145,11 +145,19 @@ module tb_gate_case_enc;
   reg [8*512-1:0] input_path;
   reg [8*512-1:0] out_dir;
 
+  // An unknown output of the netlist fails every cycle, so only the first errors are
+  // printed, and the run stops once they are all there rather than wait for the watchdog
+  localparam integer MaxErrors = 50;
+  reg give_up = 1'b0;
+
   task automatic fail(input [8*200-1:0] message);
     begin
       errors = errors + 1;
-      $display("tb_gate_case_enc: ERROR %0s at cycle %0d", message, cycle);
-      if (log_fd != 0) $fdisplay(log_fd, "ERROR %0s", message);
+      if (errors <= MaxErrors) begin
+        $display("tb_gate_case_enc: ERROR %0s at cycle %0d", message, cycle);
+        if (log_fd != 0) $fdisplay(log_fd, "ERROR %0s", message);
+      end
+      if (errors == MaxErrors) give_up = 1'b1;
     end
   endtask
 
@@ -794,12 +802,21 @@ module tb_gate_case_enc;
     end
   endtask
 
+  // Progress in the simulator's output, which times the cycles of a long netlist run
+  always @(negedge clk) begin
+    if (cycle % 10000 == 0 && cycle > 0) begin
+      $display("tb_gate_case_enc: cycle %0d, %0d of %0d pictures done", cycle, collected, frames);
+      $fflush;
+    end
+  end
+
   // Done records
   reg [31:0] done_status;
   reg [31:0] done_bytes;
   reg [31:0] done_offset;
   reg [31:0] done_info;
   integer expected_offset = 0;
+  integer progress_cycle = 0;
   integer picture_cycles;
   integer seen;
   integer p_cycles = 0;
@@ -825,6 +842,7 @@ module tb_gate_case_enc;
           fail("DONE_INFO not valid while DONE_COUNT is nonzero");
         end else begin
           done_cycle[collected] = seen;
+          progress_cycle = cycle;
           picture_cycles = seen - push_cycle[collected];
           if (collected > 0 && done_cycle[collected-1] > push_cycle[collected]) begin
             picture_cycles = seen - done_cycle[collected-1];
@@ -872,6 +890,7 @@ module tb_gate_case_enc;
 
   // Main sequence
   integer watchdog_cycles;
+  integer progress_limit;
   integer seed = 1;
   reg ok;
   reg any;
@@ -917,10 +936,13 @@ module tb_gate_case_enc;
       write_address(RegRingBaseLo, RegRingBaseHi, RingBase);
       write_reg(RegRingSize, ring_size);
       write_reg(RegIrqEnable, 32'h1F);
+      progress_cycle = cycle;
     end
 
     // Push, drain and collect until every picture is back
-    while (ok && collected < frames && cycle < watchdog_cycles) begin
+    progress_limit = 20_000 + 8000 * num_mbs;
+    while (ok && !give_up && collected < frames && cycle < watchdog_cycles &&
+           cycle - progress_cycle < progress_limit) begin
       any = 1'b0;
       if (pushed < frames && pushed - collected < ReconBuffers) begin
         push_picture(pushed);
@@ -932,8 +954,8 @@ module tb_gate_case_enc;
       if (!got && !any) repeat (8) @(posedge clk);
     end
     if (collected < frames) begin
-      $sformat(text, "watchdog after %0d cycles, %0d of %0d pictures done", cycle, collected,
-               frames);
+      $sformat(text, "stopped after %0d cycles, %0d since the last record, %0d of %0d pictures done",
+               cycle, cycle - progress_cycle, collected, frames);
       fail(text);
     end
     drain_ring;
