@@ -118,13 +118,11 @@ module tb_gate_case_enc;
   reg [3:0] src_tag = 4'h0;
   wire irq;
 
+  // The RTL at the reduced configuration of the netlist, or at its own
 `ifdef KUL_SMALL_CFG
   kul_enc_top #(
       .Cfg(kul_pkg::EncSmallCfg)
   ) u_dut (
-`else
-  kul_enc_top u_dut (
-`endif
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .apb_req_i (apb_req),
@@ -135,6 +133,19 @@ module tb_gate_case_enc;
       .src_tag_i (src_tag),
       .irq_o     (irq)
   );
+`else
+  kul_enc_top u_dut (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .apb_req_i (apb_req),
+      .apb_rsp_o (apb_rsp),
+      .axi_req_o (axi_req),
+      .axi_rsp_i (axi_rsp),
+      .src_rows_i(src_rows),
+      .src_tag_i (src_tag),
+      .irq_o     (irq)
+  );
+`endif
 
   // Errors and files
   integer errors = 0;
@@ -207,7 +218,8 @@ module tb_gate_case_enc;
           else if (key == "qp") qp = value;
           else if (key == "idr_period") idr_period = value;
           else if (key == "ring_size") ring_size = value;
-          else if (key == "source") begin
+          else
+          if (key == "source") begin
           end else if (key == "build") begin
             count = $sscanf(line, "%s %s", key, word);
             fail({"case of another build: ", word});
@@ -519,7 +531,7 @@ module tb_gate_case_enc;
       next_random(random_value);
       ar_ready = read_count < MaxReads && random_value[1:0] != 2'd0;
       aw_ready = aw_count + b_count < MaxWrites && random_value[3:2] != 2'd0;
-      w_ready = w_count < MaxWriteBeats && random_value[5:4] != 2'd0;
+      w_ready  = w_count < MaxWriteBeats && random_value[5:4] != 2'd0;
 
       // Handshakes of the next rising edge
       #1;
@@ -586,9 +598,9 @@ module tb_gate_case_enc;
       read_taken = r_valid && r_ready === 1'b1;
       if (read_taken) begin
         if (r_last) begin
-          read_head = (read_head + 1) % MaxReads;
+          read_head  = (read_head + 1) % MaxReads;
           read_count = read_count - 1;
-          read_beat = 0;
+          read_beat  = 0;
         end else begin
           read_beat = read_beat + 1;
         end
@@ -596,7 +608,7 @@ module tb_gate_case_enc;
 
       response_taken = b_valid && b_ready === 1'b1;
       if (response_taken) begin
-        b_head = (b_head + 1) % MaxWrites;
+        b_head  = (b_head + 1) % MaxWrites;
         b_count = b_count - 1;
       end
 
@@ -610,7 +622,7 @@ module tb_gate_case_enc;
                    write_beat, aw_queue_len[aw_head] + 1);
           fail(axi_text);
         end
-        w_head = (w_head + 1) % MaxWriteBeats;
+        w_head  = (w_head + 1) % MaxWriteBeats;
         w_count = w_count - 1;
         if (write_beat == aw_queue_len[aw_head]) begin
           slot = (b_head + b_count) % MaxWrites;
@@ -792,8 +804,7 @@ module tb_gate_case_enc;
       for (component = 0; component < 2; component = component + 1) begin
         for (y = 0; y < 8 * height_mbs; y = y + 1) begin
           for (x = 0; x < 8 * width_mbs; x = x + 1) begin
-            value = byte_at(chroma + (x / 8) * 128 * height_mbs + 16 * y + 2 * (x % 8) +
-                            component);
+            value = byte_at(chroma + (x / 8) * 128 * height_mbs + 16 * y + 2 * (x % 8) + component);
             if (^value === 1'bx) fail("reconstruction byte unknown");
             $fwrite(recon_fd, "%c", value);
           end
@@ -869,11 +880,11 @@ module tb_gate_case_enc;
             ring_taken = ring_taken + 1;
           end
           if (done_info[2]) $fdisplay(log_fd, "CPB underflow reported for picture %0d", collected);
-          $fdisplay(log_fd,
-                    "pic %0d %0s status %0d bytes %0d offset %0d avg_qp %0d cycles %0d cycles_per_mb %0.1f",
-                    collected, is_idr(collected) ? "I" : "P", done_info[1:0], done_bytes,
-                    done_offset, done_info[13:8], picture_cycles,
-                    picture_cycles * 1.0 / num_mbs);
+          $fdisplay(
+              log_fd,
+              "pic %0d %0s status %0d bytes %0d offset %0d avg_qp %0d cycles %0d cycles_per_mb %0.1f",
+              collected, is_idr(collected) ? "I" : "P", done_info[1:0], done_bytes, done_offset,
+              done_info[13:8], picture_cycles, picture_cycles * 1.0 / num_mbs);
           $display("tb_gate_case_enc: picture %0d (%0s) %0d bytes, %0.1f cycles per macroblock",
                    collected, is_idr(collected) ? "I" : "P", done_bytes,
                    picture_cycles * 1.0 / num_mbs);
@@ -954,7 +965,8 @@ module tb_gate_case_enc;
       if (!got && !any) repeat (8) @(posedge clk);
     end
     if (collected < frames) begin
-      $sformat(text, "stopped after %0d cycles, %0d since the last record, %0d of %0d pictures done",
+      $sformat(text,
+               "stopped after %0d cycles, %0d since the last record, %0d of %0d pictures done",
                cycle, cycle - progress_cycle, collected, frames);
       fail(text);
     end
