@@ -210,8 +210,8 @@ mkdir -p "$build/tb"
   if [ ! -x "$checker" ] || [ "$root/dv/tb/kul_stream_check.c" -nt "$checker" ]; then
     gcc -O2 -Wall -Wextra -std=gnu11 -o "$checker" "$root/dv/tb/kul_stream_check.c"
   fi
+  [ -x "$model" ] || make -C "$root" model BUILD="$make_build"
   if [ -z "${KUL_NO_BUILD:-}" ]; then
-    [ -x "$model" ] || make -C "$root" model BUILD="$make_build"
     [ -x "$sim" ] || make -C "$root" top BUILD="$make_build" "${small_args[@]}"
   fi
 ) 9> "$build/.build.lock" >> "$log" 2>&1
