@@ -333,10 +333,6 @@ gate_case() {
     result "$name" FAIL "not run: $problem"
     return
   fi
-  if ! make -C "$repo" model BUILD="$sim_build" > "$sim_build/model.log" 2>&1; then
-    result "$name" FAIL "reference model not built, see $sim_build/model.log"
-    return
-  fi
   printf '#!/bin/sh\nulimit -v %s\nexec /usr/bin/time -f "%%M %%e" -o "%s" vvp -n "%s" "$@"\n' \
     "$(($(cat "$vvp_file.kb") * 2))" "$vvp_file.run" "$vvp_file" > "$sim_build/$sim"
   chmod +x "$sim_build/$sim"
@@ -360,7 +356,8 @@ if [[ " $steps " == *" case "* ]]; then
           tb_gate_case_intra top_intra/Vtb_enc_intra_top
         ;;
       kul_enc_top)
-        result gate_case_width2 FAIL "not run: no netlist testbench of the frame encoder"
+        gate_case "$top" "$repo/${KUL_GATE_ENC_CASE:-dv/tests/cases/width2.case}" \
+          tb_gate_case_enc top/Vtb_enc_top
         ;;
     esac
   done
