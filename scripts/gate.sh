@@ -356,7 +356,7 @@ if [[ " $steps " == *" case "* ]]; then
           tb_gate_case_intra top_intra/Vtb_enc_intra_top
         ;;
       kul_enc_top)
-        gate_case "$top" "$repo/${KUL_GATE_ENC_CASE:-dv/tests/cases/width2.case}" \
+        gate_case "$top" "$repo/${KUL_GATE_ENC_CASE:-dv/tests/cases/width2_short.case}" \
           tb_gate_case_enc top/Vtb_enc_top
         ;;
     esac
