@@ -38,23 +38,20 @@ cell_models() {
   ls "$cells_dir"/*RVT*.v "$cells_dir"/empty.v 2>/dev/null
 }
 
-# The frame encoder is simulated with every cell rewritten into UDPs placed in its parent
-# module (syn/inline_cells.py), because with the cell models its compile would not fit in
+# The tops are simulated with every cell rewritten into UDPs placed in its parent module
+# (syn/inline_cells.py), because with the cell models their compiles would not fit in
 # memory. The cells step checks these forms against the models.
-declare -A udp_form=([kul_enc_top]=1 [kul_enc_intra_top]=1)
 cell_tables=$out/cells/tables.v
 
-# Icarus takes about 12 KB a cell to compile a netlist with these models (11.9 KB measured
-# between the kul_stream_pass and kul_regs netlists) and a third of that to run it, and about
-# 3 KB a cell in the UDP form (2.8 KB between kul_mb_ctrl and kul_rc). A compile that would
+# Icarus takes about 3 KB a cell to compile a netlist in the UDP form (2.8 KB measured
+# between kul_mb_ctrl and kul_rc), against 12 KB with the cell models. A compile that would
 # not fit in the free memory is refused rather than started, because running out of memory
 # takes other jobs of the machine with it.
 icarus_kb() {
-  local cells per_cell=12
+  local cells
   cells=$(python3 "$repo/syn/link_parts.py" cells "$1" "$2" | awk 'NR == 1 { print $3 }')
   [[ "$cells" =~ ^[0-9]+$ ]] || return 1
-  [ -n "${udp_form[$2]:-}" ] && per_cell=3
-  echo $((cells * per_cell + 200000)) "$cells"
+  echo $((cells * 3 + 200000)) "$cells"
 }
 
 icarus_fits() {
@@ -83,21 +80,9 @@ netlist_of() {
   echo "$out/synth/$1/$1/netlist.v"
 }
 
-# The netlist that Icarus reads, rewritten into UDPs for the tops that take that form
+# The netlist that Icarus reads, rewritten into UDPs
 sim_netlist_of() {
-  if [ -n "${udp_form[$1]:-}" ]; then
-    echo "$out/$1.udp.v"
-  else
-    netlist_of "$1"
-  fi
-}
-
-sim_models() {
-  if [ -n "${udp_form[$1]:-}" ]; then
-    echo "$cell_tables"
-  else
-    cell_models
-  fi
+  echo "$out/$1.udp.v"
 }
 
 # Rewrites the netlist when it is newer than the rewritten copy. Prints the reason and
@@ -106,7 +91,6 @@ make_sim_netlist() {
   local top=$1 netlist target
   netlist=$(netlist_of "$top")
   target=$(sim_netlist_of "$top")
-  [ "$target" = "$netlist" ] && return 0
   if [ ! -s "$cell_tables" ]; then
     echo "no cell tables, the cells step has not run"
     return 1
@@ -241,7 +225,7 @@ icarus_build() {
   echo "$need" > "$vvp_file.kb"
   if ! (ulimit -v $((need * 2)) && /usr/bin/time -f "%M %e" -o "$vvp_file.usage" \
       iverilog -g2012 -o "$vvp_file" -s "$tb_top" "$@" "$(sim_netlist_of "$top")" \
-      "$repo/dv/gate/kul_fakeram_models.v" $(sim_models "$top")) > "$log" 2>&1; then
+      "$repo/dv/gate/kul_fakeram_models.v" "$cell_tables") > "$log" 2>&1; then
     rm -f "$vvp_file"
     grep -m 5 -i error "$log" | sed 's/^/  /' >&2
     echo "Icarus build failed, see $log"
@@ -309,15 +293,13 @@ fi
 # RAM contents start at 0 here (KUL_GATE_INIT), and every flop with a reset still starts at X.
 gate_case() {
   local top=$1 case_file=$2 tb_top=$3 sim=$4 case_name name netlist sim_build vvp_file
-  local problem init
+  local problem
   case_name=$(basename "$case_file" .case)
   name=gate_case_$case_name
   netlist=$(netlist_of "$top")
   sim_build=$out/case_$case_name
   vvp_file=$sim_build/$tb_top.vvp
   mkdir -p "$sim_build/$(dirname "$sim")"
-  init=$repo/dv/gate/kul_gate_init.v
-  [ -n "${udp_form[$top]:-}" ] && init=
   if ! problem=$(usable "$top" "$netlist"); then
     result "$name" FAIL "$problem"
     return
@@ -326,10 +308,9 @@ gate_case() {
     result "$name" FAIL "not run: $problem"
     return
   fi
-  if ! fresh "$vvp_file" "$(sim_netlist_of "$top")" "$repo/dv/gate/$tb_top.v" \
-      "$repo/dv/gate/kul_gate_init.v" $(sim_models "$top") &&
+  if ! fresh "$vvp_file" "$(sim_netlist_of "$top")" "$repo/dv/gate/$tb_top.v" "$cell_tables" &&
       ! problem=$(icarus_build "$tb_top" "$vvp_file" "$sim_build/build.log" "$top" \
-        "$netlist" -DKUL_GATE_INIT $init "$repo/dv/gate/$tb_top.v"); then
+        "$netlist" -DKUL_GATE_INIT "$repo/dv/gate/$tb_top.v"); then
     result "$name" FAIL "not run: $problem"
     return
   fi

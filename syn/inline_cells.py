@@ -115,6 +115,8 @@ class Udp:
         ports = [self.ports[0]] + [p for i, p in enumerate(self.ports[1:]) if i not in dropped]
         text = (f"primitive {name} ({', '.join(ports)});\n  output {ports[0]};\n"
                 f"  reg {ports[0]};\n  input {', '.join(ports[1:])};\n")
+        # The netlist cases define KUL_GATE_INIT to start the flops without reset at 0, so
+        # that storage never written does not spread X through pessimistic cells
         if self.name == "altos_dff":
             text += f"`ifdef KUL_GATE_INIT\n  initial {ports[0]} = 1'b0;\n`endif\n"
         text += "  table\n"
