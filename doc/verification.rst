@@ -949,8 +949,8 @@ Netlist checks
 
 The netlist checks of ``make gate`` are described with their results in the synthesis
 document ("Synthesis and timing", section Netlist checks). This section covers how we
-traced the unknowns that the ``intra_gate`` case met on the intra-only netlist when every
-flop and RAM output started at X.
+traced the unknowns that the ``intra_gate`` case met on the intra-only netlist (from the
+RTL of 0e74138) when every flop and RAM output started at X.
 
 We replayed one unit's netlist at a time in Icarus with the port values of its instance
 in the RTL run of ``intra_gate`` at ``IntraSmallCfg`` (Verilator, seed 1, 1,688 rising
@@ -1014,18 +1014,20 @@ modes are selected only for the blocks in the top row of the macroblock, and the
 ``mb_up_i`` (0 in every macroblock of a row slice) makes the predicted mode 2 whatever the
 row store holds, as the RTL states.
 
-The case run therefore starts the storage without reset at 0: ``dv/gate/kul_gate_init.v``
-gives the flop primitive of the unreset ASAP7 flops (``DFFHQx4`` in these netlists) an
-initial value of 0, and ``KUL_GATE_INIT`` does the same for the RAM models. The flops
-with a reset have their own primitive and still start at X. The reset check is built
-without either, so it still starts every flop and RAM output at X. With the new start,
-the ``kul_ipe`` replay has no X, and every result it marks valid equals the RTL. The
-replays of the other parts of ``kul_rec`` (all but the combinational ``kul_rec_issue``),
-of its own logic and of the top's own logic have no X on any output either. Their data
-outputs differ from the RTL where they come from storage that the RTL run starts at
-random values, and those differences were not checked against the valids. A Verilator run of the netlist at two seeds was not made. In RTL simulation at
-``IntraSmallCfg``, ``intra_gate`` passes at seeds 1 and 2, each with its own initial
-values.
+The netlist cases therefore start the storage without reset at 0. With ``KUL_GATE_INIT``
+defined, the flop UDP of the unreset ASAP7 flops (``altos_dff``, behind ``DFFHQx4`` in
+these netlists) starts at 0, and so do the RAM models. The flops with a reset have UDPs
+of their own and still start at X. The reset checks are built without the define, so they
+still start every flop and RAM output at X. With this start, the ``kul_ipe`` replay has
+no X, and every result it marks valid equals the RTL. The replays of the other parts of
+``kul_rec`` (all but the combinational ``kul_rec_issue``), of its own logic and of the
+top's own logic have no X on any output either. Their data outputs differ from the RTL
+where they come from storage that the RTL run starts at random values, and those
+differences were not checked against the valids. The whole intra-only netlist then passes
+``intra_gate`` with the same stream, done record and decoded picture as the model
+(synthesis document, section Netlist checks). In RTL simulation at ``IntraSmallCfg``,
+``intra_gate`` passes at seeds 1 and 2, each with its own initial values. The netlist has
+not been run with Verilator, so its own initial values were not varied.
 
 Not yet run
 -----------
