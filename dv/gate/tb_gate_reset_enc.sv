@@ -27,7 +27,8 @@ module tb_gate_reset_enc;
       .irq_o     (irq)
   );
 
-  // Control outputs, by their bit in the port structs
+  // Control outputs, by their bit in the port structs. w.last is W payload, which AXI lets
+  // take any value while w_valid is low, so it is checked only together with w_valid.
   kul_gate_reset_check #(
       .NumControls(9),
       .Names({
@@ -35,7 +36,7 @@ module tb_gate_reset_enc;
         128'("apb pslverr"),
         128'("axi aw_valid"),
         128'("axi w_valid"),
-        128'("axi w_last"),
+        128'("axi w_last with w_valid"),
         128'("axi b_ready"),
         128'("axi ar_valid"),
         128'("axi r_ready"),
@@ -50,7 +51,7 @@ module tb_gate_reset_enc;
         apb_rsp[0],
         axi_req[218],
         axi_req[72],
-        axi_req[73],
+        axi_req[72] & axi_req[73],
         axi_req[71],
         axi_req[1],
         axi_req[0],
