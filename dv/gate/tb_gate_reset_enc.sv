@@ -36,7 +36,7 @@ module tb_gate_reset_enc;
         128'("apb pslverr"),
         128'("axi aw_valid"),
         128'("axi w_valid"),
-        128'("axi w_last with w_valid"),
+        128'("axi w_last&valid"),
         128'("axi b_ready"),
         128'("axi ar_valid"),
         128'("axi r_ready"),
