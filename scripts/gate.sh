@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
 # Netlist checks of both builds at the reduced configuration: gate.sh OUTDIR [STEP...]
-# Steps: netlists, reset, case (all of them by default)
+# Steps: netlists, cells, reset, case (all of them by default)
 set -u -o pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
 out=$(realpath -m "${1:-build/gate}")
 shift
-steps=${*:-netlists reset case}
+steps=${*:-netlists cells reset case}
 mkdir -p "$out"
 failed=0
 
@@ -26,7 +26,6 @@ declare -A parts=(
   [kul_enc_intra_top]="kul_ipe kul_ec kul_rc kul_mb_ctrl kul_stream_pass kul_rec"
   [kul_enc_top]="kul_ime kul_fme kul_rec kul_ipe kul_ec kul_rc kul_mb_ctrl"
 )
-gate_case=${KUL_GATE_CASE:-dv/tests/cases/intra_gate.case}
 
 # Port widths of the flattened port structs, which the testbenches take by bit
 declare -A ports=(
@@ -39,15 +38,20 @@ cell_models() {
   ls "$cells_dir"/*RVT*.v "$cells_dir"/empty.v 2>/dev/null
 }
 
-# Icarus takes about 12 KB a cell to compile a netlist with these models (11.9 KB measured
-# between the kul_stream_pass and kul_regs netlists) and a third of that to run it. A compile
-# that would not fit in the free memory is refused rather than started, because running out
-# of memory takes other jobs of the machine with it.
+# The tops are simulated with every cell rewritten into UDPs placed in its parent module
+# (syn/inline_cells.py), because with the cell models their compiles would not fit in
+# memory. The cells step checks these forms against the models.
+cell_tables=$out/cells/tables.v
+
+# Icarus takes about 3 KB a cell to compile a netlist in the UDP form (2.8 KB measured
+# between kul_mb_ctrl and kul_rc), against 12 KB with the cell models. A compile that would
+# not fit in the free memory is refused rather than started, because running out of memory
+# takes other jobs of the machine with it.
 icarus_kb() {
   local cells
   cells=$(python3 "$repo/syn/link_parts.py" cells "$1" "$2" | awk 'NR == 1 { print $3 }')
   [[ "$cells" =~ ^[0-9]+$ ]] || return 1
-  echo $((cells * 12 + 200000)) "$cells"
+  echo $((cells * 3 + 200000)) "$cells"
 }
 
 icarus_fits() {
@@ -71,8 +75,34 @@ fresh() {
   done
 }
 
+# Each top has its own synthesis folder, because its parts take its configuration
 netlist_of() {
-  echo "$out/synth/$1/netlist.v"
+  echo "$out/synth/$1/$1/netlist.v"
+}
+
+# The netlist that Icarus reads, rewritten into UDPs
+sim_netlist_of() {
+  echo "$out/$1.udp.v"
+}
+
+# Rewrites the netlist when it is newer than the rewritten copy. Prints the reason and
+# returns 1 when it cannot.
+make_sim_netlist() {
+  local top=$1 netlist target
+  netlist=$(netlist_of "$top")
+  target=$(sim_netlist_of "$top")
+  if [ ! -s "$cell_tables" ]; then
+    echo "no cell tables, the cells step has not run"
+    return 1
+  fi
+  [ -s "$target" ] && [ "$target" -nt "$netlist" ] && [ "$target" -nt "$cell_tables" ] && return 0
+  if ! python3 "$repo/syn/inline_cells.py" rewrite "$netlist" "$target.tmp" \
+      > "$out/$top.udp.log" 2>&1; then
+    rm -f "$target.tmp"
+    echo "netlist rewrite failed: $(tail -1 "$out/$top.udp.log")"
+    return 1
+  fi
+  mv "$target.tmp" "$target"
 }
 
 # The top module of a netlist with its port widths, or a failure naming what differs
@@ -103,10 +133,10 @@ EOF
 if [[ " $steps " == *" netlists "* ]]; then
   for top in $tops; do
     log=$out/synth_$top.log
-    if KUL_CFG=${cfg[$top]} KUL_PARTS=${parts[$top]} "$repo/scripts/synth.sh" "$out/synth" "$top" \
+    if KUL_CFG=${cfg[$top]} KUL_PARTS=${parts[$top]} "$repo/scripts/synth.sh" "$out/synth/$top" "$top" \
         netlist > "$log" 2>&1 &&
         [ -s "$(netlist_of "$top")" ]; then
-      read -r warnings problems latches < "$out/synth/$top/checks"
+      read -r warnings problems latches < "$(dirname "$(netlist_of "$top")")/checks"
       cells=$(python3 "$repo/syn/link_parts.py" cells "$(netlist_of "$top")" "$top" | head -1)
       echo "  $top at ${cfg[$top]}: $cells, check problems $problems, latches $latches"
       result "gate_netlist_$top" PASS
@@ -115,6 +145,69 @@ if [[ " $steps " == *" netlists "* ]]; then
       result "gate_netlist_$top" FAIL "synthesis failed, see $log"
     fi
   done
+fi
+
+# Every ASAP7 cell against its UDP form in all four states, then one part's netlist run in
+# both forms side by side. A passed cell check is kept until the models or the script change.
+cells_fresh() {
+  local source
+  [ -s "$cell_tables" ] || return 1
+  grep -q '^PASS cell check' "$out/cells/check.log" 2>/dev/null || return 1
+  for source in "$repo/syn/inline_cells.py" $(cell_models); do
+    [ "$cell_tables" -nt "$source" ] || return 1
+  done
+}
+
+if [[ " $steps " == *" cells "* ]]; then
+  mkdir -p "$out/cells"
+  checked="$(grep -c '^CELL .* PASS' "$out/cells/check.log" 2>/dev/null) cell types"
+  if [ -z "$(cell_models)" ]; then
+    result gate_cells FAIL "no ASAP7 cell models under $cells_dir"
+  elif cells_fresh; then
+    result gate_cells PASS "$checked, checked before with the same models and script"
+  elif ! (cd "$out/cells" && python3 "$repo/syn/inline_cells.py" primitives tables.v.tmp &&
+      python3 "$repo/syn/inline_cells.py" wrappers wrappers.v &&
+      python3 "$repo/syn/inline_cells.py" checks check.v) > "$out/cells/build.log" 2>&1; then
+    result gate_cells FAIL "could not derive the tables, see $out/cells/build.log"
+  elif ! iverilog -g2012 -o "$out/cells/check.vvp" -s tb_cell_check "$out/cells/tables.v.tmp" \
+      $(cell_models) "$out/cells/wrappers.v" "$out/cells/check.v" \
+      >> "$out/cells/build.log" 2>&1; then
+    result gate_cells FAIL "Icarus build failed, see $out/cells/build.log"
+  else
+    vvp -n "$out/cells/check.vvp" > "$out/cells/check.log" 2>&1
+    grep -v -e '^CELL .* PASS' -e '$finish' "$out/cells/check.log" | sed 's/^/  /'
+    if grep -q '^PASS cell check' "$out/cells/check.log"; then
+      mv "$out/cells/tables.v.tmp" "$cell_tables"
+      result gate_cells PASS "$(grep -c '^CELL .* PASS' "$out/cells/check.log") cell types"
+    else
+      rm -f "$cell_tables"
+      result gate_cells FAIL "see $out/cells/check.log"
+    fi
+  fi
+
+  compare=$out/cells/compare
+  part_netlist=$out/synth/kul_enc_top/kul_rc/netlist.v
+  mkdir -p "$compare"
+  if [ ! -s "$cell_tables" ]; then
+    result gate_compare_kul_rc FAIL "no checked cell tables"
+  elif [ ! -s "$part_netlist" ]; then
+    result gate_compare_kul_rc FAIL "no netlist of kul_rc, the netlists step has not run"
+  elif ! (python3 "$repo/syn/inline_cells.py" rewrite "$part_netlist" "$compare/udp.v" &&
+      python3 "$repo/syn/inline_cells.py" rename "$compare/udp.v" "$compare/kul_rc_udp.v" &&
+      python3 "$repo/syn/inline_cells.py" compare "$compare/tb.v" "$part_netlist" kul_rc 1000 &&
+      iverilog -g2012 -o "$compare/compare.vvp" -s tb_netlist_compare "$compare/tb.v" \
+        "$part_netlist" "$compare/kul_rc_udp.v" "$cell_tables" $(cell_models)) \
+      > "$compare/build.log" 2>&1; then
+    result gate_compare_kul_rc FAIL "could not build the comparison, see $compare/build.log"
+  else
+    vvp -n "$compare/compare.vvp" > "$compare/compare.log" 2>&1
+    grep -v -e '^PASS' -e '$finish' "$compare/compare.log" | head -12 | sed 's/^/  /'
+    if grep -q '^PASS netlist compare' "$compare/compare.log"; then
+      result gate_compare_kul_rc PASS
+    else
+      result gate_compare_kul_rc FAIL "see $compare/compare.log"
+    fi
+  fi
 fi
 
 # Icarus compile of a testbench with a netlist, under a memory limit from its cell count.
@@ -130,13 +223,20 @@ icarus_build() {
     return 1
   fi
   echo "$need" > "$vvp_file.kb"
-  if ! (ulimit -v $((need * 2)) && iverilog -g2012 -o "$vvp_file" -s "$tb_top" "$@" "$netlist" \
-      "$repo/dv/gate/kul_fakeram_models.v" $(cell_models)) > "$log" 2>&1; then
+  if ! (ulimit -v $((need * 2)) && /usr/bin/time -f "%M %e" -o "$vvp_file.usage" \
+      iverilog -g2012 -o "$vvp_file" -s "$tb_top" "$@" "$(sim_netlist_of "$top")" \
+      "$repo/dv/gate/kul_fakeram_models.v" "$cell_tables") > "$log" 2>&1; then
     rm -f "$vvp_file"
     grep -m 5 -i error "$log" | sed 's/^/  /' >&2
     echo "Icarus build failed, see $log"
     return 1
   fi
+  usage "Icarus compile" "$vvp_file.usage" >&2
+}
+
+# Peak memory and run time from a /usr/bin/time -f "%M %e" file
+usage() {
+  awk -v what="$1" '{ printf "  %s: %.2f GB peak, %d s\n", what, $1 / 1e6, $2 }' "$2"
 }
 
 # The checks below need the netlist with the expected ports and the cell models
@@ -163,13 +263,19 @@ if [[ " $steps " == *" reset "* ]]; then
       result "$name" FAIL "$problem"
       continue
     fi
+    if ! problem=$(make_sim_netlist "$top"); then
+      result "$name" FAIL "not run: $problem"
+      continue
+    fi
     if ! problem=$(icarus_build "$tb_top" "$vvp_file" "$out/reset_$top.build.log" "$top" \
         "$netlist" "$repo/dv/gate/$tb_top.sv" "$repo/dv/gate/kul_gate_reset_check.sv"); then
       result "$name" FAIL "not run: $problem"
       continue
     fi
     limit=$(($(cat "$vvp_file.kb") * 2))
-    (ulimit -v $limit && vvp -n "$vvp_file") > "$out/reset_$top.log" 2>&1
+    (ulimit -v $limit && /usr/bin/time -f "%M %e" -o "$vvp_file.run" vvp -n "$vvp_file") \
+      > "$out/reset_$top.log" 2>&1
+    usage "Icarus reset run" "$vvp_file.run"
     (ulimit -v $limit && vvp -n "$vvp_file" +no_reset) > "$out/reset_$top.no_reset.log" 2>&1
     sed 's/^/  /' "$out/reset_$top.log" | grep -E 'ok|FAIL|PASS|note'
     if ! grep -q '^PASS reset check' "$out/reset_$top.log"; then
@@ -182,39 +288,60 @@ if [[ " $steps " == *" reset "* ]]; then
   done
 fi
 
-# One top-level case of the intra-only build on its netlist in Icarus. A wrapper under the
-# testbench's usual name lets run_case.sh check the stream and records as for the RTL.
-# The flops without reset and the RAM contents start at 0 here (kul_gate_init.v), and
-# every flop with a reset still starts at X.
-if [[ " $steps " == *" case "* ]]; then
-  top=kul_enc_intra_top
-  case_name=$(basename "$gate_case" .case)
+# One top-level case on a netlist in Icarus. A wrapper under the RTL testbench's name lets
+# run_case.sh check the stream and records as for the RTL. The flops without reset and the
+# RAM contents start at 0 here (KUL_GATE_INIT), and every flop with a reset still starts at X.
+gate_case() {
+  local top=$1 case_file=$2 tb_top=$3 sim=$4 case_name name netlist sim_build vvp_file
+  local problem
+  case_name=$(basename "$case_file" .case)
   name=gate_case_$case_name
   netlist=$(netlist_of "$top")
-  sim_build=$out/case
-  vvp_file=$sim_build/tb_gate_case_intra.vvp
-  mkdir -p "$sim_build/top_intra"
+  sim_build=$out/case_$case_name
+  vvp_file=$sim_build/$tb_top.vvp
+  mkdir -p "$sim_build/$(dirname "$sim")"
   if ! problem=$(usable "$top" "$netlist"); then
     result "$name" FAIL "$problem"
-  elif ! fresh "$vvp_file" "$netlist" "$repo/dv/gate/tb_gate_case_intra.sv" \
-      "$repo/dv/gate/kul_gate_init.v" &&
-      ! problem=$(icarus_build tb_gate_case_intra "$vvp_file" "$sim_build/build.log" "$top" \
-        "$netlist" -DKUL_GATE_INIT "$repo/dv/gate/kul_gate_init.v" \
-        "$repo/dv/gate/tb_gate_case_intra.sv"); then
-    result "$name" FAIL "not run: $problem"
-  else
-    printf '#!/bin/sh\nulimit -v %s\nexec vvp -n "%s" "$@"\n' "$(($(cat "$vvp_file.kb") * 2))" \
-      "$vvp_file" > "$sim_build/top_intra/Vtb_enc_intra_top"
-    chmod +x "$sim_build/top_intra/Vtb_enc_intra_top"
-    KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=${KUL_GATE_TIMEOUT:-14400} \
-      "$repo/scripts/run_case.sh" "$repo/$gate_case" "$sim_build" > "$out/case.log" 2>&1
-    sed 's/^/  /' "$out/case.log"
-    if grep -q "^TEST $case_name PASS" "$out/case.log"; then
-      result "$name" PASS
-    else
-      result "$name" FAIL "see $out/case.log"
-    fi
+    return
   fi
+  if ! problem=$(make_sim_netlist "$top"); then
+    result "$name" FAIL "not run: $problem"
+    return
+  fi
+  if ! fresh "$vvp_file" "$(sim_netlist_of "$top")" "$repo/dv/gate/$tb_top.v" "$cell_tables" &&
+      ! problem=$(icarus_build "$tb_top" "$vvp_file" "$sim_build/build.log" "$top" \
+        "$netlist" -DKUL_GATE_INIT "$repo/dv/gate/$tb_top.v"); then
+    result "$name" FAIL "not run: $problem"
+    return
+  fi
+  printf '#!/bin/sh\nulimit -v %s\nexec /usr/bin/time -f "%%M %%e" -o "%s" vvp -n "%s" "$@"\n' \
+    "$(($(cat "$vvp_file.kb") * 2))" "$vvp_file.run" "$vvp_file" > "$sim_build/$sim"
+  chmod +x "$sim_build/$sim"
+  rm -f "$vvp_file.run"
+  KUL_NO_BUILD=1 KUL_CASE_TIMEOUT=${KUL_GATE_TIMEOUT:-14400} \
+    "$repo/scripts/run_case.sh" "$case_file" "$sim_build" > "$out/case_$case_name.log" 2>&1
+  sed 's/^/  /' "$out/case_$case_name.log"
+  [ -s "$vvp_file.run" ] && usage "Icarus case run" "$vvp_file.run"
+  if grep -q "^TEST $case_name PASS" "$out/case_$case_name.log"; then
+    result "$name" PASS
+  else
+    result "$name" FAIL "see $out/case_$case_name.log"
+  fi
+}
+
+if [[ " $steps " == *" case "* ]]; then
+  for top in $tops; do
+    case $top in
+      kul_enc_intra_top)
+        gate_case "$top" "$repo/${KUL_GATE_CASE:-dv/tests/cases/intra_gate.case}" \
+          tb_gate_case_intra top_intra/Vtb_enc_intra_top
+        ;;
+      kul_enc_top)
+        gate_case "$top" "$repo/${KUL_GATE_ENC_CASE:-dv/tests/cases/width2_short.case}" \
+          tb_gate_case_enc top/Vtb_enc_top
+        ;;
+    esac
+  done
 fi
 
 exit $failed
