@@ -1084,19 +1084,20 @@ Not yet run
 -----------
 
 The layout target (``make pnr``) and the netlist checks (``make gate``) are not part of
-``make ci``, and the netlist checks run in ``make regress``. They take the synthesized
-netlists of both tops at the reduced configurations of ``kul_pkg`` (``IntraSmallCfg`` and
-``EncSmallCfg``, 64 pixels wide), start every flop and RAM output at X in Icarus and
-require every control output to be known after reset, and run the ``intra_gate`` case on
-the intra-only netlist against the model. The synthesis document ("Synthesis and
-timing", sections Layout and Netlist checks) gives their results.
+``make ci``, and the netlist checks run in ``make regress``. The netlist checks take the
+synthesized netlists of both tops at the reduced configurations of ``kul_pkg``
+(``IntraSmallCfg`` and ``EncSmallCfg``, 64 pixels wide), start every flop with a reset
+and every RAM output at X in Icarus and require every control output to be known after
+reset, and run ``intra_gate`` on the intra-only netlist and ``width2_short`` on the frame
+encoder's netlist against the model. The synthesis document ("Synthesis and timing",
+sections Layout and Netlist checks) gives their results.
 
-These have not been run: a layout of any unit but ``kul_mb_ctrl`` and
-``kul_stream_pass``, a timing run of either top or of the linked ``kul_rec`` with its
-current level length walk and neighbour register, a synthesis of the frame encoder's
-netlist from the current RTL, the netlist checks of the frame encoder, and one whole
-``make regress``. The figures of the ``regress`` cases come from single runs of those
-cases with ``scripts/run_case.sh``. One 3840x2160 model run of ``make regress``
-(``selfcheck.sh BUILD uhd``) takes 25 to 30 CPU-minutes of the model. At 1 Mbit/s the
-underflow guard forces every picture of the pan and every P picture of the cut from its first macroblocks, so those
-runs show the guard and the filler rather than the picture QP control.
+These have not been run: a layout of the units and parts listed there without one, a
+timing run of either top, the netlist checks on netlists of the RTL after the timing
+fixes of ``kul_ipe_decide``, ``kul_fme`` and ``kul_rec``, ``width2`` on the frame
+encoder's netlist, and one whole ``make regress``. The figures of the ``regress`` cases
+come from single runs of those cases with ``scripts/run_case.sh``. One 3840x2160 model
+run of ``make regress`` (``selfcheck.sh BUILD uhd``) takes 25 to 30 CPU-minutes of the
+model. At 1 Mbit/s the underflow guard forces every picture of the pan and every P
+picture of the cut from its first macroblocks, so those runs show the guard and the
+filler rather than the picture QP control.

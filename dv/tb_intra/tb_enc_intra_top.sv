@@ -36,6 +36,7 @@ module tb_enc_intra_top;
   localparam logic [11:0] RegDeblock = 12'h03C;
   localparam logic [11:0] RegFrameCtrl = 12'h060;
   localparam logic [11:0] RegDoneBytes = 12'h090;
+  localparam logic [11:0] RegDoneOffset = 12'h094;
   localparam logic [11:0] RegDoneInfo = 12'h098;
   localparam logic [11:0] RegPerfMbs = 12'h0A4;
 

@@ -104,9 +104,10 @@ that covers the same ground.
 
 ## Measured results
 
-Targets are those of the requirements. Every figure is from the fixed seeds of the test
+Targets are those of the requirements, and the stage budgets (330 cycles) and the 720p
+figure (370) are those of the design specification. Every figure is from the fixed seeds of the test
 list. A commit is given where the run recorded one, and the `make ci` rows are from one
-`.ci/run` of 3c79332. The cycle figures give the worst
+`.ci/run` of @CI@. The cycle figures give the worst
 picture and the average, and the rate figures give the two 30-picture windows of a
 60-picture run. A rate marked "model" is measured on the reference model's stream of the
 case, which the top-level stream must equal byte for byte. The `make regress` rows come
@@ -142,9 +143,9 @@ from single runs of their cases with `scripts/run_case.sh`, not from one whole r
 | Slice restart cost, 1280x720, SLICE_MAX 1500 (`slice_720p_1500`) | | at most 3,350 cycles (P picture), 1,680 (I picture) | `make regress` | d98b007 |
 | Integer search, cycles per macroblock, 32 lanes | 330 | 321 | `make unit U=kul_ime` | 080a463 |
 | The same with the 4 lanes of the reduced configuration | | 2,533 | `make unit U=kul_ime_small` | 080a463 |
-| Refinement, cycles per macroblock (16x16 to 8x8) | 330 | 242 to 317 | `make unit U=kul_fme` | |
-| Reconstruction, cycles per macroblock (worst) | 330 | 256 | `make unit U=kul_rec` | c056d1e, 0b8a5e7 |
-| Intra estimation, cycles per macroblock | 330 | 236 to 246 | `make unit U=kul_ipe` | |
+| Refinement, cycles per macroblock (16x16 to 8x8) | 330 | 242 to 317 | `make unit U=kul_fme` | 475212d |
+| Reconstruction, cycles per macroblock (worst) | 330 | 256 | `make unit U=kul_rec` | e0068ed |
+| Intra estimation, cycles per macroblock | 330 | 237 to 245 | `make unit U=kul_ipe` | b65083c |
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` | |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` | |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` | |
@@ -153,11 +154,14 @@ from single runs of their cases with `scripts/run_case.sh`, not from one whole r
 | Proofs | all pass | 43 of 43 entries pass | `make formal` (in `make ci`) | 3c79332 |
 | Planted faults | killed or proved equivalent, at most two waived | 57 rows: 43 killed, 12 proved equivalent, 2 waived | `make mutants` (in `make ci`) | 3c79332 |
 | Coverage of the whole RTL | 90% of lines and branches, every cover point | 98.9% of 7,339 lines, 96.7% of 3,022 branches, 105 of 105 cover points | `make ci` | 3c79332 |
-| Worst setup slack of the units after buffering, slow corner | no negative slack | every unit timed is positive, the smallest `kul_fme` (+69.0 ps); the linked `kul_rec` not timed since its fixes, and `kul_ime` not buffered | `make synth U=<unit>` | see `syn/README.rst` |
-| The same, the parts of `kul_rec` that held its failing paths, timed alone | no negative slack | `kul_rec_result` +626.0 ps, `kul_rec_nbr` +18.7 ps, `kul_rec_xform` +15.2 ps | `make synth U=<part>` | c056d1e, 0b8a5e7 |
-| Layouts, every net routed, no DRC violation, setup and hold at both corners | no negative slack | `kul_mb_ctrl` and `kul_stream_pass` pass | `make pnr U=<unit>` | 37bc0e1, 074ea38 |
-| Intra-only netlist from unknown state, control outputs after reset | all known | pass | `make gate` | e88e45e (checks of 711f541) |
-| Intra-only netlist, case `intra_gate` | passes | fails | `make gate` | e88e45e |
+| Worst setup slack after buffering, slow corner, of `kul_rec` (by parts) | no negative slack | +15.2 ps, inside `kul_rec_xform` | `make synth U=kul_rec` | 2b8da56 |
+| The same, `kul_ime` (by parts), `kul_ipe` and `kul_fme` (linked) | no negative slack | +321.9, +680.1 and +603.1 ps | `make synth U=<unit>` | 87cdca3, b65083c, 475212d |
+| The same, every other unit and part timed | no negative slack | all positive, the smallest `kul_rec_nbr` (+18.7 ps); rows at several commits, see `syn/README.rst` | `make synth U=<unit>` | see `syn/README.rst` |
+| The same, both tops | no negative slack | not timed | `make synth` | |
+| Layouts, every net routed, no DRC violation, setup and hold at both corners | no negative slack | `kul_mb_ctrl`, `kul_stream_pass`, `kul_regs` and the parts `kul_fme_address`, `kul_rec_mvp`, `kul_ipe_decide` and `kul_ipe_satd` pass; the other units and parts have no layout | `make pnr U=<unit>` | 37bc0e1, 074ea38, 87cdca3, b65083c |
+| Netlists from unknown state, control outputs after reset, both builds | all known | pass | `make gate` | netlists of 669997d, checks of 442903a |
+| Intra-only netlist, case `intra_gate` | passes | pass | `make gate` | netlist of 669997d, checks of 442903a |
+| Frame encoder netlist (1,400,051 cells), case `width2_short` | passes | pass | `make gate` | netlist of 669997d, checks of 5e1c249 |
 
 The verification plan (`doc/verification.rst`) has the coverage per unit and the outcome
 of every planted fault, and `syn/README.rst` has the synthesis of every unit, the layouts
@@ -165,19 +169,21 @@ and the netlist checks.
 
 ## Known issues
 
-- `.ci/run` on two cores takes 6,001 s (1451b75), one second over the 100-minute aim, because the planted-fault copies and the counted builds and runs take most of its 11,822 CPU-seconds.
+@CI2@
 - `rc_3072_pan` and `rc_3072_cut` miss the 3% window, because at 3,072 bit/s the smallest P access unit (200 bits) exceeds the 102 bits a picture and the CPB underflows from picture 26.
 - At 61,440 bit/s with a CPB of one second or less the underflow guard forces about 95% of the macroblocks, because eight macroblocks in flight at 3,300 bits each exceed two thirds of the fullness.
-- `intra_width2_slow` misses the intra-only latency by 26 cycles, because a picture starts only once the previous one has been written and reported, which `kul_nal` alone cannot change.
+- `intra_width2_slow` misses the intra-only latency by @W2S@ cycles, because a picture starts only once the previous one has been written and reported, which `kul_nal` alone cannot change.
 - The `intra_latency_*_sink2` cases miss the latency with a sink below the specified bound, because rate control lets the first pictures through at several times the average and such a sink drains a picture only within the CPB delay.
-- The linked `kul_rec` has not been timed since the level length walk and the neighbour register changed, because its parts were not all mapped in time; it missed by 1333.8 ps after buffering before (590c62d), and the parts that held those paths now meet timing alone.
-- `kul_ime` has no slack after buffering (+492.7 ps before, 01fea52), because the resizer did not finish on its 1,171,794 cells.
-- Neither top has been timed, because the frame encoder has over two million cells (about 12 GB in OpenROAD) and the intra-only link still lacks `kul_rec` at `IntraCfg`, `kul_regs`, `kul_stream_in` and `kul_nal`.
-- Only `kul_mb_ctrl` and `kul_stream_pass` have a layout, because the layouts of `kul_nal_stream`, `kul_fetch`, `kul_rc` and `kul_regs` did not finish detailed routing (f89249a), the other units have not been laid out, and those above 60,000 cells need a reduced size or a layout by submodule.
-- `intra_gate` fails on the intra-only netlist of 0e74138 with bitstream `tvalid`, pixel `tready` and some APB read data unknown after reset, for a cause not yet known; no register of the build that decides control lacks a reset, and the netlist of the current RTL has not been synthesized.
-- The frame encoder's netlist checks have not run: `kul_ime` now searches with 4 lanes at the reduced configuration, but that netlist has not been synthesized, and the parts of `kul_rec` alone (about 470,000 cells) need about 5.6 GB to compile in Icarus.
+- Neither top has been timed, because mapping the frame encoder's own logic and timing it by parts takes about two hours on a shared machine and did not fit; the units are timed alone.
+- The timing table mixes commits: `kul_rec` is timed at 2b8da56, `kul_ime` and `kul_ipe` by parts at 87cdca3, and `kul_dma`, `kul_fetch`, `kul_refwin`, `kul_nal`, `kul_nal_stream`, `kul_dbf`, `kul_stream_in`, `kul_stream_pass` and the parts of `kul_fme` at older commits, several of whose RTL has changed since; `kul_fme_region` and `kul_fme_address` have not been timed alone.
+- The thinnest margins after buffering are `kul_rec_xform` (+15.2 ps, a buffer chain on the high-fanout step select of its inverse 8x8 pass) and `kul_rec_nbr` (+18.7 ps), which a layout may not hold.
+- Nine units (`kul_fetch`, `kul_rc`, `kul_ec`, `kul_ime_lane`, `kul_dma`, `kul_stream_in`, `kul_nal`, `kul_refwin`, `kul_dbf`) and the parts of 24,000 cells and more have no layout, because detailed routing needs some hours and more than 5 GB each on a machine of their own; `kul_rec_dc` and `kul_rec_tsize` reached detailed routing with positive slack after global routing.
+- `kul_nal_stream` has no layout after two attempts: the router clears its M2 end-of-line violations at the pins of its many multi-input cells slowly (best 1,024 violations in the third pass, +653.7 / +40.2 ps after global routing).
+- Five parts (`kul_fme_search`, `kul_rec_xform`, `kul_rec_pix`, `kul_fme_out`, `kul_rec_result`) and `kul_ime` at the reduced configuration are above 60,000 cells, take no size parameter and have no layout.
+- The netlist checks ran on netlists of 669997d, before the timing fixes of `kul_ipe_decide`, `kul_fme` and `kul_rec`, and `make gate` was not run whole in one go; the frame encoder's netlist case is `width2_short` (an I and a P picture at 32x32), because `width2` would take about 2.5 hours at 5.7 cycles a second, and its done records were checked by the testbench but not yet against the model.
 - The `kul_refwin` release bound (43 cycles) is proved only at 4 slots for a DMA that takes a command within 2 cycles and ends each within 2 cycles of the one before, and the testbench checks a looser bound (3,491 cycles, waits of 16 and 192 cycles) but skips the fetches during which its memory was slower still (44 of 331 on seed 1).
 - The `kul_dma` read path is proved for routing and order only, and its command-level checks are bounded at 12 cycles.
+- The 15 faults placed by hand outside the planted-fault table are not run again.
 - Planted faults M36 and M38 are waived and not proved, because the values they plant are overwritten before any read, which was checked by reading the RTL.
 - The unit testbenches were written by the units' designers, with expected values from the model over DPI-C or from the standard (apart from `kul_fifo` and the older `kul_regs` tests), so only the model and the top-level cases were written without the RTL.
 - Many slices cannot come near the smallest CPB that an IDR command accepts, because the underflow guard also reserves the macroblocks in flight and the slice allowance and so forces from the first macroblock there; `slice_rc_many_slices` covers many slices at the guard with a CPB of 1,000,000 bits.
