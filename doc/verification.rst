@@ -557,12 +557,14 @@ lines and half on data lines, and later draws only add rows. A later draw can be
 to a list of files (``scripts/mutants.sh draw SEED COUNT LIST``). It then takes one line
 from each listed file, still half control and half data where the files allow it.
 
-The table holds 63 rows. M01 to M57 come from four draws, M58 to M63 were placed by
-hand (see Faults placed by hand), and M64 comes from a fifth draw. M13 left the table
-because its line is gone from ``kul_ipe_decide`` since its cost and decision steps were
-rebuilt, and M64 was drawn from that file in its place. The three draws after the first
-use seed 20261221, the fifth seed 20261222, and each takes one row a file from a list in
-``dv/mutants``:
+The table holds 64 rows. M01 to M57 come from four draws, M58 to M63 were placed by
+hand (see Faults placed by hand), and M64 to M66 come from two more draws. Two rows left
+the table because their lines are gone: M13 from ``kul_ipe_decide``, whose cost and
+decision steps were rebuilt, and M62 from ``kul_ime_sad``, whose minimum stages moved
+into ``kul_ime_min``. M64 was drawn from the rebuilt ``kul_ipe_decide``, and M65 and
+M66 from the two modules split out of units after the last draw. The three draws after
+the first use seed 20261221, the last two seed 20261222, and each takes one row a file
+from a list in ``dv/mutants``:
 
 .. csv-table::
    :header-rows: 1
@@ -572,13 +574,14 @@ use seed 20261221, the fifth seed 20261222, and each takes one row a file from a
    M31 to M43, the files added since the first draw (``draw_added.txt``), 10, "M31, M34", M38
    M44 to M55, the files that still had no row (``draw_remaining.txt``), 7, "M44, M45, M47, M48, M55", none
    M56 and M57, the files of the ``kul_fme`` and ``kul_nal`` splits (``draw_split.txt``), 1, M56, none
-   M58 to M63, placed by hand in the modules rebuilt for 384 MHz, 6, none, none
+   "M58 to M63, without M62", placed by hand in the modules rebuilt for 384 MHz, 5, none, none
    M64, the rebuilt ``kul_ipe_decide`` (``draw_rebuilt.txt``), 1, none, none
+   M65 and M66, ``kul_ime_min`` and ``kul_dma_arb`` (``draw_moved.txt``), 2, none, none
 
 Every row runs in ``make ci`` once the test of its row has passed. In the ``make ci`` of
-3c79332 the 57 rows M01 to M57 gave 43 kills, 12 proved equivalent and 2 waived, with
-no failure. M58 to M63 have run only with ``scripts/mutants.sh one``, on a1e79b4, and
-not in a whole ``make ci``. A survivor with a proof in ``dv/mutants/equivalent.tsv`` or
+1202f76 the rows then in the table gave 48 kills, 12 proved equivalent and 2 waived, and
+M62 failed because its line was gone, so it left the table. M65 and M66 were run with
+``scripts/mutants.sh one`` and are killed. A survivor with a proof in ``dv/mutants/equivalent.tsv`` or
 a reason in ``dv/mutants/waivers.tsv`` is reported as a note, neither passed nor failed.
 ``kul_stream_pass`` is compiled by no unit testbench, so its row M53 runs the intra-only
 case ``intra_width2``, which builds the top-level testbench in the copy. The rows of
@@ -755,9 +758,6 @@ CPU-seconds. The 15 faults outside the table are not run again.
    * - M61
      - ``kul_stream_in`` selects the bank of the next read address instead of the current one
      - ``stream_in_widths``
-   * - M62
-     - ``kul_ime_sad`` compares lane 2 of each group of four twice and never lane 3
-     - ``ime_small_throughput`` (``kul_ime_small``)
    * - M63
      - ``kul_nal`` starts the filler body before the packer has sent the filler header
      - the ``fill_after_drain`` assertion in ``filler_behind_full_ring`` (``kul_nal``)
