@@ -107,7 +107,7 @@ that covers the same ground.
 Targets are those of the requirements, and the stage budgets (330 cycles) and the 720p
 figure (370) are those of the design specification. Every figure is from the fixed seeds of the test
 list. A commit is given where the run recorded one, and the `make ci` rows are from one
-`.ci/run` of @CI@. The cycle figures give the worst
+`.ci/run` of 8cbd41d. The cycle figures give the worst
 picture and the average, and the rate figures give the two 30-picture windows of a
 60-picture run. A rate marked "model" is measured on the reference model's stream of the
 case, which the top-level stream must equal byte for byte. The `make regress` rows come
@@ -115,14 +115,14 @@ from single runs of their cases with `scripts/run_case.sh`, not from one whole r
 
 | Figure | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Cycles per macroblock, 1280x720 P pictures, full search, 200-cycle read latency (`p720_fixed_qp`) | at most 370 | 331.2 and 331.2 | `make ci` | 1202f76 |
-| The same, P picture after a scene cut, 3,590 of 3,600 macroblocks intra (`p_intra_cut_720p`) | at most 370 | 331.2 and 331.2 | `make ci` | 1202f76 |
+| Cycles per macroblock, 1280x720 P pictures, full search, 200-cycle read latency (`p720_fixed_qp`) | at most 370 | 331.2 and 331.2 | `make ci` | 8cbd41d |
+| The same, P picture after a scene cut, 3,590 of 3,600 macroblocks intra (`p_intra_cut_720p`) | at most 370 | 331.2 and 331.2 | `make ci` | 8cbd41d |
 | The same, two more P pictures of the new scene (`p_intra_cut_720p_perf`) | at most 370 | 331.2 and 331.2 | `make regress` | d98b007 |
 | The same at 100 Mbit/s (`p720_perf`) | at most 370 | 337.6 and 337.5 | `make regress` | d98b007 |
 | The same, vectors at the search limits, backpressure on every AXI channel (`p720_pan_limits`) | at most 370 | 332.0 and 332.0 | `make regress` | d98b007 |
 | The same at 1 Mbit/s with backpressure (`p720_1mbps`) | at most 370 | 332.0 and 332.0 | `make regress` | d98b007 |
 | Cycles per macroblock, 1920x1080 P picture (`hd_1080`) | | 328.1 | `make regress` | d98b007 |
-| CBR rate, 176x144 at 1 Mbit/s (`rc_1mbps`) | within 3% | +0.35% and +0.11% | `make ci` | 1202f76 |
+| CBR rate, 176x144 at 1 Mbit/s (`rc_1mbps`) | within 3% | +0.35% and +0.11% | `make ci` | 8cbd41d |
 | The same, `static_1mbps`, `rc_20mbps`, `rc_100mbps` and `rc_61440_pan` (model) | within 3% | 0.00% and 0.00% each | `make regress` | |
 | The same, `rc_61440_cut` (model) | within 3% | 0.00% and +0.09% | `make regress` | |
 | The same, `rc_306048_pan` (model) | within 3% | +0.71% and +0.27% | `make regress` | |
@@ -131,14 +131,14 @@ from single runs of their cases with `scripts/run_case.sh`, not from one whole r
 | CBR rate, 3840x2160 pan at 100, 20 and 1 Mbit/s (model) | within 3% | +0.94% and -0.40%, +0.90% and +0.05%, 0.00% and 0.00% | `make regress` (`model uhd`) | 81e325c |
 | The same pan cut at picture 20 to a zooming fractal (model) | within 3% | +0.55% and +0.32%, +0.52% and +0.14%, 0.00% and 0.00% | `make regress` (`model uhd`) | 81e325c, 8d34d09, 4105b57 |
 | CBR rate, intra-only build at 733,312 bit/s and 122,880 bit/s (`intra_rc_733k`, `intra_rc_122k`, model) | within 3% | +0.71% and +0.31%, 0.00% and +0.55% | `make regress` | |
-| Average cycles per macroblock, 176x144 with rate control (`rc_1mbps`) | | 369.1 | `make ci` | 1202f76 |
+| Average cycles per macroblock, 176x144 with rate control (`rc_1mbps`) | | 369.1 | `make ci` | 8cbd41d |
 | The same, `static_1mbps`, `rc_20mbps` (filler included), `rc_61440_pan`, `rc_306048_pan` | | 370.9, 439.3, 367.7, 368.4 | `make regress` | d98b007 |
-| Intra-only latency, row's last input beat to its slice's last byte, 176x144 (`intra_rc_low`, `intra_rc_high`) | at most 8,690 | 5,591 and 5,333 | `make ci` | 1202f76 |
+| Intra-only latency, row's last input beat to its slice's last byte, 176x144 (`intra_rc_low`, `intra_rc_high`) | at most 8,690 | 5,591 and 5,333 | `make ci` | 8cbd41d |
 | The same over 60 pictures (`intra_rc_733k`, `intra_rc_122k`) | at most 8,690 | 5,689 and 4,540 | `make regress` | d98b007 |
-| The same, sink ready in 25% of cycles, the specified bound, at 32x48, 48x48 and 176x144 (`intra_latency_*_sink25`) | 1,580, 2,370 and 8,690 | 837, 1,178 and 4,348 | `make ci` | 1202f76 |
-| The same, sink ready in 30% and 50% of cycles (`intra_latency_*_sink30`, `_sink50`) | 1,580, 2,370 and 8,690 | 760 and 740, 1,056 and 1,013, 3,811 and 3,811 | `make ci` | 1202f76 |
-| The same, sink ready in 2% of cycles (`intra_latency_*_sink2`, known) | | 7,251, 10,152 and 119,872 | `make ci` | 1202f76 |
-| The same, 32x48 at fixed QP 22, sink ready in 30% of cycles (`intra_width2_slow`, known) | 1,580 | 1,624, missed | `make ci` | 1202f76 |
+| The same, sink ready in 25% of cycles, the specified bound, at 32x48, 48x48 and 176x144 (`intra_latency_*_sink25`) | 1,580, 2,370 and 8,690 | 837, 1,178 and 4,348 | `make ci` | 8cbd41d |
+| The same, sink ready in 30% and 50% of cycles (`intra_latency_*_sink30`, `_sink50`) | 1,580, 2,370 and 8,690 | 760 and 740, 1,056 and 1,013, 3,811 and 3,811 | `make ci` | 8cbd41d |
+| The same, sink ready in 2% of cycles (`intra_latency_*_sink2`, known) | | 7,251, 10,152 and 119,872 | `make ci` | 8cbd41d |
+| The same, 32x48 at fixed QP 22, sink ready in 30% of cycles (`intra_width2_slow`, known) | 1,580 | 1,624, missed | `make ci` | 8cbd41d |
 | Slice restart cost, 176x144, SLICE_MAX 640 and 700 (`slice_640`, `slice_700`) | | about 2,500 to 3,200 cycles | `make test` | |
 | Slice restart cost, 1280x720, SLICE_MAX 1500 (`slice_720p_1500`) | | at most 3,350 cycles (P picture), 1,680 (I picture) | `make regress` | d98b007 |
 | Integer search, cycles per macroblock, 32 lanes | 330 | 321 | `make unit U=kul_ime` | 080a463 |
@@ -149,11 +149,11 @@ from single runs of their cases with `scripts/run_case.sh`, not from one whole r
 | Deblocking, cycles per macroblock | 330 | 103 to 123 | `make unit U=kul_dbf` | |
 | Coder, densest macroblock (384 coefficients) | about 230 | 229 | `make unit U=kul_ec` | |
 | Read bursts in flight at 200 cycles of latency | at least 32 | 32 | `make unit U=kul_dma` | |
-| CI run with coverage, eight cores, `.ci/run` on a clean clone | half an hour | 27.3 minutes in the test pool (1,635 s), 557 passed, 0 failed (the four known intra-only latency cases apart); 12,112 CPU-seconds: planted faults 4,264, testbench builds 2,287, unit entries 2,061, cases 2,523, proofs 676, elaboration 191, model 55, lint 41, coverage 5 | `make ci` | 1202f76 |
+| CI run with coverage, eight cores, `.ci/run` on a clean clone | half an hour | 24.6 minutes in the test pool (1,477 s), 593 passed, 0 failed (the four known intra-only latency cases apart); 11,173 CPU-seconds: planted faults 4,216, cases 2,268 (and 154 with the stage monitor), testbench builds 1,845, unit entries 1,699, proofs 642, elaboration 158, initial-value entries 103, model 50, lint 31, coverage 6 | `make ci` | 8cbd41d |
 | The same on two cores (`taskset -c 0,1`), other cores idle, at an earlier commit | 120 minutes at most | 100.0 minutes (6,001 s for `.ci/run`, 5,997 s in the test pool), 557 passed, 0 failed; 11,822 CPU-seconds: planted faults 4,380, cases 2,616, testbench builds 2,011, unit entries 1,908, proofs 646, elaboration 158, model 56, lint 42, coverage 5 | `make ci` | 1451b75 |
-| Proofs | all pass | 43 of 43 entries pass | `make formal` (in `make ci`) | 1202f76 |
-| Planted faults | killed or proved equivalent, at most two waived | 57 rows: 43 killed, 12 proved equivalent, 2 waived | `make mutants` (in `make ci`) | 3c79332 |
-| Coverage of the whole RTL | 90% of lines and branches, every cover point | 98.9% of 7,339 lines, 96.7% of 3,022 branches, 105 of 105 cover points | `make ci` | 1202f76 |
+| Proofs | all pass | 43 of 43 entries pass | `make formal` (in `make ci`) | 8cbd41d |
+| Planted faults | killed or proved equivalent, at most two waived | 64 rows: 50 killed, 12 proved equivalent, 2 waived | `make mutants` (in `make ci`) | 8cbd41d |
+| Coverage of the whole RTL | 90% of lines and branches, every cover point | 98.9% of 7,356 lines, 96.7% of 3,014 branches, 105 of 105 cover points | `make ci` | 8cbd41d |
 | Worst setup slack after buffering, slow corner, of `kul_rec` (by parts) | no negative slack | +15.2 ps, inside `kul_rec_xform` | `make synth U=kul_rec` | 2b8da56 |
 | The same, `kul_ime` (by parts), `kul_ipe` and `kul_fme` (linked) | no negative slack | +321.9, +680.1 and +603.1 ps | `make synth U=<unit>` | 87cdca3, b65083c, 475212d |
 | The same, every other unit and part timed | no negative slack | all positive, the smallest `kul_rec_nbr` (+18.7 ps); rows at several commits, see `syn/README.rst` | `make synth U=<unit>` | see `syn/README.rst` |
@@ -169,12 +169,12 @@ and the netlist checks.
 
 ## Known issues
 
-- The two-core time of `.ci/run` was last measured at 1451b75 (6,001 s for 11,822 CPU-seconds); this commit's eight-core run took @CPU@ CPU-seconds, which puts two cores near @EST@ minutes, not measured.
+- The two-core time of `.ci/run` was last measured at 1451b75 (6,001 s for 11,822 CPU-seconds); the eight-core run of 8cbd41d took 11,173 CPU-seconds, which puts two cores near 95 minutes, not measured.
 - `rc_3072_pan` and `rc_3072_cut` miss the 3% window, because at 3,072 bit/s the smallest P access unit (200 bits) exceeds the 102 bits a picture and the CPB underflows from picture 26.
 - At 61,440 bit/s with a CPB of one second or less the underflow guard forces about 95% of the macroblocks, because eight macroblocks in flight at 3,300 bits each exceed two thirds of the fullness.
 - `intra_width2_slow` misses the intra-only latency by 44 cycles, because a picture starts only once the previous one has been written and reported, which `kul_nal` alone cannot change.
 - The `intra_latency_*_sink2` cases miss the latency with a sink below the specified bound, because rate control lets the first pictures through at several times the average and such a sink drains a picture only within the CPB delay.
-- Neither top has been timed, because mapping the frame encoder's own logic and timing it by parts takes about two hours on a shared machine and did not fit; the units are timed alone.
+- Neither top has been timed after two attempts, because mapping the frame encoder's own logic and timing it by parts takes about two hours on a shared machine and did not fit; the units are timed alone.
 - The timing table mixes commits: `kul_rec` is timed at 2b8da56, `kul_ime` and `kul_ipe` by parts at 87cdca3, and `kul_dma`, `kul_fetch`, `kul_refwin`, `kul_nal`, `kul_nal_stream`, `kul_dbf`, `kul_stream_in`, `kul_stream_pass` and the parts of `kul_fme` at older commits, several of whose RTL has changed since; `kul_fme_region` and `kul_fme_address` have not been timed alone.
 - The thinnest margins after buffering are `kul_rec_xform` (+15.2 ps, a buffer chain on the high-fanout step select of its inverse 8x8 pass) and `kul_rec_nbr` (+18.7 ps), which a layout may not hold.
 - Nine units (`kul_fetch`, `kul_rc`, `kul_ec`, `kul_ime_lane`, `kul_dma`, `kul_stream_in`, `kul_nal`, `kul_refwin`, `kul_dbf`) and the parts of 24,000 cells and more have no layout, because detailed routing needs some hours and more than 5 GB each on a machine of their own; `kul_rec_dc` and `kul_rec_tsize` reached detailed routing with positive slack after global routing.
