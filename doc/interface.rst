@@ -175,15 +175,15 @@ SEQ_CHANGE         IDR is 0 and a sequence register differs from the last accept
 Field                      Valid range
 =========================  ==================================================================
 WIDTH, HEIGHT              Even, 16 to 4096 and 16 to 2304, at most 36,864 macroblocks
-SRC_PITCH LUMA, CHROMA     Multiples of 64, at least the width rounded up to 64
-Source bases               Multiples of 64
-Reconstruction, reference  Multiples of 16
+SRC_PITCH LUMA, CHROMA     Multiples of 64, at least the width rounded up to 64 (frame encoder)
+Source bases               Multiples of 64 (frame encoder)
+Reconstruction, reference  Multiples of 16 (frame encoder)
 QP, QP_MIN, QP_MAX         At most 51, and QP_MIN at most QP_MAX
 BITRATE, CPB_SIZE          With ENABLE set: nonzero, multiples of 64 and 16
 FPS_NUM, FPS_DEN           Nonzero
 ALPHA_DIV2, BETA_DIV2      -6 to 6
 CHROMA_QP_OFFSET           -12 to 12
-SLICE_MAX                  0, or 640 to 65535 (0 only in the intra build)
+SLICE_MAX                  0, or 640 to 65535 (0 in the intra build)
 CPB_SIZE with ENABLE, IDR  3 * (16 * N + 1024 + 256 * X0) <= 2 * (CPB_SIZE >> 1) (below)
 WIDTH (intra build)        A multiple of 4, at least 32
 FRAME_CTRL.IDR (intra)     1 in every command
@@ -251,8 +251,12 @@ Bitstream ring
 --------------
 
 The bitstream is written as one contiguous byte stream into the ring of RING_SIZE bytes
-at RING_BASE (both multiples of 16). RING_WR_PTR is the offset after the last byte whose
-write has its response, and software advances RING_RD_PTR as it consumes bytes. The
+at RING_BASE. Both are multiples of 16: their low four bits read as 0 and ignore
+writes. RING_SIZE must be at least 32, because the encoder needs 16 free bytes for a beat
+and a full ring holds RING_SIZE - 1 bytes. With a smaller ring a pushed picture waits
+until an abort. RING_WR_PTR is the offset after the last byte whose
+write has its response (an error response included, so such bytes also count in
+DONE_BYTES), and software advances RING_RD_PTR as it consumes bytes. The
 encoder never writes a byte unless it is free, and ``(RING_RD_PTR - RING_WR_PTR - 1) mod
 RING_SIZE`` bytes are free, so a full ring holds RING_SIZE - 1 bytes. When the ring is
 full the encoder stalls and resumes within three cycles after a RING_RD_PTR write frees
@@ -334,7 +338,9 @@ source row count, lets every issued AXI transaction complete, writes the record 
 picture (status 1 or 2 with the bytes written), writes a record of status 3 for every
 queued command and empties the queue, sets HALTED and IDR_REQUIRED and raises
 DMA_ERROR or ABORTED. A write of 1 to CTRL.RESUME clears HALTED. The next command must
-be IDR. An abort while idle only sets IDR_REQUIRED.
+be IDR. An abort while idle (BUSY clear) only sets IDR_REQUIRED.
+Commands already queued then stay queued, and the encoder starts them as usual once it
+is not halted and the done queue has room.
 
 The bytes of a stopped picture start at its DONE_OFFSET like those of any picture. They
 hold the parameter sets and slices that were complete when the stop came, and the open
@@ -402,5 +408,14 @@ the average size, whose bytes then wait for the sink.
 
 On an abort the intra build ends an open output packet at once with a beat that has
 ``tlast`` set and ``tkeep`` all zero, so the receiver sees a cut NAL unit end before the
-next access unit starts. It drops the lines it holds, and after RESUME it accepts and
-discards input beats until the first beat with ``tuser``, which starts the next picture.
+next access unit starts. It drops every beat it has taken, the first beats of a following
+picture included, and after RESUME it accepts and discards input beats until the first
+beat with ``tuser``, which starts the next picture. A camera that goes on sending through
+the abort therefore loses the picture it had started, and the next command codes the
+first picture that starts after RESUME.
+
+Beats that arrive before a picture's ``tuser`` beat are discarded, and a command waits for
+a picture that starts with ``tuser``. A picture whose lines do not match PIC_SIZE (a line
+with ``tlast`` early or late, or a ``tuser`` in mid-picture) is coded with undefined
+content and reported within four picture times, and the encoder does not hang. Software
+recovers from it with an abort and RESUME before the next picture is sent.
