@@ -20,13 +20,14 @@ module kul_apb_master #(
   // The request changes at the falling edge so that the completer samples it cleanly.
   // Every transfer starts at the next falling edge and leaves the bus idle after it.
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                          output logic [31:0] rdata, output logic slverr);
+                          output logic [31:0] rdata, output logic slverr,
+                          input logic [3:0] strb = 4'hF, input logic [2:0] prot = 3'b000);
     @(negedge clk_i);
     apb_req_o.paddr = addr;
     apb_req_o.pwrite = write;
     apb_req_o.pwdata = write ? wdata : 32'h0;
-    apb_req_o.pstrb = write ? 4'hF : 4'h0;
-    apb_req_o.pprot = 3'b000;
+    apb_req_o.pstrb = write ? strb : 4'h0;
+    apb_req_o.pprot = prot;
     apb_req_o.psel = 1'b1;
     apb_req_o.penable = 1'b0;
     @(negedge clk_i);
@@ -57,6 +58,18 @@ module kul_apb_master #(
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data, output logic slverr);
     transfer(1'b0, addr, 32'h0, data, slverr);
+  endtask
+
+  // Partial strobes and protection attributes, which the completer must ignore
+  task automatic write_attr(input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, input logic [2:0] prot, output logic slverr);
+    logic [31:0] unused;
+    transfer(1'b1, addr, data, unused, slverr, strb, prot);
+  endtask
+
+  task automatic read_attr(input logic [11:0] addr, input logic [2:0] prot,
+                           output logic [31:0] data, output logic slverr);
+    transfer(1'b0, addr, 32'h0, data, slverr, 4'h0, prot);
   endtask
 
 endmodule

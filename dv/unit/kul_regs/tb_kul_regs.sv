@@ -295,6 +295,8 @@ module tb_kul_regs;
     u_apb.write(addr, data, slverr);
     expect_true(slverr === expect_error, $sformatf(
                 "write %h = %h pslverr %b, expected %b", addr, data, slverr, expect_error));
+    expect_true(u_apb.last_waits == 0, $sformatf(
+                "write %h took %0d wait states", addr, u_apb.last_waits));
   endtask
 
   task automatic read_reg(logic [11:0] addr, output logic [31:0] data, input bit expect_error = 0);
@@ -302,6 +304,8 @@ module tb_kul_regs;
     u_apb.read(addr, data, slverr);
     expect_true(slverr === expect_error, $sformatf(
                 "read %h pslverr %b, expected %b", addr, slverr, expect_error));
+    expect_true(u_apb.last_waits == 0, $sformatf(
+                "read %h took %0d wait states", addr, u_apb.last_waits));
   endtask
 
   task automatic expect_reg(logic [11:0] addr, logic [31:0] want, logic [31:0] mask = '1,
@@ -318,6 +322,8 @@ module tb_kul_regs;
     u_apb_intra.write(addr, data, slverr);
     expect_true(slverr === expect_error, $sformatf(
                 "intra write %h = %h pslverr %b, expected %b", addr, data, slverr, expect_error));
+    expect_true(u_apb_intra.last_waits == 0, $sformatf(
+                "intra write %h took %0d wait states", addr, u_apb_intra.last_waits));
   endtask
 
   task automatic intra_expect(logic [11:0] addr, logic [31:0] want, string what);
@@ -1895,6 +1901,160 @@ module tb_kul_regs;
     end_case("regs_intra_new_regs");
   endtask
 
+  // PSTRB and PPROT are ignored, so every write takes the whole word
+  task automatic test_strobe_prot();
+    logic [3:0] strobes[4] = '{4'h0, 4'h1, 4'h8, 4'h6};
+    logic [31:0] data;
+    logic slverr;
+    int unsigned count;
+    int unsigned aborts;
+    int unsigned resumes;
+    begin_case();
+    apply_reset();
+    foreach (strobes[i]) begin
+      logic [31:0] value;
+      value = 32'h1357_9BDF ^ 32'(i * 32'h1111_1111);
+      u_apb.write_attr(RegBitrate, value, strobes[i], 3'(2 * i + 1), slverr);
+      expect_true(!slverr, $sformatf("write with PSTRB %b refused", strobes[i]));
+      u_apb.read_attr(RegBitrate, 3'(6 - 2 * i), data, slverr);
+      expect_true(!slverr && data == value, $sformatf(
+                  "BITRATE %h after a write of %h with PSTRB %b", data, value, strobes[i]));
+    end
+    write_reg(RegBitrate, 32'h0);
+
+    // Clear, push and counter clear without strobes
+    @(negedge clk);
+    dma_error = 1'b1;
+    @(negedge clk);
+    dma_error = 1'b0;
+    u_apb.write_attr(RegIrqStatus, 32'hFFFF_FFFF, 4'h0, 3'b111, slverr);
+    expect_reg(RegIrqStatus, 32'h0, '1, "IRQ_STATUS after a clear without strobes");
+    program_valid(1'b1);
+    u_apb.write_attr(RegCtrl, 32'(1) << CtrlPush, 4'h0, 3'b111, slverr);
+    expect_true(!slverr, "push without strobes refused");
+    cmd_count(count);
+    expect_true(count == 1, $sformatf("CMD_COUNT %0d after a push without strobes", count));
+    if (cmd_valid) begin
+      cmd_t popped;
+      pop_cmd(popped);
+    end
+    stall_for(0, 5);
+    u_apb.write_attr(RegPerfSrcStall, 32'h0, 4'h0, 3'b101, slverr);
+    expect_reg(RegPerfSrcStall, 32'h0, '1, "PERF_SRC_STALL after a clear without strobes");
+
+    // Reserved CTRL bits do nothing
+    aborts  = abort_pulses;
+    resumes = resume_pulses;
+    write_reg(RegCtrl, 32'hFFFF_FFF8);
+    repeat (3) @(negedge clk);
+    cmd_count(count);
+    expect_true(count == 0 && abort_pulses == aborts && resume_pulses == resumes,
+                "reserved CTRL bits pushed, aborted or resumed");
+    expect_error_bits(32'h0, "accesses with strobes, protection and reserved bits");
+    clear_flags();
+    end_case("regs_strobe_prot");
+  endtask
+
+  // A write of 1 clears only its own bit, and zeros and reserved bits clear nothing
+  task automatic test_w1c_bits();
+    logic [31:0] data;
+    begin_case();
+    apply_reset();
+    write_reg(RegIrqEnable, 32'h7F);
+
+    // Three events and two error causes
+    @(negedge clk);
+    dma_error = 1'b1;
+    @(negedge clk);
+    dma_error = 1'b0;
+    push_done(make_done(0, DoneOk));
+    read_reg(12'h018, data, 1'b1);
+    write_reg(RegRingSize, 32'h0000_0100);
+    write_reg(RegRingRdPtr, 32'h0000_0100, 1'b1);
+    expect_reg(RegIrqStatus, 32'h0D, '1, "PIC_DONE, DMA_ERROR and CMD_ERROR");
+    expect_error_bits(32'h05, "UNMAPPED and INVALID_CMD");
+
+    write_reg(RegIrqStatus, 32'hFFFF_FF80);
+    write_reg(RegError, 32'hFFFF_FFC0);
+    expect_reg(RegIrqStatus, 32'h0D, '1, "IRQ_STATUS after a write of reserved bits");
+    expect_error_bits(32'h05, "ERROR after a write of reserved bits");
+
+    // One bit at a time
+    write_reg(RegIrqStatus, 32'(1) << IrqDmaError);
+    expect_reg(RegIrqStatus, 32'h09, '1, "DMA_ERROR cleared alone");
+    write_reg(RegError, 32'(1) << ErrUnmapped);
+    expect_error_bits(32'h04, "UNMAPPED cleared alone");
+    write_reg(RegIrqStatus, 32'(1) << IrqPicDone);
+    expect_reg(RegIrqStatus, 32'h08, '1, "PIC_DONE cleared alone");
+    @(negedge clk);
+    expect_true(irq, "irq_o held by CMD_ERROR");
+    write_reg(RegIrqStatus, 32'(1) << IrqCmdError);
+    write_reg(RegError, 32'(1) << ErrInvalidCmd);
+    expect_reg(RegIrqStatus, 32'h0, '1, "IRQ_STATUS empty");
+    expect_error_bits(32'h0, "ERROR empty");
+    @(negedge clk);
+    expect_true(!irq, "irq_o low with nothing pending");
+    read_reg(RegDoneInfo, data);
+    write_reg(RegIrqEnable, 32'h0);
+    end_case("regs_w1c_bits");
+  endtask
+
+  // NOT_IDR comes before SEQ_CHANGE and QUEUE_FULL before SEQ_CHANGE, and every refusal
+  // sets CMD_ERROR
+  task automatic expect_refusal(logic [31:0] error_bits, string what);
+    clear_flags();
+    push(1'b1);
+    expect_error_bits(error_bits, what);
+    expect_reg(RegIrqStatus, 32'(1) << IrqCmdError, '1, {what, ": CMD_ERROR"});
+  endtask
+
+  task automatic test_refusal_order();
+    int unsigned count;
+    cmd_t popped;
+    begin_case();
+    apply_reset();
+    program_valid(1'b1);
+    push();
+    pop_cmd(popped);
+
+    // A new sequence after an abort while idle
+    write_reg(RegCtrl, 32'(1) << CtrlAbort);
+    expect_reg(RegStatus, 32'h4, 32'h4, "abort while idle requires IDR");
+    write_reg(RegBitrate, 32'd2_000_000);
+    write_frame_ctrl(1'b0, 4'd1);
+    expect_refusal(32'(1) << ErrNotIdr, "P with a new sequence after an abort");
+
+    // A full queue and a new sequence
+    write_reg(RegBitrate, 32'd1_000_000);
+    write_frame_ctrl(1'b1, 4'd2);
+    push();
+    write_frame_ctrl(1'b0, 4'd3);
+    repeat (3) push();
+    cmd_count(count);
+    expect_true(count == 4, $sformatf("CMD_COUNT %0d, expected 4", count));
+    write_reg(RegBitrate, 32'd2_000_000);
+    expect_refusal(32'(1) << ErrQueueFull, "P with a new sequence into a full queue");
+
+    // With room, the same push is a sequence change
+    pop_cmd(popped);
+    expect_refusal(32'(1) << ErrSeqChange, "P with a new sequence");
+    write_reg(RegBitrate, 32'd1_000_000);
+
+    // Refused ring writes
+    clear_flags();
+    write_reg(RegRingSize, 32'h0000_1000, 1'b1);
+    expect_error_bits(32'(1) << ErrRingBusy, "RING_SIZE with commands queued");
+    expect_reg(RegIrqStatus, 32'(1) << IrqCmdError, '1, "RING_BUSY: CMD_ERROR");
+    repeat (3) pop_cmd(popped);
+    clear_flags();
+    write_reg(RegRingSize, 32'h0000_1000);
+    write_reg(RegRingRdPtr, 32'h0000_1000, 1'b1);
+    expect_error_bits(32'(1) << ErrInvalidCmd, "RING_RD_PTR at RING_SIZE");
+    expect_reg(RegIrqStatus, 32'(1) << IrqCmdError, '1, "RING_RD_PTR refused: CMD_ERROR");
+    clear_flags();
+    end_case("regs_refusal_order");
+  endtask
+
   // Reset clears the new state, and the first access after it reads a new register
   task automatic test_new_regs_reset();
     logic [31:0] data;
@@ -1999,6 +2159,9 @@ module tb_kul_regs;
     test_ring_level();
     test_stall_counters();
     test_intra_new_regs();
+    test_strobe_prot();
+    test_w1c_bits();
+    test_refusal_order();
     test_new_regs_reset();
     test_reset_mid_traffic();
     begin_case();
