@@ -235,7 +235,8 @@ fi
 # The model runs beside the testbench, or before it when KUL_STAGES=1 asks for the
 # stage scoreboard, which reads the model's stage traces at the start
 trace=()
-if [ -x "$model" ]; then
+overlap=$(value overlap)
+if [ -x "$model" ] && [ -z "$overlap" ]; then
   if [ -n "${KUL_STAGES:-}" ]; then
     timeout 3600 "$model" "$case_file" "$input" "$dir/model" --stages > "$dir/model/model.log" 2>&1 &
     model_pid=$!
@@ -272,6 +273,20 @@ grep -E 'P pictures average|first divergence' "$dir/rtl/sim.log" | sed "s/^/  $n
 if [ $status -ne 0 ] || ! grep -q '^TB PASS' "$dir/rtl/tb.log" 2>/dev/null; then
   problem "testbench failed (status $status, see $dir/rtl/tb.log)"
   grep -h -m 5 'ERROR' "$dir/rtl/tb.log" "$dir/rtl/sim.log" 2>/dev/null | sed "s/^/  $name: /"
+fi
+
+# Overlapping buffers leave the content undefined, so the run must only end every picture
+# with status 0 and pass the testbench's own checks, which include the watchdogs
+if [ -n "$overlap" ]; then
+  records=$(grep -c '^pic [0-9]* [IP] status 0 ' "$dir/rtl/tb.log" 2>/dev/null)
+  echo "  $name: ${records:-0} of $frames pictures ended with overlapping buffers"
+  [ "${records:-0}" -eq "$frames" ] || problem "${records:-0} pictures ended, expected $frames"
+  if [ $failed -eq 0 ]; then
+    echo "TEST $name PASS"
+  else
+    echo "TEST $name FAIL"
+  fi
+  exit $failed
 fi
 
 # With the stage scoreboard every channel that carried traffic must pass

@@ -1,7 +1,9 @@
 // APB protocol checker
 module kul_apb_checker #(
     parameter type apb_req_t = kul_pkg::apb_req_t,
-    parameter type apb_rsp_t = kul_pkg::apb_rsp_t
+    parameter type apb_rsp_t = kul_pkg::apb_rsp_t,
+    // Rising edges after rst_ni rises for which the completer is still in reset
+    parameter int unsigned ReleaseEdges = 0
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -61,5 +63,16 @@ module kul_apb_checker #(
   reset_quiet :
   assert property (@(negedge clk_i) !rst_ni && reset_edge_q |-> !apb_rsp_i.pready)
   else fail("PREADY during reset");
+
+  // Still quiet while the release of the reset is synchronized
+  int unsigned release_count = ReleaseEdges;
+  always @(posedge clk_i) begin
+    if (!rst_ni) release_count <= 0;
+    else if (release_count < ReleaseEdges) release_count <= release_count + 1;
+  end
+
+  release_quiet :
+  assert property (@(negedge clk_i) rst_ni && release_count < ReleaseEdges |-> !apb_rsp_i.pready)
+  else fail("PREADY before the completer left reset");
 
 endmodule

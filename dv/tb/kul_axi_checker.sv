@@ -4,7 +4,9 @@ module kul_axi_checker #(
     parameter type axi_rsp_t = kul_pkg::axi_rsp_t,
     parameter int unsigned IdWidth = kul_pkg::AxiIdWidth,
     parameter int unsigned MaxBeats = 16,
-    parameter int unsigned BeatBytes = kul_pkg::AxiStrbWidth
+    parameter int unsigned BeatBytes = kul_pkg::AxiStrbWidth,
+    // Rising edges after rst_ni rises for which the manager is still in reset
+    parameter int unsigned ReleaseEdges = 0
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -184,5 +186,18 @@ module kul_axi_checker #(
     !rst_ni && reset_edge_q |-> !axi_req_i.aw_valid && !axi_req_i.w_valid && !axi_req_i.ar_valid &&
       !axi_req_i.r_ready && !axi_req_i.b_ready && !axi_rsp_i.r_valid && !axi_rsp_i.b_valid)
   else fail("valid or ready driven during reset");
+
+  // The manager's own signals stay quiet while the release of the reset is synchronized
+  int unsigned release_count = ReleaseEdges;
+  always @(posedge clk_i) begin
+    if (!rst_ni) release_count <= 0;
+    else if (release_count < ReleaseEdges) release_count <= release_count + 1;
+  end
+
+  release_quiet :
+  assert property (@(negedge clk_i)
+    rst_ni && release_count < ReleaseEdges |-> !axi_req_i.aw_valid && !axi_req_i.w_valid &&
+      !axi_req_i.ar_valid && !axi_req_i.r_ready && !axi_req_i.b_ready)
+  else fail("valid or ready driven before the manager left reset");
 
 endmodule

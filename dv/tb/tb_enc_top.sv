@@ -21,6 +21,15 @@ module tb_enc_top;
   // Abort timing: the wait before the abort and the bound from the abort write to the record
   localparam longint unsigned AbortDelayPerMb = 1000;
   localparam longint unsigned AbortRecordBound = 20_000;
+  // Cycles that a command pushed while HALTED must stay in the queue
+  localparam int unsigned HaltedWait = 2000;
+  // Cycles from the RING_RD_PTR write that frees a full ring to the next ring write
+  localparam longint unsigned RingResumeCycles = 3;
+  // Picture that tag_hold keeps waiting on the camera tag
+  localparam int TagHoldPicture = 1;
+  // Buffers that overlap, where only the end of every picture is checked
+  localparam int OverlapRef = 1;
+  localparam int OverlapRing = 2;
 
   // Stall counters: source rows withheld in picture 1, the ring not read in picture 2, and
   // the window counter of picture 3 at the lowest read latency against picture 4 at 200
@@ -122,6 +131,11 @@ module tb_enc_top;
     int ring_threshold;
     int stall_rows;
     int stall_ring;
+    int early_access;
+    int abort_halted;
+    int tag_hold;
+    int overlap;
+    int ring_resume;
   } case_t;
 
   case_t cfg;
@@ -179,7 +193,10 @@ module tb_enc_top;
       .apb_rsp_i(apb_rsp)
   );
 
-  kul_apb_checker u_apb_checker (
+  // The top synchronizes the release of rst_ni over two clock edges
+  kul_apb_checker #(
+      .ReleaseEdges(2)
+  ) u_apb_checker (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .apb_req_i(apb_req),
@@ -196,7 +213,9 @@ module tb_enc_top;
   // Stage scoreboard against the model's stage traces, active with +trace=DIR
   kul_stage_monitor u_stage_monitor ();
 
-  kul_axi_checker u_axi_checker (
+  kul_axi_checker #(
+      .ReleaseEdges(2)
+  ) u_axi_checker (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .axi_req_i(axi_req),
@@ -265,7 +284,12 @@ module tb_enc_top;
         slice_irq: 0,
         ring_threshold: 0,
         stall_rows: 0,
-        stall_ring: 0
+        stall_ring: 0,
+        early_access: 0,
+        abort_halted: 0,
+        tag_hold: 0,
+        overlap: 0,
+        ring_resume: 0
     };
     ok = 1'b0;
     fd = $fopen(case_path, "r");
@@ -337,6 +361,11 @@ module tb_enc_top;
         "ring_threshold": cfg.ring_threshold = parse_int(value);
         "stall_rows": cfg.stall_rows = parse_int(value);
         "stall_ring": cfg.stall_ring = parse_int(value);
+        "early_access": cfg.early_access = parse_int(value);
+        "abort_halted": cfg.abort_halted = parse_int(value);
+        "tag_hold": cfg.tag_hold = parse_int(value);
+        "overlap": cfg.overlap = parse_int(value);
+        "ring_resume": cfg.ring_resume = parse_int(value);
         default: ;
       endcase
     end
@@ -452,7 +481,9 @@ module tb_enc_top;
     write_address(RegSrcLumaLo, RegSrcLumaHi, src_luma_base(pic));
     write_address(RegSrcChromaLo, RegSrcChromaHi, src_chroma_base(pic));
     write_address(RegReconLo, RegReconHi, recon_base(pic));
-    write_address(RegRefLo, RegRefHi, recon_base(pic + ReconBuffers - 1));
+    // overlap 1 points the reference at the buffer that the picture writes
+    write_address(RegRefLo, RegRefHi, recon_base(
+                  cfg.overlap == OverlapRef ? pic : pic + ReconBuffers - 1));
     write_reg(RegFrameCtrl, {
               12'h0,
               4'(pic % 16),
@@ -470,7 +501,8 @@ module tb_enc_top;
     // Pictures queued behind the one to be aborted leave the camera on its tag, because a
     // later tag would release every row of it
     if (cfg.rows_paced == 0 && !(abort_pending && pic > cfg.abort_picture) &&
-        !(stall_mode && pic == StallRowsPicture)) begin
+        !(stall_mode && pic == StallRowsPicture) &&
+        !(cfg.tag_hold > 0 && pic == TagHoldPicture)) begin
       @(negedge clk);
       src_tag = 4'(pic % 16);
       src_rows = 12'(abort_pending && pic == cfg.abort_picture && cfg.abort_on == AbortOnRows ?
@@ -528,6 +560,7 @@ module tb_enc_top;
   endtask
 
   // Done records
+  int ended_pictures = 0;
   int stopped_fd = 0;
   byte unsigned stream_all[$];
   longint unsigned record_ends[$];
@@ -598,6 +631,7 @@ module tb_enc_top;
         fail($sformatf("aborted picture %0d does not start with a start code", collected));
       end
     end
+    ended_pictures++;
     if (info[2]) $fdisplay(log_fd, "CPB underflow reported for picture %0d", collected);
     $fdisplay(
         log_fd,
@@ -700,14 +734,65 @@ module tb_enc_top;
     if (data[6:4] != 0) fail($sformatf("STATUS %h, the refused P command was queued", data));
     write_reg(RegError, 32'hFFFF_FFFF);
     write_reg(RegIrqStatus, 32'hFFFF_FFFF);
+    if (cfg.abort_halted != 0) abort_while_halted();
     write_reg(RegCtrl, 32'h4);
     read_reg(RegStatus, data);
     if (data[1]) fail("HALTED still set after RESUME");
 
-    // Start again at the stopped picture
+    // Start again at the stopped picture, which abort_halted has pushed already
     done_cycle.delete(collected);
-    pushed = collected;
+    pushed = cfg.abort_halted != 0 ? collected + 1 : collected;
     ring_bytes.delete();
+  endtask
+
+  // The recovery IDR pushed while HALTED waits for RESUME. An abort in that state finds the
+  // encoder idle, so it only sets IDR_REQUIRED and the queued IDR stays.
+  task automatic abort_while_halted();
+    logic [31:0] data;
+    logic slverr;
+    bit ok = 1'b1;
+    push_picture(collected);
+    repeat (HaltedWait) @(posedge clk);
+    read_reg(RegStatus, data);
+    if (data[0] || !data[1] || data[2] || data[6:4] != 1 || data[10:8] != 0) begin
+      fail($sformatf("STATUS %h with the IDR pushed while HALTED, expected 0x012", data));
+      ok = 1'b0;
+    end
+
+    write_reg(RegCtrl, 32'h2);
+    repeat (HaltedWait) @(posedge clk);
+    read_reg(RegStatus, data);
+    if (data[0] || !data[1] || !data[2] || data[6:4] != 1 || data[10:8] != 0) begin
+      fail($sformatf(
+           "STATUS %h after an abort while HALTED with the IDR queued, expected 0x016", data));
+      ok = 1'b0;
+    end
+    read_reg(RegIrqStatus, data);
+    if (data != 0) begin
+      fail($sformatf("IRQ_STATUS %h after an abort while idle, expected 0", data));
+      ok = 1'b0;
+    end
+
+    // Only IDR is accepted after the abort, and the refusal leaves the queue as it was
+    write_reg(RegFrameCtrl, {12'h0, 4'(collected % 16), 2'b00, 6'(cfg.qp), 7'h0, 1'b0});
+    u_apb.write(RegCtrl, 32'h1, slverr);
+    read_reg(RegError, data);
+    if (!slverr || data != 32'h10) begin
+      fail($sformatf("P push after the abort while idle: PSLVERR %b, ERROR %h", slverr, data));
+      ok = 1'b0;
+    end
+    read_reg(RegStatus, data);
+    if (data[6:4] != 1) begin
+      fail($sformatf("STATUS %h after the refused P push, expected one command", data));
+      ok = 1'b0;
+    end
+    write_reg(RegError, 32'hFFFF_FFFF);
+    write_reg(RegIrqStatus, 32'hFFFF_FFFF);
+    $fdisplay(log_fd, "IDR of picture %0d pushed while HALTED, kept through an abort while idle",
+              collected);
+
+    // The rest of the run would only wait for a record that does not come
+    if (!ok) finish_run();
   endtask
 
   // AXI transactions issued and completed, for the drain check of the abort
@@ -1131,6 +1216,38 @@ module tb_enc_top;
 
   longint unsigned ring_stall_expected = 0;
 
+  // Cycles from the RING_RD_PTR write that frees a full ring to the next ring write address,
+  // with the cycles in which the write address channel carried another burst
+  bit resume_watch = 1'b0;
+  bit resume_seen = 1'b0;
+  longint unsigned resume_write_cycle = 0;
+  longint unsigned resume_other_cycles = 0;
+
+  always @(posedge clk) begin
+    if (resume_watch && resume_write_cycle == 0 && apb_req.psel && apb_req.penable &&
+        apb_rsp.pready && apb_req.pwrite && apb_req.paddr == RegRingRdPtr) begin
+      resume_write_cycle = cycle;
+    end else if (resume_watch && resume_write_cycle != 0 && axi_req.aw_valid) begin
+      if (inside_region(longint'(axi_req.aw.addr), 16, ring_base, longint'(cfg.ring_size))) begin
+        resume_watch = 1'b0;
+        resume_seen  = 1'b1;
+        $fdisplay(log_fd,
+                  "ring writes resume %0d cycles after RING_RD_PTR, %0d with another write address",
+                  cycle - resume_write_cycle, resume_other_cycles);
+        if (cfg.ring_resume != 0 &&
+            cycle - resume_write_cycle > RingResumeCycles + resume_other_cycles) begin
+          fail($sformatf(
+               "ring writes resume %0d cycles after RING_RD_PTR freed the ring, bound %0d",
+               cycle - resume_write_cycle,
+               RingResumeCycles + resume_other_cycles
+               ));
+        end
+      end else begin
+        resume_other_cycles++;
+      end
+    end
+  end
+
   task automatic hold_ring_full();
     logic [31:0] write_ptr;
     longint unsigned free_bytes;
@@ -1144,6 +1261,7 @@ module tb_enc_top;
     progress_cycle = cycle;
     ring_hold = 1'b0;
     ring_stall_expected = cycle - ring_write_cycle;
+    resume_watch = 1'b1;
     drain_ring();
     ring_stall_expected += ApbWriteLead;
   endtask
@@ -1198,6 +1316,32 @@ module tb_enc_top;
     if (pic != StallRingPicture && ring > 16) begin
       fail($sformatf("PERF_RING_STALL %0d with the ring read", ring));
     end
+  endtask
+
+  // With the camera eight pictures ahead of a command none of its rows count, and seven
+  // ahead all of them, whatever src_rows_i says
+  int source_locked = -1;
+
+  task automatic hold_source_tag(int pic);
+    logic [31:0] data;
+    @(negedge clk);
+    src_tag = 4'((pic + 8) % 16);
+    src_rows = 12'(cfg.height);
+    source_locked = pic;
+    repeat (cfg.tag_hold) @(negedge clk);
+    read_reg(RegStatus, data);
+    if (!data[0] || data[10:8] != 0) begin
+      fail($sformatf(
+           "STATUS %h while picture %0d waits with the camera eight pictures ahead", data, pic));
+    end
+    source_locked = -1;
+    @(negedge clk);
+    src_tag = 4'((pic + 7) % 16);
+    src_rows = '0;
+    progress_cycle = cycle;
+    $fdisplay(log_fd,
+              "picture %0d held %0d cycles by a camera tag eight ahead, released at seven ahead",
+              pic, cfg.tag_hold);
   endtask
 
   // An IDR push with rate control and a CPB below the underflow limit
@@ -1315,6 +1459,27 @@ module tb_enc_top;
              axi_req.ar.addr
              ));
       end
+      if (source_locked >= 0 && axi_req.ar_valid && (inside_region(
+              longint'(axi_req.ar.addr),
+              16,
+              src_luma_base(
+                  source_locked
+              ),
+              longint'(luma_pitch) * cfg.height
+          ) || inside_region(
+              longint'(axi_req.ar.addr),
+              16,
+              src_chroma_base(
+                  source_locked
+              ),
+              longint'(chroma_pitch) * cfg.height / 2
+          ))) begin
+        fail($sformatf(
+             "source read at %h of picture %0d before any of its rows count",
+             axi_req.ar.addr,
+             source_locked
+             ));
+      end
       if (axi_req.aw_valid && axi_rsp.aw_ready && !write_allowed(
               longint'(axi_req.aw.addr), 16 * (longint'(axi_req.aw.len) + 1)
           )) begin
@@ -1380,11 +1545,31 @@ module tb_enc_top;
   // Reset, then the first access in the first cycle after the block leaves reset
   task automatic reset_and_setup();
     logic [31:0] data;
+    logic slverr;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
-    repeat (2) @(posedge clk);
-    #1;
+
+    // With early_access the first write starts while the release is still synchronized. Its
+    // access phase begins at the second edge, where the block is still in reset, so it must
+    // wait at least once and then complete normally.
+    if (cfg.early_access != 0) begin
+      u_apb.write(RegIrqEnable, 32'h0000_005A, slverr);
+      $fdisplay(log_fd, "write started in the reset release took %0d wait states",
+                u_apb.last_waits);
+      if (slverr || u_apb.last_waits == 0) begin
+        fail($sformatf(
+             "write started in the reset release: PSLVERR %b after %0d wait states",
+             slverr,
+             u_apb.last_waits
+             ));
+      end
+      read_reg(RegIrqEnable, data);
+      if (data != 32'h0000_005A) fail($sformatf("IRQ_ENABLE %h after the early write", data));
+    end else begin
+      repeat (2) @(posedge clk);
+      #1;
+    end
     read_reg(RegId, data);
     if (data != 32'h4B41_0100) fail($sformatf("ID reads %h", data));
     read_reg(RegStatus, data);
@@ -1393,9 +1578,10 @@ module tb_enc_top;
     if (data != 32'h0) fail($sformatf("RING_WR_PTR reads %h after reset", data));
 
     // Ring and interrupts
-    ring_base = RingBase;
-    write_reg(RegRingBaseLo, RingBase[31:0]);
-    write_reg(RegRingBaseHi, {24'h0, RingBase[39:32]});
+    // overlap 2 places the ring over the first reconstruction buffer
+    ring_base = cfg.overlap == OverlapRing ? recon_base(0) : RingBase;
+    write_reg(RegRingBaseLo, ring_base[31:0]);
+    write_reg(RegRingBaseHi, {24'h0, ring_base[39:32]});
     write_reg(RegRingSize, 32'(cfg.ring_size));
     write_reg(RegIrqEnable, 32'h1F);
     if (cfg.ring_threshold > 0) write_reg(RegRingThreshold, 32'(cfg.ring_threshold));
@@ -1409,6 +1595,7 @@ module tb_enc_top;
     recon_fd = $fopen({out_dir, "/recon.yuv"}, "wb");
     pushed = 0;
     collected = 0;
+    ended_pictures = 0;
     push_cycle.delete();
     done_cycle.delete();
     ring_read = 0;
@@ -1512,7 +1699,11 @@ module tb_enc_top;
       error_pending = 1'b1;
     end
     stall_mode = cfg.stall_rows > 0 || cfg.stall_ring > 0;
-    one_at_a_time = stall_mode || cfg.slice_irq != 0;
+    one_at_a_time = stall_mode || cfg.slice_irq != 0 || cfg.tag_hold > 0;
+    if (cfg.tag_hold > 0 && (cfg.frames <= TagHoldPicture || cfg.rows_paced != 0 ||
+                             cfg.reset_at != 0 || cfg.abort_picture >= 0)) begin
+      fail("tag_hold needs a second picture and no pacing, reset or abort");
+    end
     if (stall_mode && (cfg.frames <= SlowMemoryPicture || cfg.stall_rows <= 0 ||
                        cfg.stall_ring <= 0 || cfg.rows_paced != 0 || cfg.reset_at != 0)) begin
       fail("stall counters need five pictures, stall_rows and stall_ring, and no pacing or reset");
@@ -1577,6 +1768,7 @@ module tb_enc_top;
           src_rows = 12'(cfg.height);
         end
         if (stall_mode && pushed - 1 == StallRingPicture) hold_ring_full();
+        if (cfg.tag_hold > 0 && pushed - 1 == TagHoldPicture) hold_source_tag(TagHoldPicture);
       end
       if (abort_pending && cfg.abort_on == AbortOnRingFull && ring_hold) abort_on_ring_full();
       if (cfg.abort_in_stop != 0 && error_pending && error_seen_cycle != 0 && !abort_in_stop_sent)
@@ -1611,6 +1803,14 @@ module tb_enc_top;
     if (!irq) fail("irq_o low with PIC_DONE enabled and set");
     read_reg(RegPerfMbs, data);
     $fdisplay(log_fd, "PERF_MBS %0d", data);
+    if (data != 32'(ended_pictures * num_mbs)) begin
+      fail($sformatf(
+           "PERF_MBS %0d after %0d pictures of status 0 to 2, expected %0d",
+           data,
+           ended_pictures,
+           ended_pictures * num_mbs
+           ));
+    end
     read_reg(RegPerfCycles, data);
     $fdisplay(log_fd, "PERF_CYCLES %0d", data);
     if (ring_bytes.size() != 0)
@@ -1620,6 +1820,7 @@ module tb_enc_top;
     if (cfg.ring_rebase > 0 && (!ring_rebased || !ring_busy_tried))
       fail("ring not moved as the case asks");
     if (cfg.slice_irq != 0) check_slice_ends(stream_all, record_ends);
+    if (cfg.ring_resume != 0 && !resume_seen) fail("no ring write after the full ring was read");
     if (cfg.ring_threshold > 0) begin
       $fdisplay(log_fd, "%0d RING_LEVEL interrupts at threshold %0d", level_irqs,
                 cfg.ring_threshold);

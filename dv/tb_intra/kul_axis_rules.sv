@@ -4,7 +4,9 @@ module kul_axis_rules #(
     parameter type rsp_t = kul_pkg::axis_pix_rsp_t,
     parameter string Name = "stream",
     // The device drives TVALID (an output stream) rather than TREADY (an input stream)
-    parameter bit DeviceSends = 1'b0
+    parameter bit DeviceSends = 1'b0,
+    // Rising edges after rst_ni rises for which the device is still in reset
+    parameter int unsigned ReleaseEdges = 0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,13 +42,21 @@ module kul_axis_rules #(
   logic reset_edge_q = 1'b0;
   always @(posedge clk_i or posedge rst_ni) reset_edge_q <= !rst_ni;
 
+  // and while the release of the reset is synchronized
+  int unsigned release_count = ReleaseEdges;
+  always @(posedge clk_i) begin
+    if (!rst_ni) release_count <= 0;
+    else if (release_count < ReleaseEdges) release_count <= release_count + 1;
+  end
+  wire in_release = rst_ni && release_count < ReleaseEdges;
+
   if (DeviceSends) begin : gen_out
     quiet_in_reset :
-    assert property (@(negedge clk_i) !rst_ni && reset_edge_q |-> !req_i.tvalid)
+    assert property (@(negedge clk_i) (!rst_ni && reset_edge_q) || in_release |-> !req_i.tvalid)
     else fail("TVALID during reset");
   end else begin : gen_in
     quiet_in_reset :
-    assert property (@(negedge clk_i) !rst_ni && reset_edge_q |-> !rsp_i.tready)
+    assert property (@(negedge clk_i) (!rst_ni && reset_edge_q) || in_release |-> !rsp_i.tready)
     else fail("TREADY during reset");
   end
 

@@ -70,6 +70,7 @@ module tb_enc_intra_top;
     int abort_line;
     int abort_when;
     int refusals;
+    int early_access;
   } case_t;
 
   case_t cfg;
@@ -126,7 +127,10 @@ module tb_enc_intra_top;
       .apb_rsp_i(apb_rsp)
   );
 
-  kul_apb_checker u_apb_checker (
+  // The top synchronizes the release of rst_ni over two clock edges
+  kul_apb_checker #(
+      .ReleaseEdges(2)
+  ) u_apb_checker (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .apb_req_i(apb_req),
@@ -159,6 +163,7 @@ module tb_enc_intra_top;
       .req_t(axis_pix_req_t),
       .rsp_t(axis_pix_rsp_t),
       .Name("pixels"),
+      .ReleaseEdges(2),
       .DeviceSends(1'b0)
   ) u_pix_rules (
       .clk_i (clk),
@@ -171,6 +176,7 @@ module tb_enc_intra_top;
       .req_t(axis_bs_req_t),
       .rsp_t(axis_bs_rsp_t),
       .Name("bitstream"),
+      .ReleaseEdges(2),
       .DeviceSends(1'b1)
   ) u_bs_rules (
       .clk_i (clk),
@@ -234,7 +240,8 @@ module tb_enc_intra_top;
         abort_picture: -1,
         abort_line: 0,
         abort_when: AbortWhenOpen,
-        refusals: 0
+        refusals: 0,
+        early_access: 0
     };
     ok = 1'b0;
     fd = $fopen(case_path, "r");
@@ -286,6 +293,7 @@ module tb_enc_intra_top;
           endcase
         end
         "refusals": cfg.refusals = parse_int(value);
+        "early_access": cfg.early_access = parse_int(value);
         default: ;
       endcase
     end
@@ -683,11 +691,31 @@ module tb_enc_intra_top;
   // Reset, then the first access in the first cycle after the block leaves reset
   task automatic reset_and_setup();
     logic [31:0] data;
+    logic slverr;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
-    repeat (2) @(posedge clk);
-    #1;
+
+    // With early_access the first write starts while the release is still synchronized. Its
+    // access phase begins at the second edge, where the block is still in reset, so it must
+    // wait at least once and then complete normally.
+    if (cfg.early_access != 0) begin
+      u_apb.write(RegIrqEnable, 32'h0000_005A, slverr);
+      $fdisplay(log_fd, "write started in the reset release took %0d wait states",
+                u_apb.last_waits);
+      if (slverr || u_apb.last_waits == 0) begin
+        fail($sformatf(
+             "write started in the reset release: PSLVERR %b after %0d wait states",
+             slverr,
+             u_apb.last_waits
+             ));
+      end
+      read_reg(RegIrqEnable, data);
+      if (data != 32'h0000_005A) fail($sformatf("IRQ_ENABLE %h after the early write", data));
+    end else begin
+      repeat (2) @(posedge clk);
+      #1;
+    end
     read_reg(RegId, data);
     if (data != 32'h4B41_0180) fail($sformatf("ID reads %h", data));
     read_reg(RegStatus, data);
