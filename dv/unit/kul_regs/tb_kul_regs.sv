@@ -1901,6 +1901,36 @@ module tb_kul_regs;
     end_case("regs_intra_new_regs");
   endtask
 
+  // Registers sit at word addresses, so an address with either low bit set is not in the map
+  task automatic test_unaligned();
+    logic [11:0] addrs[] = '{12'h001, 12'h002, 12'h003, 12'h006, 12'h00A, 12'h012, 12'h022,
+                              12'h0C5};
+    logic [31:0] data;
+    int unsigned count;
+    int unsigned aborts;
+    begin_case();
+    apply_reset();
+    program_valid(1'b1);
+    aborts = abort_pulses;
+    foreach (addrs[i]) begin
+      clear_flags();
+      read_reg(addrs[i], data, 1'b1);
+      expect_error_bits(32'(1) << ErrUnmapped, $sformatf("read %h", addrs[i]));
+      clear_flags();
+      write_reg(addrs[i], 32'h0000_0003, 1'b1);
+      expect_error_bits(32'(1) << ErrUnmapped, $sformatf("write %h", addrs[i]));
+    end
+
+    // Nothing was pushed, aborted or written by the refused writes
+    cmd_count(count);
+    expect_true(count == 0 && abort_pulses == aborts, "unaligned CTRL write pushed or aborted");
+    expect_reg(RegIrqEnable, 32'h0, '1, "IRQ_ENABLE after unaligned writes");
+    expect_reg(RegPicSize, {4'h0, 12'd144, 3'h0, 13'd176}, '1, "PIC_SIZE after unaligned writes");
+    expect_reg(RegRingThreshold, 32'h0, '1, "RING_THRESHOLD after unaligned writes");
+    clear_flags();
+    end_case("regs_unaligned");
+  endtask
+
   // PSTRB and PPROT are ignored, so every write takes the whole word
   task automatic test_strobe_prot();
     logic [3:0] strobes[4] = '{4'h0, 4'h1, 4'h8, 4'h6};
@@ -2160,6 +2190,7 @@ module tb_kul_regs;
     test_stall_counters();
     test_intra_new_regs();
     test_strobe_prot();
+    test_unaligned();
     test_w1c_bits();
     test_refusal_order();
     test_new_regs_reset();
