@@ -718,6 +718,9 @@ module tb_enc_intra_top;
     end
     read_reg(RegId, data);
     if (data != 32'h4B41_0180) fail($sformatf("ID reads %h", data));
+    if (cfg.early_access == 0 && u_apb.last_waits != 0) begin
+      fail($sformatf("first access after reset took %0d wait states", u_apb.last_waits));
+    end
     read_reg(RegStatus, data);
     if (data != 32'h4) fail($sformatf("STATUS reads %h after reset", data));
     write_reg(RegIrqEnable, 32'h1F);
