@@ -1931,6 +1931,40 @@ module tb_kul_regs;
     end_case("regs_unaligned");
   endtask
 
+  // A crossing of the old threshold at the edge that completes a RING_THRESHOLD write still
+  // sets RING_LEVEL, and so does one an edge before it. The new threshold lies above the
+  // level, so the crossing is the only way for the bit to be set.
+  task automatic test_level_meets_threshold_write();
+    logic slverr;
+    begin_case();
+    apply_reset();
+    write_reg(RegRingSize, 32'h0000_1000);
+    for (int delay = 0; delay < 2; delay++) begin
+      write_reg(RegRingThreshold, 32'h0000_0800);
+      @(negedge clk);
+      ring_wr_ptr = 32'h0000_0700;
+      repeat (6) @(negedge clk);
+      write_reg(RegIrqStatus, 32'(1) << IrqRingLevel);
+      expect_reg(RegIrqStatus, 32'h0, '1, "RING_LEVEL clear below the threshold");
+
+      // The bit sets at the third rising edge after the pointer change, which is the edge
+      // that completes a write whose setup phase starts at the next falling edge.
+      @(negedge clk);
+      ring_wr_ptr = 32'h0000_0850;
+      repeat (delay) @(negedge clk);
+      u_apb.write(RegRingThreshold, 32'h0000_0900, slverr);
+      repeat (6) @(negedge clk);
+      expect_reg(RegIrqStatus, 32'(1) << IrqRingLevel, '1, $sformatf(
+                 "crossing %0d edges before the threshold write completes", delay));
+      write_reg(RegIrqStatus, 32'(1) << IrqRingLevel);
+    end
+    @(negedge clk);
+    ring_wr_ptr = '0;
+    write_reg(RegRingThreshold, 32'h0);
+    clear_flags();
+    end_case("regs_level_meets_threshold_write");
+  endtask
+
   // PSTRB and PPROT are ignored, so every write takes the whole word
   task automatic test_strobe_prot();
     logic [3:0] strobes[4] = '{4'h0, 4'h1, 4'h8, 4'h6};
@@ -2192,6 +2226,7 @@ module tb_kul_regs;
     test_strobe_prot();
     test_unaligned();
     test_w1c_bits();
+    test_level_meets_threshold_write();
     test_refusal_order();
     test_new_regs_reset();
     test_reset_mid_traffic();
