@@ -136,6 +136,7 @@ module tb_enc_top;
     int tag_hold;
     int overlap;
     int ring_resume;
+    int error_after_abort;
   } case_t;
 
   case_t cfg;
@@ -289,7 +290,8 @@ module tb_enc_top;
         abort_halted: 0,
         tag_hold: 0,
         overlap: 0,
-        ring_resume: 0
+        ring_resume: 0,
+        error_after_abort: 0
     };
     ok = 1'b0;
     fd = $fopen(case_path, "r");
@@ -366,6 +368,7 @@ module tb_enc_top;
         "tag_hold": cfg.tag_hold = parse_int(value);
         "overlap": cfg.overlap = parse_int(value);
         "ring_resume": cfg.ring_resume = parse_int(value);
+        "error_after_abort": cfg.error_after_abort = parse_int(value);
         default: ;
       endcase
     end
@@ -627,7 +630,10 @@ module tb_enc_top;
       if (info[1:0] == 2'd0) stream_all.push_back(value);
       if (info[1:0] == 2'd0) $fwrite(stream_fd, "%c", value);
       else if (stopped_fd != 0) $fwrite(stopped_fd, "%c", value);
-      if (info[1:0] == 2'd2 && i < 4 && value != (i == 3 ? 8'h01 : 8'h00)) begin
+      // The memory keeps no byte of a write answered with an error, so with
+      // error_after_abort the start of a stopped picture is not in the ring
+      if (info[1:0] == 2'd2 && cfg.error_after_abort == 0 && i < 4 &&
+          value != (i == 3 ? 8'h01 : 8'h00)) begin
         fail($sformatf("aborted picture %0d does not start with a start code", collected));
       end
     end
@@ -683,6 +689,11 @@ module tb_enc_top;
     string cause = aborted ? "abort" : "error";
     if (aborted) begin
       abort_sent = 1'b0;
+      if (cfg.error_after_abort != 0) begin
+        u_mem.set_error_range(0, 0);
+        if (ring_writes_after_abort == 0)
+          fail("no bitstream write after the abort to answer with an error");
+      end
       $fdisplay(log_fd, "picture %0d stopped by the abort as expected", collected);
     end else begin
       error_pending = 1'b0;
@@ -700,7 +711,10 @@ module tb_enc_top;
     read_reg(RegIrqStatus, data);
     if (aborted && !data[4])
       fail($sformatf("IRQ_STATUS %h, ABORTED not set after the abort", data));
-    if (aborted && data[2]) fail($sformatf("IRQ_STATUS %h, DMA_ERROR set by the abort", data));
+    if (aborted && cfg.error_after_abort == 0 && data[2])
+      fail($sformatf("IRQ_STATUS %h, DMA_ERROR set by the abort", data));
+    if (aborted && cfg.error_after_abort != 0 && !data[2])
+      fail($sformatf("IRQ_STATUS %h, DMA_ERROR not set by the error after the abort", data));
     if (!aborted && !data[2]) fail("DMA_ERROR not set after the error response");
     if (!aborted && cfg.abort_in_stop != 0) begin
       if (!abort_in_stop_sent) fail("no abort was written while the error stopped the picture");
@@ -893,6 +907,20 @@ module tb_enc_top;
     if (irq) fail("irq_o high after IRQ_STATUS was cleared");
   endtask
 
+  // Bitstream write addresses after an abort that error_after_abort answers with errors
+  longint unsigned error_after_abort_cycle = 0;
+  int ring_writes_after_abort = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && error_after_abort_cycle != 0 && abort_sent && axi_req.aw_valid &&
+        axi_rsp.aw_ready &&
+        inside_region(
+            longint'(axi_req.aw.addr), 16, ring_base, longint'(cfg.ring_size)
+        )) begin
+      ring_writes_after_abort++;
+    end
+  end
+
   // Abort, then the record within the bound. With at_cycle set, the write completes in
   // that cycle. The stop waits on neither held rows nor the ring.
   task automatic send_abort(longint unsigned at_cycle);
@@ -908,6 +936,14 @@ module tb_enc_top;
       while (cycle + ApbWriteLead < at_cycle) @(posedge clk);
     end
     write_reg(RegCtrl, 32'h2);
+
+    // With error_after_abort every bitstream write from here on gets an error response,
+    // which meets the stop that the abort has started
+    if (cfg.error_after_abort != 0) begin
+      u_mem.set_error_range(ring_base, ring_base + longint'(cfg.ring_size));
+      error_after_abort_cycle = cycle;
+      $fdisplay(log_fd, "bitstream writes answered with errors from the abort at cycle %0d", cycle);
+    end
     abort_cycle = cycle;
     abort_pending = 1'b0;
     abort_sent = 1'b1;
