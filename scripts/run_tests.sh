@@ -70,6 +70,18 @@ keep_coverage() {
   fi
 }
 
+# Each build of the top entry keeps its own time, which scripts/ci_estimate.py reads. The
+# suffix keeps these files out of the entry total.
+build_timed() {
+  local name=$1
+  shift
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -f '%e %U %S' -o "$out/${name}_build.seconds" "$@"
+  else
+    "$@"
+  fi
+}
+
 wait_for_top() {
   while [ ! -f "$out/top.done" ]; do
     sleep 5
@@ -84,14 +96,15 @@ run_entry() {
       # Both builds at once, because the cases wait for both
       {
         make --no-print-directory model BUILD="$make_build" > "$out/model_build.log" 2>&1 &&
-          make --no-print-directory top BUILD="$make_build" NPROC="$jobs" > "$out/top_build.log" 2>&1
+          build_timed top make --no-print-directory top BUILD="$make_build" NPROC="$jobs" \
+            > "$out/top_build.log" 2>&1
       } &
       if [ "$coverage" = 1 ]; then
-        make --no-print-directory top BUILD="$make_build" NPROC="$jobs" COVERAGE=1 \
-          TOP_DIR="$build/top_cov" > "$out/top_cov_build.log" 2>&1 &
+        build_timed top_cov make --no-print-directory top BUILD="$make_build" NPROC="$jobs" \
+          COVERAGE=1 TOP_DIR="$build/top_cov" > "$out/top_cov_build.log" 2>&1 &
       fi
-      make --no-print-directory top_intra BUILD="$make_build" NPROC="$jobs" COVERAGE="$coverage" \
-        > "$out/top_intra_build.log" 2>&1
+      build_timed top_intra make --no-print-directory top_intra BUILD="$make_build" NPROC="$jobs" \
+        COVERAGE="$coverage" > "$out/top_intra_build.log" 2>&1
       wait
       touch "$out/top.done"
       if [ -x "$build/top/Vtb_enc_top" ] && [ -x "$build/top_intra/Vtb_enc_intra_top" ] &&
@@ -288,7 +301,7 @@ run_timed() {
     run_entry "$@"
   fi
 }
-export -f run_entry run_timed wait_for_top keep_coverage
+export -f run_entry run_timed build_timed wait_for_top keep_coverage
 export out build make_build jobs list coverage cover_cases init_seeds
 
 start=$(date +%s)
