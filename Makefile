@@ -37,8 +37,17 @@ VFLAGS := $(VBASE) -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_SLOW=-O0
 # Unit testbenches run for seconds, while optimizing their generated C++ takes many
 # minutes, so they compile without optimization. Their C++ files are not grouped, so that
 # the compiler cache reuses every file that a planted fault leaves unchanged.
-UNIT_VFLAGS := $(VBASE) -CFLAGS "-O0" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
-  -MAKEFLAGS OPT_GLOBAL=-O0 --output-groups 0
+UNIT_OPT := -CFLAGS "-O0" -MAKEFLAGS OPT_FAST=-O0
+# The units below compile their fast C++ at -O1, because their planted faults run the whole
+# testbench or hang until its watchdog. That takes minutes a fault at -O0 and runs several
+# times faster at -O1, which outweighs the longer compile of the files that a fault changes.
+# The other units lose more in compile time than their faults gain.
+UNIT_FAST_SIM := kul_rec kul_fme kul_mb_ctrl
+ifneq ($(filter $(U),$(UNIT_FAST_SIM)),)
+UNIT_OPT := -MAKEFLAGS OPT_FAST=-O1
+endif
+UNIT_VFLAGS := $(VBASE) $(UNIT_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+  --output-groups 0
 MODEL_SRC := $(wildcard dv/model/*.c)
 
 .PHONY: all lint elab test unit top top_intra top_gate model mutants synth pnr formal clean ci regress \
