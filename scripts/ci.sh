@@ -61,6 +61,9 @@ list=$build/$mode.list
   echo "coverage"
 } > "$list"
 
+# KUL_LIST_ONLY=1 stops here, so that scripts/ci_estimate.py can time a list before it runs
+[ -n "${KUL_LIST_ONLY:-}" ] && exit 0
+
 scripts/run_tests.sh "$build" "$list" 2>&1 | tee "$build/$mode.log"
 status=${PIPESTATUS[0]}
 exit "$status"

@@ -126,7 +126,11 @@ def simulate(entries, jobs, cores):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter,
+        epilog="example, the list of this tree on two cores with the times of an earlier run:\n"
+               "  KUL_LIST_ONLY=1 scripts/ci.sh build/next\n"
+               "  scripts/ci_estimate.py build --list build/next/ci.list --jobs 2 --cores 2")
     parser.add_argument("run", help="build folder of a CI run, or its log")
     parser.add_argument("--list", help="test list to estimate (default: the run's own)")
     parser.add_argument("--jobs", type=int, default=2, help="pool size (KUL_JOBS)")
