@@ -192,9 +192,10 @@ def main():
           f"total {pool + after_pool:.0f} s ({(pool + after_pool) / 60:.1f} minutes)")
     print(f"idle core-seconds in the pool {idle:.0f}, lower bound CPU/cores "
           f"{total_cpu / args.cores:.0f} s")
-    print("last to finish:")
-    for entry in sorted(entries, key=lambda entry: entry.end)[-args.show:]:
-        print(f"  {entry.name:50s} {entry.start:7.0f} {entry.end:7.0f}")
+    if args.show > 0:
+        print("last to finish (start and end, seconds):")
+        for entry in sorted(entries, key=lambda entry: entry.end)[-args.show:]:
+            print(f"  {entry.name:50s} {entry.start:7.0f} {entry.end:7.0f}")
 
 
 if __name__ == "__main__":
