@@ -92,7 +92,8 @@ top_intra:
 # failure can be told from a testbench fault. The RTL takes the testbench's time unit.
 top_gate:
 	@mkdir -p $(GATE_TB_DIR)
-	$(VERILATOR) $(VFLAGS) $(TB_DEFINES) --timescale 1ns/1ps -f rtl/kul_enc.f dv/gate/tb_gate_case_enc.v --top-module tb_gate_case_enc \
+	$(VERILATOR) $(VFLAGS) $(TB_DEFINES) --timescale 1ns/1ps -f rtl/kul_enc.f +incdir+dv/gate dv/gate/tb_gate_case_enc.v \
+	  --top-module tb_gate_case_enc \
 	  -Mdir $(GATE_TB_DIR) -o Vtb_gate_case_enc > $(GATE_TB_DIR)/build.log 2>&1 \
 	  || (tail -40 $(GATE_TB_DIR)/build.log; exit 1)
 

@@ -308,9 +308,10 @@ gate_case() {
     result "$name" FAIL "not run: $problem"
     return
   fi
-  if ! fresh "$vvp_file" "$(sim_netlist_of "$top")" "$repo/dv/gate/$tb_top.v" "$cell_tables" &&
+  if ! fresh "$vvp_file" "$(sim_netlist_of "$top")" "$repo/dv/gate/$tb_top.v" \
+      "$repo/dv/gate/kul_gate_case.vh" "$cell_tables" &&
       ! problem=$(icarus_build "$tb_top" "$vvp_file" "$sim_build/build.log" "$top" \
-        "$netlist" -DKUL_GATE_INIT "$repo/dv/gate/$tb_top.v"); then
+        "$netlist" -DKUL_GATE_INIT -I "$repo/dv/gate" "$repo/dv/gate/$tb_top.v"); then
     result "$name" FAIL "not run: $problem"
     return
   fi
