@@ -383,6 +383,32 @@ module tb_gate_case_enc;
   integer slot;
   reg read_taken = 1'b0;
   reg response_taken = 1'b0;
+  reg request_accepted;
+
+  // An AR or AW request at the next rising edge. A burst outside the map is still taken and
+  // answered (reads with zeros), so that the run goes on to its end.
+  task check_address(input write, input valid, input ready, input [3:0] id, input [39:0] addr,
+                     input [7:0] len, input [2:0] size, input [1:0] burst, input [11:0] attributes,
+                     output accepted);
+    begin
+      accepted = 1'b0;
+      if (valid === 1'b1 && ^{id, addr, len, size, burst} === 1'bx) begin
+        fail(write ? "AXI write address unknown" : "AXI read address unknown");
+      end else if (valid === 1'b1 && ready) begin
+        accepted = 1'b1;
+        if (burst != 2'b01 || attributes != AxiAttributes || size > 3'd4) begin
+          $sformat(axi_text, "%0s burst at %h with burst type %0d, attributes %h, size %0d",
+                   write ? "write" : "read", addr, burst, attributes, size);
+          fail(axi_text);
+        end
+        if (!burst_allowed(addr, size, len + 1, write)) begin
+          $sformat(axi_text, "%0s of %0d beats at %h outside the %0s", write ? "write" : "read",
+                   len + 1, addr, write ? "ring and reconstruction" : "source and reference");
+          fail(axi_text);
+        end
+      end
+    end
+  endtask
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -444,20 +470,9 @@ module tb_gate_case_enc;
         fail("AXI valid or ready unknown");
       end
 
-      if (ar_valid === 1'b1 && ^{ar_id, ar_addr, ar_len, ar_size, ar_burst} === 1'bx) begin
-        fail("AXI read address unknown");
-      end else if (ar_valid === 1'b1 && ar_ready) begin
-        if (ar_burst != 2'b01 || ar_attributes != AxiAttributes || ar_size > 3'd4) begin
-          $sformat(axi_text, "read burst at %h with burst type %0d, attributes %h, size %0d",
-                   ar_addr, ar_burst, ar_attributes, ar_size);
-          fail(axi_text);
-        end
-        // A read outside the map is answered with zeros, so that the run goes on
-        if (!burst_allowed(ar_addr, ar_size, ar_len + 1, 1'b0)) begin
-          $sformat(axi_text, "read of %0d beats at %h outside the source and reference",
-                   ar_len + 1, ar_addr);
-          fail(axi_text);
-        end
+      check_address(1'b0, ar_valid, ar_ready, ar_id, ar_addr, ar_len, ar_size, ar_burst,
+                    ar_attributes, request_accepted);
+      if (request_accepted) begin
         slot = (read_head + read_count) % MaxReads;
         read_addr[slot] = ar_addr;
         read_len[slot] = ar_len;
@@ -469,19 +484,9 @@ module tb_gate_case_enc;
         read_bursts = read_bursts + 1;
       end
 
-      if (aw_valid === 1'b1 && ^{aw_id, aw_addr, aw_len, aw_size, aw_burst} === 1'bx) begin
-        fail("AXI write address unknown");
-      end else if (aw_valid === 1'b1 && aw_ready) begin
-        if (aw_burst != 2'b01 || aw_attributes != AxiAttributes || aw_size > 3'd4) begin
-          $sformat(axi_text, "write burst at %h with burst type %0d, attributes %h, size %0d",
-                   aw_addr, aw_burst, aw_attributes, aw_size);
-          fail(axi_text);
-        end
-        if (!burst_allowed(aw_addr, aw_size, aw_len + 1, 1'b1)) begin
-          $sformat(axi_text, "write of %0d beats at %h outside the ring and reconstruction",
-                   aw_len + 1, aw_addr);
-          fail(axi_text);
-        end
+      check_address(1'b1, aw_valid, aw_ready, aw_id, aw_addr, aw_len, aw_size, aw_burst,
+                    aw_attributes, request_accepted);
+      if (request_accepted) begin
         slot = (aw_head + aw_count) % MaxWrites;
         aw_queue_addr[slot] = aw_addr;
         aw_queue_len[slot] = aw_len;
