@@ -45,6 +45,29 @@ value() {
   sed -e 's/#.*//' "$case_file" | awk -v key="$1" '$1 == key { print $2; exit }'
 }
 
+# Decoder output of the received stream against a reconstruction at the coded size, cropped
+# to the picture size: check_decoded RECON PICTURES WHAT
+check_decoded() {
+  local recon=$1 pictures=$2 what=$3 expected actual
+  if ! ffmpeg -nostdin -v error -xerror -i "$dir/rtl/stream.264" -f rawvideo -pix_fmt yuv420p \
+    -y "$dir/decoded.yuv" >> "$log" 2>&1; then
+    problem "ffmpeg could not decode the stream"
+  elif ! ffmpeg -nostdin -v error -f rawvideo -pix_fmt yuv420p \
+    -s "$(((width + 15) / 16 * 16))x$(((height + 15) / 16 * 16))" -i "$recon" \
+    -vf "crop=$width:$height:0:0" -f rawvideo -pix_fmt yuv420p \
+    -y "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
+    problem "could not crop $what"
+  else
+    expected=$((width * height * 3 / 2 * pictures))
+    actual=$(stat -c %s "$dir/decoded.yuv")
+    if [ "$actual" -ne "$expected" ]; then
+      problem "decoder gave $actual bytes, expected $expected"
+    elif ! cmp "$dir/decoded.yuv" "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
+      problem "decoder output differs from $what"
+    fi
+  fi
+}
+
 # The intra-only build: AXI4-Stream in and out, every picture IDR with one slice a row, and no
 # reconstruction output, so the decoder is checked against the model's reconstruction
 run_intra_case() {
@@ -153,22 +176,7 @@ run_intra_case() {
     tail -c +$(((abort_picture + 1) * frame_bytes + 1)) "$dir/model/recon.yuv" >> "$recon"
   fi
   if [ -s "$dir/rtl/stream.264" ]; then
-    if ! ffmpeg -nostdin -v error -xerror -i "$dir/rtl/stream.264" -f rawvideo -pix_fmt yuv420p \
-      -y "$dir/decoded.yuv" >> "$log" 2>&1; then
-      problem "ffmpeg could not decode the stream"
-    elif ! ffmpeg -nostdin -v error -f rawvideo -pix_fmt yuv420p -s "${coded_width}x${coded_height}" \
-      -i "$recon" -vf "crop=$width:$height:0:0" -f rawvideo -pix_fmt yuv420p \
-      -y "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
-      problem "could not crop the model's reconstruction"
-    else
-      local decoded_bytes
-      decoded_bytes=$(stat -c %s "$dir/decoded.yuv")
-      if [ "$decoded_bytes" -ne $((width * height * 3 / 2 * pictures)) ]; then
-        problem "decoder gave $decoded_bytes bytes, expected $((width * height * 3 / 2 * pictures))"
-      elif ! cmp "$dir/decoded.yuv" "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
-        problem "decoder output differs from the model's reconstruction"
-      fi
-    fi
+    check_decoded "$recon" "$pictures" "the model's reconstruction"
   fi
 
   # Framing, start code emulation, SPS and CPB, with every picture an IDR picture
@@ -471,22 +479,7 @@ fi
 
 # Decoder output against the reconstruction, cropped to the picture size
 if [ -s "$dir/rtl/stream.264" ] && [ -s "$dir/rtl/recon.yuv" ]; then
-  if ! ffmpeg -nostdin -v error -xerror -i "$dir/rtl/stream.264" -f rawvideo -pix_fmt yuv420p \
-    -y "$dir/decoded.yuv" >> "$log" 2>&1; then
-    problem "ffmpeg could not decode the stream"
-  elif ! ffmpeg -nostdin -v error -f rawvideo -pix_fmt yuv420p -s "${coded_width}x${coded_height}" \
-    -i "$dir/rtl/recon.yuv" -vf "crop=$width:$height:0:0" -f rawvideo -pix_fmt yuv420p \
-    -y "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
-    problem "could not crop the reconstruction"
-  else
-    expected=$(( width * height * 3 / 2 * frames ))
-    actual=$(stat -c %s "$dir/decoded.yuv")
-    if [ "$actual" -ne "$expected" ]; then
-      problem "decoder gave $actual bytes, expected $expected"
-    elif ! cmp "$dir/decoded.yuv" "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
-      problem "decoder output differs from the reconstruction"
-    fi
-  fi
+  check_decoded "$dir/rtl/recon.yuv" "$frames" "the reconstruction"
 else
   problem "no stream to decode"
 fi
