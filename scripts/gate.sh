@@ -251,6 +251,19 @@ usable() {
   return 1
 }
 
+# A usable netlist in the UDP form, or the reason the check cannot run
+simulation_ready() {
+  local problem
+  if ! problem=$(usable "$1" "$2"); then
+    echo "$problem"
+    return 1
+  fi
+  if ! problem=$(make_sim_netlist "$1"); then
+    echo "not run: $problem"
+    return 1
+  fi
+}
+
 # Reset from unknown state in Icarus, and the same without reset, which must fail
 if [[ " $steps " == *" reset "* ]]; then
   for top in $tops; do
@@ -259,12 +272,8 @@ if [[ " $steps " == *" reset "* ]]; then
     tb_top=tb_gate_reset_intra
     [ "$top" = kul_enc_top ] && tb_top=tb_gate_reset_enc
     vvp_file=$out/reset_$top.vvp
-    if ! problem=$(usable "$top" "$netlist"); then
+    if ! problem=$(simulation_ready "$top" "$netlist"); then
       result "$name" FAIL "$problem"
-      continue
-    fi
-    if ! problem=$(make_sim_netlist "$top"); then
-      result "$name" FAIL "not run: $problem"
       continue
     fi
     if ! problem=$(icarus_build "$tb_top" "$vvp_file" "$out/reset_$top.build.log" "$top" \
@@ -300,12 +309,8 @@ gate_case() {
   sim_build=$out/case_$case_name
   vvp_file=$sim_build/$tb_top.vvp
   mkdir -p "$sim_build/$(dirname "$sim")"
-  if ! problem=$(usable "$top" "$netlist"); then
+  if ! problem=$(simulation_ready "$top" "$netlist"); then
     result "$name" FAIL "$problem"
-    return
-  fi
-  if ! problem=$(make_sim_netlist "$top"); then
-    result "$name" FAIL "not run: $problem"
     return
   fi
   if ! fresh "$vvp_file" "$(sim_netlist_of "$top")" "$repo/dv/gate/$tb_top.v" \
