@@ -216,6 +216,17 @@ builds the skip candidate.
 ``kul_ec`` and ``kul_dbf`` take their neighbour state from the records they receive in
 order and keep their own stores.
 
+``kul_fme`` and ``kul_rec`` share one availability register, ``kul_neighbour_avail``. It
+holds the four flags (left, upper, upper-right and upper-left) that ``avail_left``,
+``avail_up``, ``avail_up_right`` and ``avail_up_left`` of ``kul_pkg`` give for the
+token and the picture width, and loads them when the stage starts a macroblock. That is
+the first neighbour step in ``kul_fme`` and the take cycle in ``kul_rec``. The flags stay
+constant for the whole macroblock, and no vector predictor, skip vector or intra
+neighbour selection waits on the slice and width compares. For example, at 11
+macroblocks a row in a slice that starts at macroblock 13, macroblock 24 (x = 2, y = 2)
+gets left, upper and upper-right but not upper-left, because macroblock 12 lies in the
+slice before.
+
 Commits
 -------
 

@@ -38,7 +38,7 @@ search: cd kul_fme_search_pair_props
 search: connect -port $driver$u_mutant.pair_y_q AD 2'b11
 search: cd ..
 
-rec: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_sp.sv kul_ram_1r1w.sv kul_fifo.sv kul_cavlc_pkg.sv kul_cavlc_tables_pkg.sv kul_cavlc_scan.sv kul_cavlc_len.sv kul_rec_pkg.sv kul_rec_xform.sv kul_rec_dc.sv kul_rec_tsize.sv kul_rec_mvp.sv kul_rec_ipred_nxn.sv kul_rec_ipred16.sv kul_rec_in.sv kul_rec_record.sv kul_rec_bits.sv kul_rec_out.sv kul_rec_nbr.sv kul_rec_issue.sv kul_rec_pix.sv kul_rec_result.sv kul_rec_seq.sv kul_rec.sv kul_rec_up_props.sv --top kul_rec_up_props --blackboxed-module kul_ram_sp --blackboxed-module kul_ram_1r1w --blackboxed-module kul_rec_in --blackboxed-module kul_rec_mvp --blackboxed-module kul_rec_xform --blackboxed-module kul_rec_dc --blackboxed-module kul_rec_tsize --blackboxed-module kul_rec_issue --blackboxed-module kul_rec_nbr --blackboxed-module kul_rec_pix --blackboxed-module kul_rec_result
+rec: read_slang -D SYNTHESIS kul_pkg.sv kul_ram_sp.sv kul_ram_1r1w.sv kul_fifo.sv kul_neighbour_avail.sv kul_cavlc_pkg.sv kul_cavlc_tables_pkg.sv kul_cavlc_scan.sv kul_cavlc_len.sv kul_rec_pkg.sv kul_rec_xform.sv kul_rec_dc.sv kul_rec_tsize.sv kul_rec_mvp.sv kul_rec_ipred_nxn.sv kul_rec_ipred16.sv kul_rec_in.sv kul_rec_record.sv kul_rec_bits.sv kul_rec_out.sv kul_rec_nbr.sv kul_rec_issue.sv kul_rec_pix.sv kul_rec_result.sv kul_rec_seq.sv kul_rec.sv kul_rec_up_props.sv --top kul_rec_up_props --blackboxed-module kul_ram_sp --blackboxed-module kul_ram_1r1w --blackboxed-module kul_rec_in --blackboxed-module kul_rec_mvp --blackboxed-module kul_rec_xform --blackboxed-module kul_rec_dc --blackboxed-module kul_rec_tsize --blackboxed-module kul_rec_issue --blackboxed-module kul_rec_nbr --blackboxed-module kul_rec_pix --blackboxed-module kul_rec_result
 rec: prep -top kul_rec_up_props
 rec: cutpoint -blackbox
 
@@ -74,6 +74,7 @@ search: kul_fme_search_pair_props.sv
 rec: ../rtl/common/kul_ram_sp.sv
 rec: ../rtl/common/kul_ram_1r1w.sv
 rec: ../rtl/common/kul_fifo.sv
+rec: ../rtl/common/kul_neighbour_avail.sv
 rec: ../rtl/bitstream/kul_cavlc_pkg.sv
 rec: ../rtl/bitstream/kul_cavlc_tables_pkg.sv
 rec: ../rtl/bitstream/kul_cavlc_scan.sv

@@ -13,7 +13,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS kul_pkg.sv kul_ram_sp.sv kul_ram_1r1w.sv kul_fifo.sv kul_cavlc_pkg.sv kul_cavlc_tables_pkg.sv kul_cavlc_scan.sv kul_cavlc_len.sv kul_rec_pkg.sv kul_rec_xform.sv kul_rec_dc.sv kul_rec_tsize.sv kul_rec_mvp.sv kul_rec_ipred_nxn.sv kul_rec_ipred16.sv kul_rec_in.sv kul_rec_record.sv kul_rec_bits.sv kul_rec_out.sv kul_rec_nbr.sv kul_rec_issue.sv kul_rec_pix.sv kul_rec_result.sv kul_rec_seq.sv kul_rec.sv kul_rec_lvl_checker.sv kul_rec_lvl_props.sv --top kul_rec_lvl_props --blackboxed-module kul_ram_sp --blackboxed-module kul_ram_1r1w --blackboxed-module kul_rec_in --blackboxed-module kul_rec_mvp --blackboxed-module kul_rec_dc --blackboxed-module kul_rec_tsize --blackboxed-module kul_rec_nbr --blackboxed-module kul_rec_pix --blackboxed-module kul_rec_bits
+read_slang -D SYNTHESIS kul_pkg.sv kul_ram_sp.sv kul_ram_1r1w.sv kul_fifo.sv kul_neighbour_avail.sv kul_cavlc_pkg.sv kul_cavlc_tables_pkg.sv kul_cavlc_scan.sv kul_cavlc_len.sv kul_rec_pkg.sv kul_rec_xform.sv kul_rec_dc.sv kul_rec_tsize.sv kul_rec_mvp.sv kul_rec_ipred_nxn.sv kul_rec_ipred16.sv kul_rec_in.sv kul_rec_record.sv kul_rec_bits.sv kul_rec_out.sv kul_rec_nbr.sv kul_rec_issue.sv kul_rec_pix.sv kul_rec_result.sv kul_rec_seq.sv kul_rec.sv kul_rec_lvl_checker.sv kul_rec_lvl_props.sv --top kul_rec_lvl_props --blackboxed-module kul_ram_sp --blackboxed-module kul_ram_1r1w --blackboxed-module kul_rec_in --blackboxed-module kul_rec_mvp --blackboxed-module kul_rec_dc --blackboxed-module kul_rec_tsize --blackboxed-module kul_rec_nbr --blackboxed-module kul_rec_pix --blackboxed-module kul_rec_bits
 prep -top kul_rec_lvl_props
 cutpoint -blackbox
 # Only the count of nonzero levels reaches the property
@@ -37,6 +37,7 @@ opt_clean
 ../rtl/common/kul_ram_sp.sv
 ../rtl/common/kul_ram_1r1w.sv
 ../rtl/common/kul_fifo.sv
+../rtl/common/kul_neighbour_avail.sv
 ../rtl/bitstream/kul_cavlc_pkg.sv
 ../rtl/bitstream/kul_cavlc_tables_pkg.sv
 ../rtl/bitstream/kul_cavlc_scan.sv

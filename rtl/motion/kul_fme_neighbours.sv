@@ -66,6 +66,18 @@ module kul_fme_neighbours
   logic up_right_ok_q;
   logic up_left_ok_q;
 
+  kul_neighbour_avail u_avail (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .load_i     (step_valid_i && (step_i == 2'd0)),
+    .token_i    (token_i),
+    .width_mbs_i(width_mbs_i),
+    .left_o     (left_ok_q),
+    .up_o       (up_ok_q),
+    .up_right_o (up_right_ok_q),
+    .up_left_o  (up_left_ok_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       up2_q <= '0;
@@ -75,17 +87,7 @@ module kul_fme_neighbours
       saved_up3_q <= '0;
       left_part_q <= Part16x16;
       left_mv_q <= '0;
-      left_ok_q <= 1'b0;
-      up_ok_q <= 1'b0;
-      up_right_ok_q <= 1'b0;
-      up_left_ok_q <= 1'b0;
     end else begin
-      if (step_valid_i && (step_i == 2'd0)) begin
-        left_ok_q <= avail_left(token_i);
-        up_ok_q <= avail_up(token_i, width_mbs_i);
-        up_right_ok_q <= avail_up_right(token_i, width_mbs_i);
-        up_left_ok_q <= avail_up_left(token_i, width_mbs_i);
-      end
       if (step_valid_i && (step_i == 2'd1)) begin
         up2_q <= '{inter: rs_entry.inter, mv: rs_entry.q2};
         up3_q <= '{inter: rs_entry.inter, mv: rs_entry.q3};

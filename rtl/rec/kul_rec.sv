@@ -148,19 +148,17 @@ module kul_rec
 
   // Availability is decided from the incoming token as it is taken, so the slice and
   // width compares do not sit in front of the vector prediction
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      left_avail <= 1'b0;
-      up_avail <= 1'b0;
-      up_right_avail <= 1'b0;
-      up_left_avail <= 1'b0;
-    end else if (core_take) begin
-      left_avail <= avail_left(in_token);
-      up_avail <= avail_up(in_token, pic_i.width_mbs);
-      up_right_avail <= avail_up_right(in_token, pic_i.width_mbs);
-      up_left_avail <= avail_up_left(in_token, pic_i.width_mbs);
-    end
-  end
+  kul_neighbour_avail u_avail (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .load_i     (core_take),
+      .token_i    (in_token),
+      .width_mbs_i(pic_i.width_mbs),
+      .left_o     (left_avail),
+      .up_o       (up_avail),
+      .up_right_o (up_right_avail),
+      .up_left_o  (up_left_avail)
+  );
 
   kul_ram_1r1w #(
       .Depth(Columns),
