@@ -580,4 +580,17 @@ package kul_pkg;
         ({1'b0, t.addr} >= {1'b0, t.slice_first} + 17'(width_mbs) + 17'd1);
   endfunction
 
+  // Median of three vector components
+  function automatic mv_comp_t median3(input mv_comp_t a, input mv_comp_t b, input mv_comp_t c);
+    logic ab;
+    logic bc;
+    logic ac;
+    ab = a < b;
+    bc = b < c;
+    ac = a < c;
+    if (ab == bc) return b;
+    if (ab != ac) return a;
+    return c;
+  endfunction
+
 endpackage

@@ -100,18 +100,6 @@ package kul_motion_pkg;
     return n;
   endfunction
 
-  function automatic mv_comp_t median3(input mv_comp_t a, input mv_comp_t b, input mv_comp_t c);
-    logic ab;
-    logic bc;
-    logic ac;
-    ab = a < b;
-    bc = b < c;
-    ac = a < c;
-    if (ab == bc) return b;
-    if (ab != ac) return a;
-    return c;
-  endfunction
-
   // Median prediction (8.4.1.3.1) once C has been replaced by D where needed
   function automatic mv_t mvp_median(input nb_mv_t a, input nb_mv_t b, input nb_mv_t c);
     nb_mv_t nb_b;

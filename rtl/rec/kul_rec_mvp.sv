@@ -55,16 +55,6 @@ module kul_rec_mvp
     return n;
   endfunction
 
-  function automatic mv_comp_t median3(input mv_comp_t a, input mv_comp_t b, input mv_comp_t c);
-    mv_comp_t low;
-    mv_comp_t high;
-    low  = (a < b) ? a : b;
-    high = (a < b) ? b : a;
-    if (c < low) return low;
-    if (c > high) return high;
-    return c;
-  endfunction
-
   // 8.4.1.3 with C replaced by D when C is not available
   function automatic mv_t predict(input nb_t a, input nb_t b, input nb_t c_raw, input nb_t d,
                                   input dir_e dir);
