@@ -70,7 +70,6 @@ module kul_regs
   localparam int unsigned ErrRingBusy = 5;
   localparam int unsigned ErrCount = 6;
 
-  localparam bit IntraBuild = (Cfg.intra_only != 0);
   localparam int unsigned CmdCountWidth = unsigned'($clog2(Cfg.cmd_depth + 1));
   localparam int unsigned DoneCountWidth = unsigned'($clog2(Cfg.done_depth + 1));
 
@@ -208,7 +207,7 @@ module kul_regs
             refuse[ErrQueueFull] = 1'b1;
           end else if (cmd_invalid) begin
             refuse[ErrInvalidCmd] = 1'b1;
-          end else if (!frame.idr && (idr_required_q || IntraBuild)) begin
+          end else if (!frame.idr && idr_required_q) begin
             refuse[ErrNotIdr] = 1'b1;
           end else if (!frame.idr && seq_differs) begin
             refuse[ErrSeqChange] = 1'b1;

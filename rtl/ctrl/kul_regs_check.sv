@@ -17,7 +17,7 @@ module kul_regs_check
   localparam int unsigned MinSize = 16;
   localparam int unsigned MaxQp = 51;
   localparam int unsigned MinSliceMax = 640;
-  localparam int unsigned MinIntraWidthMbs = 2;
+  localparam int unsigned MinIntraWidth = 32;
   localparam int unsigned CpbSyntaxSlices = 4;
 
   localparam bit IntraBuild = (Cfg.intra_only != 0);
@@ -90,7 +90,7 @@ module kul_regs_check
 
     // The intra build has no source or picture memory, so it ignores pitches and bases
     build_ok = IntraBuild
-        ? ((seq_i.width[1:0] == '0) && (32'(width_mbs) >= MinIntraWidthMbs))
+        ? ((seq_i.width[1:0] == '0) && (32'(seq_i.width) >= MinIntraWidth) && frame_i.idr)
         : (pitch_ok && base_ok);
 
     cpb_ok = !(seq_i.rc_enable && frame_i.idr)
