@@ -379,14 +379,15 @@ module kul_regs
       ring_size_q <= '0;
       ring_rd_q   <= '0;
     end else begin
+      // The ring writer assumes 16-byte alignment, so the low four bits are dropped here
       if (wr_ok && (addr == AddrRingBaseLo)) begin
-        ring_base_q[31:0] <= wdata;
+        ring_base_q[31:0] <= {wdata[31:4], 4'h0};
       end
       if (wr_ok && (addr == AddrRingBaseHi)) begin
         ring_base_q[39:32] <= wdata[7:0];
       end
       if (wr_ok && (addr == AddrRingSize)) begin
-        ring_size_q <= wdata;
+        ring_size_q <= {wdata[31:4], 4'h0};
       end
 
       if (ring_config_wr) begin

@@ -92,9 +92,9 @@ module tb_kul_regs;
       '{RegRefLo, 32'h0000_0000, 32'hFFFF_FFFF},
       '{RegRefHi, 32'h0000_0000, 32'h0000_00FF},
       '{RegFrameCtrl, 32'h0000_1A00, 32'h000F_3F01},
-      '{RegRingBaseLo, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegRingBaseLo, 32'h0000_0000, 32'hFFFF_FFF0},
       '{RegRingBaseHi, 32'h0000_0000, 32'h0000_00FF},
-      '{RegRingSize, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegRingSize, 32'h0000_0000, 32'hFFFF_FFF0},
       '{RegRingThreshold, 32'h0000_0000, 32'hFFFF_FFFF}
   };
 
@@ -1099,10 +1099,13 @@ module tb_kul_regs;
     int unsigned pulses;
     begin_case();
     apply_reset();
-    write_reg(RegRingBaseLo, 32'h0080_0000);
+    write_reg(RegRingBaseLo, 32'h0080_000F);
     write_reg(RegRingBaseHi, 32'h0000_0001);
-    write_reg(RegRingSize, 32'h0001_0000);
-    expect_true(ring.base == 40'h01_0080_0000 && ring.size == 32'h0001_0000, "ring output");
+    write_reg(RegRingSize, 32'h0001_000F);
+    expect_true(ring.base == 40'h01_0080_0000 && ring.size == 32'h0001_0000,
+                "ring output drops the low four bits");
+    expect_reg(RegRingBaseLo, 32'h0080_0000, '1, "base low four bits read 0");
+    expect_reg(RegRingSize, 32'h0001_0000, '1, "size low four bits read 0");
 
     // Read pointer bounds
     write_reg(RegRingRdPtr, 32'h0000_FFF0);
