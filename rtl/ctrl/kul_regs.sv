@@ -70,7 +70,6 @@ module kul_regs
   localparam int unsigned ErrRingBusy = 5;
   localparam int unsigned ErrCount = 6;
 
-  localparam bit IntraBuild = (Cfg.intra_only != 0);
   localparam int unsigned CmdCountWidth = unsigned'($clog2(Cfg.cmd_depth + 1));
   localparam int unsigned DoneCountWidth = unsigned'($clog2(Cfg.done_depth + 1));
 
@@ -208,7 +207,7 @@ module kul_regs
             refuse[ErrQueueFull] = 1'b1;
           end else if (cmd_invalid) begin
             refuse[ErrInvalidCmd] = 1'b1;
-          end else if (!frame.idr && (idr_required_q || IntraBuild)) begin
+          end else if (!frame.idr && idr_required_q) begin
             refuse[ErrNotIdr] = 1'b1;
           end else if (!frame.idr && seq_differs) begin
             refuse[ErrSeqChange] = 1'b1;
@@ -380,14 +379,15 @@ module kul_regs
       ring_size_q <= '0;
       ring_rd_q   <= '0;
     end else begin
+      // The ring writer assumes 16-byte alignment, so the low four bits are dropped here
       if (wr_ok && (addr == AddrRingBaseLo)) begin
-        ring_base_q[31:0] <= wdata;
+        ring_base_q[31:0] <= {wdata[31:4], 4'h0};
       end
       if (wr_ok && (addr == AddrRingBaseHi)) begin
         ring_base_q[39:32] <= wdata[7:0];
       end
       if (wr_ok && (addr == AddrRingSize)) begin
-        ring_size_q <= wdata;
+        ring_size_q <= {wdata[31:4], 4'h0};
       end
 
       if (ring_config_wr) begin

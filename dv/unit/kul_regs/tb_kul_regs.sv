@@ -92,9 +92,9 @@ module tb_kul_regs;
       '{RegRefLo, 32'h0000_0000, 32'hFFFF_FFFF},
       '{RegRefHi, 32'h0000_0000, 32'h0000_00FF},
       '{RegFrameCtrl, 32'h0000_1A00, 32'h000F_3F01},
-      '{RegRingBaseLo, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegRingBaseLo, 32'h0000_0000, 32'hFFFF_FFF0},
       '{RegRingBaseHi, 32'h0000_0000, 32'h0000_00FF},
-      '{RegRingSize, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegRingSize, 32'h0000_0000, 32'hFFFF_FFF0},
       '{RegRingThreshold, 32'h0000_0000, 32'hFFFF_FFFF}
   };
 
@@ -1105,10 +1105,13 @@ module tb_kul_regs;
     int unsigned pulses;
     begin_case();
     apply_reset();
-    write_reg(RegRingBaseLo, 32'h0080_0000);
+    write_reg(RegRingBaseLo, 32'h0080_000F);
     write_reg(RegRingBaseHi, 32'h0000_0001);
-    write_reg(RegRingSize, 32'h0001_0000);
-    expect_true(ring.base == 40'h01_0080_0000 && ring.size == 32'h0001_0000, "ring output");
+    write_reg(RegRingSize, 32'h0001_000F);
+    expect_true(ring.base == 40'h01_0080_0000 && ring.size == 32'h0001_0000,
+                "ring output drops the low four bits");
+    expect_reg(RegRingBaseLo, 32'h0080_0000, '1, "base low four bits read 0");
+    expect_reg(RegRingSize, 32'h0001_0000, '1, "size low four bits read 0");
 
     // Read pointer bounds
     write_reg(RegRingRdPtr, 32'h0000_FFF0);
@@ -1374,12 +1377,13 @@ module tb_kul_regs;
     intra_write(RegSrcLumaLo, 32'h0000_0013);
     intra_try(176, 16'd0, 1'b1, 1'b0, 32'h0, "176 wide");
     intra_try(32, 16'd0, 1'b1, 1'b0, 32'h0, "two macroblocks wide");
-    intra_try(20, 16'd0, 1'b1, 1'b0, 32'h0, "20 pixels wide");
+    intra_try(20, 16'd0, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "20 pixels wide");
+    intra_try(28, 16'd0, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "28 pixels wide");
     intra_try(16, 16'd0, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "one macroblock wide");
     intra_try(18, 16'd0, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "width not a multiple of 4");
     intra_try(176, 16'd640, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "slice limit 640");
     intra_try(176, 16'd1, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "slice limit 1");
-    intra_try(176, 16'd0, 1'b0, 1'b1, 32'(1) << ErrNotIdr, "P command");
+    intra_try(176, 16'd0, 1'b0, 1'b1, 32'(1) << ErrInvalidCmd, "P command");
     intra_try(176, 16'd0, 1'b1, 1'b0, 32'h0, "IDR again");
     intra_write(RegError, 32'hFFFF_FFFF);
     intra_write(RegIrqStatus, 32'hFFFF_FFFF);
