@@ -198,7 +198,9 @@ of macroblock rows minus one in the intra build, and ``N >> 7`` with a nonzero S
 For example, 176x144 with SLICE_MAX 0 needs a CPB_SIZE of at least 7,824 bits, and the
 intra build at that size needs 13,968.
 
-Every refused push also sets IRQ_STATUS.CMD_ERROR.
+Every refused push also sets IRQ_STATUS.CMD_ERROR. Software sets one of PUSH, ABORT and
+RESUME in a CTRL write, and the outcome of a write with more than one of them set is not
+specified, except that a write whose push is refused changes nothing at all.
 
 An accepted command starts a new sequence when it is the first accepted after reset or
 after a stop (IDR_REQUIRED was set), or when a sequence register differs from the last
@@ -210,8 +212,8 @@ Done queue
 
 At the end of every picture the encoder pushes a record into the four-entry done queue
 and sets IRQ_STATUS.PIC_DONE. DONE_BYTES, DONE_OFFSET and DONE_INFO show the oldest
-record, and a read of DONE_INFO returns it and pops it. A read of DONE_INFO when the
-queue is empty returns 0 (VALID clear) and pops nothing.
+record, and a read of DONE_INFO returns it and pops it. When the queue is empty, all three
+read as 0 (VALID clear) and a read of DONE_INFO pops nothing.
 
 ===========  ==============================================================
 STATUS code  Meaning
@@ -259,8 +261,9 @@ write has its response (an error response included, so such bytes also count in
 DONE_BYTES), and software advances RING_RD_PTR as it consumes bytes. The
 encoder never writes a byte unless it is free, and ``(RING_RD_PTR - RING_WR_PTR - 1) mod
 RING_SIZE`` bytes are free, so a full ring holds RING_SIZE - 1 bytes. When the ring is
-full the encoder stalls and resumes within three cycles after a RING_RD_PTR write frees
-space. It moves the stream in 16-byte beats, so it stalls with fewer than 16 bytes free, and by then every
+full the encoder stalls and takes bytes again within three cycles after a RING_RD_PTR
+write frees space, so PERF_RING_STALL stops counting then. Its next write burst leaves
+once it holds eight beats, reaches the ring end or is flushed. It moves the stream in 16-byte beats, so it stalls with fewer than 16 bytes free, and by then every
 byte before the stalled beat has been written and counts in RING_WR_PTR. A
 picture that ends inside a 16-byte beat is written with byte strobes, and the next
 picture continues in the same beat.

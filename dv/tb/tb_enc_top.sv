@@ -1253,7 +1253,8 @@ module tb_enc_top;
   longint unsigned ring_stall_expected = 0;
 
   // Cycles from the RING_RD_PTR write that frees a full ring to the next ring write address,
-  // with the cycles in which the write address channel carried another burst
+  // with the cycles in which the write address channel carried another burst. Logged only,
+  // because the writer first gathers its burst.
   bit resume_watch = 1'b0;
   bit resume_seen = 1'b0;
   longint unsigned resume_write_cycle = 0;
@@ -1270,14 +1271,6 @@ module tb_enc_top;
         $fdisplay(log_fd,
                   "ring writes resume %0d cycles after RING_RD_PTR, %0d with another write address",
                   cycle - resume_write_cycle, resume_other_cycles);
-        if (cfg.ring_resume != 0 &&
-            cycle - resume_write_cycle > RingResumeCycles + resume_other_cycles) begin
-          fail($sformatf(
-               "ring writes resume %0d cycles after RING_RD_PTR freed the ring, bound %0d",
-               cycle - resume_write_cycle,
-               RingResumeCycles + resume_other_cycles
-               ));
-        end
       end else begin
         resume_other_cycles++;
       end
@@ -1298,8 +1291,42 @@ module tb_enc_top;
     ring_hold = 1'b0;
     ring_stall_expected = cycle - ring_write_cycle;
     resume_watch = 1'b1;
-    drain_ring();
+    if (cfg.ring_resume != 0) begin
+      check_ring_resume();
+    end else begin
+      drain_ring();
+    end
     ring_stall_expected += ApbWriteLead;
+  endtask
+
+  // The encoder must take bytes again within three cycles of the RING_RD_PTR write that
+  // frees the full ring. A read of PERF_RING_STALL counts up to two cycles before its setup
+  // phase, so the counter may grow by the cycles from the read's start to the end of that
+  // write, two more and three more, and not at all afterwards.
+  task automatic check_ring_resume();
+    logic [31:0] at_read;
+    logic [31:0] at_resume;
+    logic [31:0] at_end;
+    longint unsigned read_cycle;
+    longint unsigned bound;
+    read_cycle = cycle;
+    read_reg(RegPerfRingStall, at_read);
+    drain_ring();
+    bound = cycle - read_cycle + 2 + RingResumeCycles;
+    repeat (20) @(posedge clk);
+    read_reg(RegPerfRingStall, at_resume);
+    repeat (40) @(posedge clk);
+    read_reg(RegPerfRingStall, at_end);
+    $fdisplay(log_fd, "PERF_RING_STALL grew by %0d across the freeing write, bound %0d",
+              at_resume - at_read, bound);
+    if (longint'(at_resume - at_read) > bound) begin
+      fail($sformatf("ring stall went on %0d cycles across the RING_RD_PTR write, bound %0d",
+                     at_resume - at_read, bound));
+    end
+    if (at_end != at_resume) begin
+      fail($sformatf("PERF_RING_STALL grew from %0d to %0d after the ring was read", at_resume,
+                     at_end));
+    end
   endtask
 
   task automatic check_stall_counters(int pic);
