@@ -175,7 +175,7 @@ run_intra_case() {
   if [ ! -x "$checker" ]; then
     problem "stream checker not built"
   elif [ -s "$dir/rtl/stream.264" ]; then
-    { cat "$case_file"; echo; echo "frames $pictures"; echo "idr_period 1"; } > "$dir/check.case"
+    { cat "$case_file"; echo; echo "frames $pictures"; echo "intra_only 1"; } > "$dir/check.case"
     "$checker" "$dir/check.case" "$dir/rtl/stream.264" > "$dir/stream_check.log" 2>&1
     grep -E '^cpb:' "$dir/stream_check.log" | sed "s/^/  $name: /"
     if ! grep -q '^PASS stream check' "$dir/stream_check.log"; then

@@ -35,10 +35,33 @@ module tb_enc_intra_top;
   localparam logic [11:0] RegSliceMax = 12'h038;
   localparam logic [11:0] RegDeblock = 12'h03C;
   localparam logic [11:0] RegFrameCtrl = 12'h060;
+  localparam logic [11:0] RegSrcLumaLo = 12'h040;
+  localparam logic [11:0] RegSrcChromaLo = 12'h048;
+  localparam logic [11:0] RegReconLo = 12'h050;
+  localparam logic [11:0] RegRefLo = 12'h058;
+  localparam logic [11:0] RegRingBaseLo = 12'h070;
+  localparam logic [11:0] RegRingSize = 12'h078;
+  localparam logic [11:0] RegRingWrPtr = 12'h07C;
   localparam logic [11:0] RegDoneBytes = 12'h090;
   localparam logic [11:0] RegDoneOffset = 12'h094;
   localparam logic [11:0] RegDoneInfo = 12'h098;
+  localparam logic [11:0] RegPerfCycles = 12'h0A0;
   localparam logic [11:0] RegPerfMbs = 12'h0A4;
+  localparam logic [11:0] RegPerfSrcStall = 12'h0AC;
+  localparam logic [11:0] RegPerfRingStall = 12'h0B0;
+  localparam logic [11:0] RegPerfWinStall = 12'h0B4;
+  localparam logic [11:0] RegRingThreshold = 12'h0C0;
+  localparam logic [11:0] RegSliceEndPtr = 12'h0C4;
+  localparam logic [11:0] RegSliceCount = 12'h0C8;
+
+  localparam logic [31:0] ErrQueueFull = 32'h2;
+  localparam logic [31:0] ErrInvalidCmd = 32'h4;
+  localparam logic [31:0] IrqCmdError = 32'h8;
+  localparam logic [31:0] IrqSliceDone = 32'h20;
+  localparam logic [31:0] IrqRingLevel = 32'h40;
+
+  // Cycles that a full done queue is left unread before the stream is checked for a start
+  localparam int unsigned DoneHoldCycles = 20000;
 
   localparam logic [31:0] CtrlPush = 32'h1;
   localparam logic [31:0] CtrlAbort = 32'h2;
@@ -70,6 +93,16 @@ module tb_enc_intra_top;
     int abort_line;
     int abort_when;
     int refusals;
+    int command_checks;
+    int cpb_check;
+    int latency_check;
+    int register_checks;
+    int queue_checks;
+    int done_hold;
+    int idle_abort;
+    int drop_line;
+    int abort_beat;
+    int feed_through_abort;
   } case_t;
 
   case_t cfg;
@@ -234,7 +267,17 @@ module tb_enc_intra_top;
         abort_picture: -1,
         abort_line: 0,
         abort_when: AbortWhenOpen,
-        refusals: 0
+        refusals: 0,
+        command_checks: 0,
+        cpb_check: 0,
+        latency_check: 1,
+        register_checks: 0,
+        queue_checks: 0,
+        done_hold: 0,
+        idle_abort: -1,
+        drop_line: -1,
+        abort_beat: 0,
+        feed_through_abort: 0
     };
     ok = 1'b0;
     fd = $fopen(case_path, "r");
@@ -286,6 +329,16 @@ module tb_enc_intra_top;
           endcase
         end
         "refusals": cfg.refusals = parse_int(value);
+        "command_checks": cfg.command_checks = parse_int(value);
+        "cpb_check": cfg.cpb_check = parse_int(value);
+        "latency_check": cfg.latency_check = parse_int(value);
+        "register_checks": cfg.register_checks = parse_int(value);
+        "queue_checks": cfg.queue_checks = parse_int(value);
+        "done_hold": cfg.done_hold = parse_int(value);
+        "idle_abort": cfg.idle_abort = parse_int(value);
+        "drop_line": cfg.drop_line = parse_int(value);
+        "abort_beat": cfg.abort_beat = parse_int(value);
+        "feed_through_abort": cfg.feed_through_abort = parse_int(value);
         default: ;
       endcase
     end
@@ -295,8 +348,25 @@ module tb_enc_intra_top;
       fail("case has no valid picture size for the intra build or no frame count");
       return;
     end
+    if (cfg.cpb_check != 0 && cfg.rc == 0) begin
+      fail("cpb_check needs rate control");
+      return;
+    end
     if (cfg.abort_picture >= 0 && (cfg.abort_picture + 1 >= cfg.frames || cfg.reset_at != 0)) begin
       fail("abort_picture needs a later picture and no reset_at");
+      return;
+    end
+    if ((cfg.queue_checks != 0 && cfg.frames < 6) || (cfg.done_hold != 0 && cfg.queue_checks == 0)) begin
+      fail("queue_checks needs six pictures, and done_hold needs queue_checks");
+      return;
+    end
+    if (cfg.drop_line >= 0 && cfg.abort_picture < 0) begin
+      fail("drop_line needs abort_picture");
+      return;
+    end
+    if (cfg.idle_abort == 0 || cfg.idle_abort >= cfg.frames ||
+        (cfg.idle_abort > 0 && (cfg.abort_picture >= 0 || cfg.reset_at != 0 || cfg.rc != 0))) begin
+      fail("idle_abort needs an earlier picture, no other stop and rate control off");
       return;
     end
     ok = 1'b1;
@@ -360,6 +430,157 @@ module tb_enc_intra_top;
     write_reg(RegSliceMax, 32'h0);
   endtask
 
+  // A refused push must set exactly the ERROR bit of the first failing check, and the encoder
+  // may pop a command meanwhile, so CMD_COUNT must not rise
+  task automatic expect_refused_exactly(string what, logic [31:0] error_bits);
+    logic slverr;
+    logic [31:0] status_before;
+    logic [31:0] data;
+    read_reg(RegStatus, status_before);
+    u_apb.write(RegCtrl, CtrlPush, slverr);
+    if (!slverr) fail($sformatf("push with %s accepted", what));
+    read_reg(RegError, data);
+    if (data != error_bits) begin
+      fail($sformatf("ERROR %h after the push with %s, expected %h", data, what, error_bits));
+    end
+    read_reg(RegStatus, data);
+    if (data[6:4] > status_before[6:4]) begin
+      fail($sformatf(
+           "CMD_COUNT %0d after the refused push with %s, %0d before",
+           data[6:4],
+           what,
+           status_before[6:4]
+           ));
+    end
+    read_reg(RegIrqStatus, data);
+    if ((data & IrqCmdError) == 0) fail($sformatf("CMD_ERROR not set by the push with %s", what));
+    write_reg(RegError, 32'hFFFF_FFFF);
+    write_reg(RegIrqStatus, IrqCmdError);
+  endtask
+
+  // Field checks of the intra build, from reset with no command queued
+  task automatic check_commands();
+    int narrow[4] = '{20, 24, 28, 34};
+    longint mbs = longint'(width_mbs) * height_mbs;
+    longint bound;
+    longint least;
+    write_sequence(cfg.width);
+    write_reg(RegFrameCtrl, {12'h0, 4'h0, 2'b00, 6'(cfg.qp), 7'h0, 1'b1});
+    if (cfg.command_checks != 0) begin
+      foreach (narrow[i]) begin
+        write_reg(RegPicSize, {4'h0, 12'(cfg.height), 3'h0, 13'(narrow[i])});
+        expect_refused_exactly($sformatf("WIDTH %0d", narrow[i]), ErrInvalidCmd);
+      end
+      write_sequence(cfg.width);
+    end
+
+    // The smallest CPB that holds a forced picture of one slice a row
+    if (cfg.cpb_check != 0) begin
+      bound = 3 * (16 * mbs + 1024 + 256 * (height_mbs - 1));
+      least = (bound + 15) / 16 * 16;
+      $fdisplay(log_fd, "smallest CPB_SIZE %0d bits", least);
+      write_reg(RegCpbSize, 32'(least - 16));
+      expect_refused_exactly($sformatf("CPB_SIZE %0d", least - 16), ErrInvalidCmd);
+      write_reg(RegCpbSize, 32'(cfg.cpb_size));
+    end
+  endtask
+
+  // Registers that the intra build ignores or does not keep, from reset
+  task automatic check_registers();
+    logic [11:0] unkept[4] = '{
+        RegPerfSrcStall,
+        RegPerfRingStall,
+        RegPerfWinStall,
+        RegRingThreshold
+    };
+    logic [11:0] read_only[2] = '{RegSliceEndPtr, RegSliceCount};
+    logic [31:0] data;
+    logic slverr;
+
+    // Memory and ring registers hold any value and do not affect a push
+    write_reg(RegSrcLumaLo, 32'h0000_0013);
+    write_reg(RegSrcChromaLo, 32'h0000_0021);
+    write_reg(RegReconLo, 32'h0000_0008);
+    write_reg(RegRefLo, 32'h0000_0004);
+    write_reg(RegRingBaseLo, 32'h0000_0004);
+    write_reg(RegRingSize, 32'h0000_0007);
+    read_reg(RegSrcLumaLo, data);
+    if (data != 32'h13) fail($sformatf("SRC_LUMA_LO reads %h, written 00000013", data));
+    read_reg(RegReconLo, data);
+    if (data != 32'h8) fail($sformatf("RECON_LO reads %h, written 00000008", data));
+    read_reg(RegRingWrPtr, data);
+    if (data != 0) fail($sformatf("RING_WR_PTR reads %h after a ring write", data));
+
+    // Registers from 0x0AC to 0x0C8 read 0, accept writes or refuse them as read-only
+    foreach (unkept[i]) begin
+      write_reg(unkept[i], 32'h0000_1234);
+      read_reg(unkept[i], data);
+      if (data != 0) fail($sformatf("register %h reads %h in the intra build", unkept[i], data));
+    end
+    foreach (read_only[i]) begin
+      u_apb.write(read_only[i], 32'h0000_0005, slverr);
+      if (!slverr) fail($sformatf("write to read-only register %h accepted", read_only[i]));
+      read_reg(RegError, data);
+      if (data == 0) fail($sformatf("no ERROR bit after the write to %h", read_only[i]));
+      read_reg(RegIrqStatus, data);
+      if ((data & IrqCmdError) == 0) begin
+        fail($sformatf("CMD_ERROR not set by the write to %h", read_only[i]));
+      end
+      write_reg(RegError, 32'hFFFF_FFFF);
+      write_reg(RegIrqStatus, IrqCmdError);
+      read_reg(read_only[i], data);
+      if (data != 0) fail($sformatf("register %h reads %h in the intra build", read_only[i], data));
+    end
+
+    // Every IRQ_ENABLE bit can be written, SLICE_DONE and RING_LEVEL included
+    write_reg(RegIrqEnable, 32'h7F);
+    read_reg(RegIrqEnable, data);
+    if (data != 32'h7F) fail($sformatf("IRQ_ENABLE reads %h, written 0000007F", data));
+  endtask
+
+  // After the last picture: counters, unkept registers and the interrupt output
+  task automatic check_registers_at_end();
+    logic [11:0] unkept[6] = '{
+        RegPerfSrcStall,
+        RegPerfRingStall,
+        RegPerfWinStall,
+        RegRingThreshold,
+        RegSliceEndPtr,
+        RegSliceCount
+    };
+    longint unsigned mbs = longint'(accounted) * width_mbs * height_mbs;
+    logic [31:0] data;
+    read_reg(RegIrqStatus, data);
+    if ((data & (IrqSliceDone | IrqRingLevel)) != 0) begin
+      fail($sformatf("IRQ_STATUS %h sets SLICE_DONE or RING_LEVEL in the intra build", data));
+    end
+    foreach (unkept[i]) begin
+      read_reg(unkept[i], data);
+      if (data != 0) fail($sformatf("register %h reads %h after the pictures", unkept[i], data));
+    end
+    read_reg(RegPerfMbs, data);
+    if (cfg.abort_picture < 0 && data != 32'(mbs)) begin
+      fail($sformatf("PERF_MBS %0d after %0d pictures, expected %0d", data, accounted, mbs));
+    end
+    read_reg(RegPerfCycles, data);
+    if (data == 0 || longint'(data) > cycle - reset_end_cycle) begin
+      fail($sformatf("PERF_CYCLES %0d over %0d cycles since reset", data, cycle - reset_end_cycle));
+    end
+
+    // irq_o follows IRQ_STATUS and IRQ_ENABLE one cycle after the write
+    write_reg(RegIrqEnable, 32'h0);
+    repeat (2) @(posedge clk);
+    if (irq) fail("irq_o high with IRQ_ENABLE 0");
+    write_reg(RegIrqEnable, 32'h1);
+    repeat (2) @(posedge clk);
+    if (!irq) fail("irq_o low with PIC_DONE set and enabled");
+    write_reg(RegIrqStatus, 32'h1);
+    repeat (2) @(posedge clk);
+    if (irq) fail("irq_o high after PIC_DONE was cleared");
+    write_reg(RegIrqEnable, 32'h1F);
+    write_reg(RegIrqStatus, 32'h1);
+  endtask
+
   // Pictures: commands pushed ahead of their pixels, records collected in order
   int next_push = 0;
   int accounted = 0;
@@ -370,6 +591,10 @@ module tb_enc_intra_top;
   bit abort_written = 1'b0;
   bit abort_open = 1'b0;
   int generation = 0;
+  bit pixel_hold = 1'b0;
+  bit done_hold_checked = 1'b0;
+  bit idle_abort_done = 1'b0;
+  longint unsigned reset_end_cycle = 0;
 
   task automatic push_picture(int pic);
     write_sequence(cfg.width);
@@ -377,8 +602,17 @@ module tb_enc_intra_top;
     write_reg(RegCtrl, CtrlPush);
     commands_queued++;
 
-    // Pixels after an aborted picture wait for the recovery, so that none meets a halted encoder
-    if (!(abort_open && pic > cfg.abort_picture)) feed_gate = pic + 1;
+    // Only INVALID_CMD applies here, because the sequence is unchanged and no IDR is required
+    if (cfg.command_checks != 0 && pic == 0) begin
+      write_reg(RegFrameCtrl, {12'h0, 4'h1, 2'b00, 6'(cfg.qp), 7'h0, 1'b0});
+      expect_refused_exactly("IDR clear after an accepted IDR command", ErrInvalidCmd);
+    end
+
+    // Pixels after an aborted picture wait for the recovery, so that none meets a halted
+    // encoder, unless the case sends them straight on
+    if (!(abort_open && pic > cfg.abort_picture) || cfg.feed_through_abort != 0) begin
+      feed_gate = pic + 1;
+    end
   endtask
 
   // Input: luma lines with a chroma line after every second one
@@ -427,8 +661,9 @@ module tb_enc_intra_top;
     forever begin
       gen = generation;
       for (int pic = 0; pic < cfg.frames && gen == generation; pic++) begin
-        while (feed_gate <= pic && gen == generation) @(posedge clk);
+        while ((feed_gate <= pic || pixel_hold) && gen == generation) @(posedge clk);
         for (int index = 0; index < lines_per_picture && gen == generation; index++) begin
+          if (pic == cfg.abort_picture && index == cfg.drop_line) continue;
           while (u_source.pending() > 2 * beats_per_line && gen == generation) @(posedge clk);
           if (cfg.row_cycles > 0) begin
             if (lines_fed == 0) feed_origin = cycle;
@@ -448,28 +683,39 @@ module tb_enc_intra_top;
   // Input monitor: the time each row's last beat was taken, and the abort trigger
   int in_picture = -1;
   int in_line = 0;
+  int in_beat = 0;
   longint unsigned row_in_time[int];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_picture <= -1;
       in_line <= 0;
+      in_beat <= 0;
     end else if (pix_req.tvalid && pix_rsp.tready) begin
       automatic int picture = in_picture;
       automatic int line = in_line;
+      automatic int beat = in_beat + 1;
       if (pix_req.tuser) begin
         picture = in_picture + 1;
         line = 0;
+        beat = 1;
+      end
+      if (picture == cfg.abort_picture && line == cfg.abort_line && beat == cfg.abort_beat) begin
+        abort_requested = 1'b1;
       end
       if (pix_req.tlast) begin
         if (picture >= 0 && row_ended_by(line) >= 0) begin
           row_in_time[picture*1024+row_ended_by(line)] = $time;
         end
         line++;
-        if (picture == cfg.abort_picture && line == cfg.abort_line) abort_requested = 1'b1;
+        beat = 0;
+        if (picture == cfg.abort_picture && line == cfg.abort_line && cfg.abort_beat == 0) begin
+          abort_requested = 1'b1;
+        end
       end
       in_picture <= picture;
       in_line <= line;
+      in_beat <= beat;
     end
   end
 
@@ -501,7 +747,7 @@ module tb_enc_intra_top;
           worst_latency = latency;
           worst_where   = $sformatf("picture %0d row %0d", pic, row);
         end
-        if (latency > latency_target) begin
+        if (latency > latency_target && cfg.latency_check != 0) begin
           fail($sformatf(
                "row %0d of picture %0d took %0d cycles from its last pixel, target %0d",
                row,
@@ -591,10 +837,12 @@ module tb_enc_intra_top;
 
   task automatic request_abort();
     string packet = u_monitor.packet_open() ? "open" : "closed";
-    $fdisplay(log_fd, "abort at cycle %0d, %0d lines of picture %0d taken, packet %s", cycle,
-              in_line, in_picture, packet);
+    $fdisplay(log_fd, "abort at cycle %0d, %0d lines and %0d beats of picture %0d taken, packet %s",
+              cycle, in_line, in_beat, in_picture, packet);
     u_monitor.note_abort();
     write_reg(RegCtrl, CtrlAbort);
+    $fdisplay(log_fd, "abort written at cycle %0d, %0d lines and %0d beats taken", cycle, in_line,
+              in_beat);
     abort_written = 1'b1;
   endtask
 
@@ -661,13 +909,14 @@ module tb_enc_intra_top;
   end
 
   task automatic finish_run();
+    string latency_note = cfg.latency_check != 0 ? "" : " (not checked in this case)";
     errors += u_apb_checker.errors + u_apb.errors + u_pix_rules.errors + u_bs_rules.errors +
         u_monitor.errors + u_sink.errors;
     if (log_fd != 0) begin
       $fdisplay(log_fd, "stream bytes %0d, done record bytes %0d, NAL units %0d, cut %0d",
                 stream_bytes, record_bytes, u_monitor.nal_units, u_monitor.cut_units);
-      $fdisplay(log_fd, "LATENCY worst %0d cycles (%s) over %0d rows, target %0d", worst_latency,
-                worst_where, rows_measured, latency_target);
+      $fdisplay(log_fd, "LATENCY worst %0d cycles (%s) over %0d rows, target %0d%s", worst_latency,
+                worst_where, rows_measured, latency_target, latency_note);
       $fdisplay(log_fd, "end at cycle %0d", cycle);
       $fdisplay(log_fd, "TB %s %0d errors", errors == 0 ? "PASS" : "FAIL", errors);
       $fclose(log_fd);
@@ -692,8 +941,78 @@ module tb_enc_intra_top;
     if (data != 32'h4B41_0180) fail($sformatf("ID reads %h", data));
     read_reg(RegStatus, data);
     if (data != 32'h4) fail($sformatf("STATUS reads %h after reset", data));
+    reset_end_cycle = cycle;
     write_reg(RegIrqEnable, 32'h1F);
     if (cfg.refusals != 0) check_refusals();
+    if (cfg.register_checks != 0) check_registers();
+    if (cfg.command_checks != 0 || cfg.cpb_check != 0) check_commands();
+  endtask
+
+  // Five commands with their pixels held: one popped and four queued, so that a push meets a
+  // full queue
+  task automatic fill_command_queue();
+    logic [31:0] data;
+    pixel_hold = 1'b1;
+    do begin
+      push_picture(next_push);
+      next_push++;
+      read_reg(RegStatus, data);
+    end while (data[6:4] < 4 && next_push < 6);
+    if (data[6:4] != 4) fail($sformatf("STATUS %h after %0d pushes", data, next_push));
+    write_reg(RegPicSize, {4'h0, 12'(cfg.height), 3'h0, 13'd16});
+    expect_refused_exactly("WIDTH 16 into a full queue", ErrQueueFull);
+    write_sequence(cfg.width);
+    write_reg(RegFrameCtrl, {12'h0, 4'(next_push % 16), 2'b00, 6'(cfg.qp), 7'h0, 1'b1});
+    expect_refused_exactly("a valid command into a full queue", ErrQueueFull);
+    read_reg(RegStatus, data);
+    if (data[6:4] != 4) fail($sformatf("STATUS %h after the pushes into a full queue", data));
+    pixel_hold = 1'b0;
+  endtask
+
+  // With four records unread no picture may start, so the stream stops after four access units
+  task automatic check_done_hold(output bit progressed);
+    logic [31:0] data;
+    progressed = 1'b0;
+    read_reg(RegStatus, data);
+    if (data[10:8] < 4) return;
+    progressed = 1'b1;
+    progress_cycle = cycle;
+    repeat (DoneHoldCycles) @(posedge clk);
+    read_reg(RegStatus, data);
+    $fdisplay(log_fd, "done queue full at cycle %0d, STATUS %h, %0d access units", cycle, data,
+              u_monitor.access_units);
+    if (data[10:8] != 4 || data[6:4] != 3'(commands_queued - 4)) begin
+      fail($sformatf(
+           "STATUS %h with the done queue full and %0d commands pushed", data, commands_queued));
+    end
+    if (u_monitor.access_units != 4 || u_monitor.packet_open()) begin
+      fail($sformatf(
+           "%0d access units (packet %s) while the done queue was full",
+           u_monitor.access_units,
+           u_monitor.packet_open() ? "open" : "closed"
+           ));
+    end
+    done_hold_checked = 1'b1;
+  endtask
+
+  // An abort with nothing queued or running only sets IDR_REQUIRED
+  task automatic abort_while_idle();
+    logic [31:0] data;
+    int unsigned waited = 0;
+    do begin
+      read_reg(RegStatus, data);
+      waited++;
+    end while (data[0] && waited < 1000);
+    $fdisplay(log_fd, "abort while idle at cycle %0d, STATUS %h", cycle, data);
+    write_reg(RegCtrl, CtrlAbort);
+    repeat (20) @(posedge clk);
+    read_reg(RegStatus, data);
+    if (data[0] || data[1] || !data[2] || data[6:4] != 0 || data[10:8] != 0) begin
+      fail($sformatf("STATUS %h after an abort while idle, expected IDR_REQUIRED alone", data));
+    end
+    read_reg(RegError, data);
+    if (data != 0) fail($sformatf("ERROR %h after an abort while idle", data));
+    idle_abort_done = 1'b1;
   endtask
 
   // Everything seen before a reset is dropped, and the sequence starts again
@@ -756,6 +1075,7 @@ module tb_enc_intra_top;
     fork
       feed_pixels();
     join_none
+    if (cfg.queue_checks != 0) fill_command_queue();
 
     while (accounted < cfg.frames) begin
       any = 1'b0;
@@ -790,13 +1110,17 @@ module tb_enc_intra_top;
           default: if (u_monitor.packet_open() || cycle >= abort_deadline) request_abort();
         endcase
       end
+      if (next_push == cfg.idle_abort && !idle_abort_done && accounted == next_push) begin
+        abort_while_idle();
+      end
       if (next_push < cfg.frames && next_push - accounted < CommandsAhead &&
-          !(abort_written && abort_open)) begin
+          !(abort_written && abort_open) && !(next_push == cfg.idle_abort && !idle_abort_done)) begin
         push_picture(next_push);
         next_push++;
         any = 1'b1;
       end
-      collect_done(ok);
+      if (cfg.done_hold != 0 && !done_hold_checked) check_done_hold(ok);
+      else collect_done(ok);
       if (!ok && !any) repeat (8) @(posedge clk);
     end
 
@@ -814,6 +1138,7 @@ module tb_enc_intra_top;
     if (!irq) fail("irq_o low with PIC_DONE enabled and set");
     read_reg(RegPerfMbs, data);
     $fdisplay(log_fd, "PERF_MBS %0d", data);
+    if (cfg.register_checks != 0) check_registers_at_end();
     if (u_monitor.pending() != 0) begin
       fail($sformatf("%0d bitstream bytes after the last record", u_monitor.pending()));
     end
