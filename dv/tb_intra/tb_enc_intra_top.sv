@@ -19,6 +19,12 @@ module tb_enc_intra_top;
   localparam int AbortWhenRowEnd = 1;
   localparam int AbortWhenNow = 2;
 
+  // How the line malform_line of the aborted picture breaks the picture size
+  localparam int MalformNone = 0;
+  localparam int MalformEarly = 1;
+  localparam int MalformLate = 2;
+  localparam int MalformTuser = 3;
+
   // Register map
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegCtrl = 12'h004;
@@ -103,6 +109,8 @@ module tb_enc_intra_top;
     int drop_line;
     int abort_beat;
     int feed_through_abort;
+    int malform;
+    int malform_line;
   } case_t;
 
   case_t cfg;
@@ -118,6 +126,7 @@ module tb_enc_intra_top;
   int lines_per_picture;
   int beats_per_line;
   longint unsigned latency_target;
+  longint unsigned malform_bound;
   longint unsigned watchdog_cycles = 0;
 
   // Clock and reset
@@ -277,7 +286,9 @@ module tb_enc_intra_top;
         idle_abort: -1,
         drop_line: -1,
         abort_beat: 0,
-        feed_through_abort: 0
+        feed_through_abort: 0,
+        malform: MalformNone,
+        malform_line: 0
     };
     ok = 1'b0;
     fd = $fopen(case_path, "r");
@@ -329,6 +340,15 @@ module tb_enc_intra_top;
           endcase
         end
         "refusals": cfg.refusals = parse_int(value);
+        "malform": begin
+          case (value)
+            "early": cfg.malform = MalformEarly;
+            "late":  cfg.malform = MalformLate;
+            "tuser": cfg.malform = MalformTuser;
+            default: fail($sformatf("malform %s is not early, late or tuser", value));
+          endcase
+        end
+        "malform_line": cfg.malform_line = parse_int(value);
         "command_checks": cfg.command_checks = parse_int(value);
         "cpb_check": cfg.cpb_check = parse_int(value);
         "latency_check": cfg.latency_check = parse_int(value);
@@ -360,8 +380,8 @@ module tb_enc_intra_top;
       fail("queue_checks needs six pictures, and done_hold needs queue_checks");
       return;
     end
-    if (cfg.drop_line >= 0 && cfg.abort_picture < 0) begin
-      fail("drop_line needs abort_picture");
+    if ((cfg.drop_line >= 0 || cfg.malform != MalformNone) && cfg.abort_picture < 0) begin
+      fail("drop_line and malform need abort_picture");
       return;
     end
     if (cfg.idle_abort == 0 || cfg.idle_abort >= cfg.frames ||
@@ -594,6 +614,8 @@ module tb_enc_intra_top;
   bit pixel_hold = 1'b0;
   bit done_hold_checked = 1'b0;
   bit idle_abort_done = 1'b0;
+  longint unsigned malformed_sent_cycle = 0;
+  bit malformed_coded = 1'b0;
   longint unsigned reset_end_cycle = 0;
 
   task automatic push_picture(int pic);
@@ -633,6 +655,11 @@ module tb_enc_intra_top;
     longint frame_bytes = longint'(cfg.width) * cfg.height * 3 / 2;
     longint offset;
     axis_pix_req_t beat;
+    int shape = pic == cfg.abort_picture && index == cfg.malform_line ? cfg.malform : MalformNone;
+    int beats = beats_per_line;
+    if (shape == MalformEarly) beats = beats_per_line / 2;
+    if (shape == MalformLate) beats = beats_per_line + beats_per_line / 2;
+    if (shape != MalformNone) malformed_sent_cycle = cycle;
     if (is_chroma_line(index)) begin
       offset = longint'(cfg.width) * cfg.height + longint'(index / 3) * cfg.width;
     end else begin
@@ -643,11 +670,11 @@ module tb_enc_intra_top;
       fail($sformatf("cannot seek to line %0d of picture %0d", index, pic));
       return;
     end
-    for (int x = 0; x < beats_per_line; x++) begin
+    for (int x = 0; x < beats; x++) begin
       beat = '0;
       for (int i = 0; i < 4; i++) beat.tdata[8*i+:8] = 8'($fgetc(input_fd));
-      beat.tuser = index == 0 && x == 0;
-      beat.tlast = x == beats_per_line - 1;
+      beat.tuser = x == 0 && (index == 0 || shape == MalformTuser);
+      beat.tlast = x == beats - 1;
       u_source.push(beat);
     end
   endtask
@@ -695,7 +722,8 @@ module tb_enc_intra_top;
       automatic int picture = in_picture;
       automatic int line = in_line;
       automatic int beat = in_beat + 1;
-      if (pix_req.tuser) begin
+      if (pix_req.tuser && !(cfg.malform == MalformTuser && in_picture == cfg.abort_picture &&
+                             line == cfg.malform_line)) begin
         picture = in_picture + 1;
         line = 0;
         beat = 1;
@@ -789,6 +817,7 @@ module tb_enc_intra_top;
   endtask
 
   task automatic collect_done(output bit any);
+    string record_kind = "DONE";
     logic [31:0] status;
     logic [31:0] bytes;
     logic [31:0] info;
@@ -805,10 +834,16 @@ module tb_enc_intra_top;
     end
     commands_queued--;
     if (info[2]) fail($sformatf("CPB underflow reported for picture %0d", accounted));
-    $fdisplay(log_fd, "DONE pic %0d status %0d bytes %0d avg_qp %0d cycle %0d", accounted,
-              info[1:0], bytes, info[13:8], cycle);
+    if (is_malformed(accounted)) record_kind = "MALFORMED";
+    $fdisplay(log_fd, "%s pic %0d status %0d bytes %0d avg_qp %0d cycle %0d", record_kind,
+              accounted, info[1:0], bytes, info[13:8], cycle);
     case (info[1:0])
-      2'd0: begin
+      2'd0:
+      if (is_malformed(accounted)) begin
+        take_access_unit(accounted, longint'(bytes), 1'b0);
+        drop_slice_ends(u_monitor.taken);
+        malformed_coded = 1'b1;
+      end else begin
         take_access_unit(accounted, longint'(bytes), 1'b1);
         measure_rows(accounted, u_monitor.taken);
         $display("tb_enc_intra_top: picture %0d, %0d bytes, average QP %0d", accounted, bytes,
@@ -826,6 +861,28 @@ module tb_enc_intra_top;
       default: fail($sformatf("picture %0d ended with status %0d", accounted, info[1:0]));
     endcase
     accounted++;
+  endtask
+
+  function automatic bit is_malformed(int pic);
+    return cfg.malform != MalformNone && pic == cfg.abort_picture;
+  endfunction
+
+  // The picture with a broken line must be coded, whatever its content, and then an abort
+  // and RESUME give a clean start at the next tuser
+  task automatic recover_from_malformed();
+    logic [31:0] data;
+    request_abort();
+    repeat (20) @(posedge clk);
+    read_reg(RegStatus, data);
+    if (data[0] || data[1] || !data[2] || data[6:4] != 0 || data[10:8] != 0) begin
+      fail($sformatf(
+           "STATUS %h after the abort of an idle encoder, expected IDR_REQUIRED alone", data));
+    end
+    write_reg(RegCtrl, CtrlResume);
+    next_push  = cfg.abort_picture + 1;
+    abort_open = 1'b0;
+    $fdisplay(log_fd, "abort after the malformed picture at cycle %0d, next picture %0d", cycle,
+              next_push);
   endtask
 
   // Slices of an aborted picture count for nothing
@@ -1060,6 +1117,7 @@ module tb_enc_intra_top;
     lines_per_picture = cfg.height * 3 / 2;
     beats_per_line = cfg.width / 4;
     latency_target = 2 * RowCyclesPerMb * longint'(width_mbs);
+    malform_bound = 4 * RowCyclesPerMb * longint'(width_mbs) * height_mbs;
     abort_open = cfg.abort_picture >= 0;
     u_source.set_gap_percent(cfg.pix_gap);
     u_sink.set_ready_percent(cfg.bs_ready);
@@ -1110,11 +1168,26 @@ module tb_enc_intra_top;
           default: if (u_monitor.packet_open() || cycle >= abort_deadline) request_abort();
         endcase
       end
+      // The picture may end before all its beats are taken, when the encoder reads the broken
+      // line as the start of another picture
+      if (cfg.malform != MalformNone && abort_open && !abort_written) begin
+        if (malformed_coded) begin
+          recover_from_malformed();
+        end else if (malformed_sent_cycle != 0 && cycle > malformed_sent_cycle + malform_bound) begin
+          fail($sformatf(
+               "picture %0d not coded within %0d cycles of its malformed line",
+               cfg.abort_picture,
+               malform_bound
+               ));
+          request_abort();
+        end
+      end
       if (next_push == cfg.idle_abort && !idle_abort_done && accounted == next_push) begin
         abort_while_idle();
       end
       if (next_push < cfg.frames && next_push - accounted < CommandsAhead &&
-          !(abort_written && abort_open) && !(next_push == cfg.idle_abort && !idle_abort_done)) begin
+          !(abort_written && abort_open) && !(next_push == cfg.idle_abort && !idle_abort_done) &&
+          !(cfg.malform != MalformNone && abort_open && next_push > cfg.abort_picture)) begin
         push_picture(next_push);
         next_push++;
         any = 1'b1;
