@@ -24,6 +24,7 @@ module tb_enc_intra_top;
   localparam int MalformEarly = 1;
   localparam int MalformLate = 2;
   localparam int MalformTuser = 3;
+  localparam int MalformNoTuser = 4;
 
   // Register map
   localparam logic [11:0] RegId = 12'h000;
@@ -111,6 +112,8 @@ module tb_enc_intra_top;
     int feed_through_abort;
     int malform;
     int malform_line;
+    int bs_stall_at;
+    int bs_stall_cycles;
   } case_t;
 
   case_t cfg;
@@ -288,7 +291,9 @@ module tb_enc_intra_top;
         abort_beat: 0,
         feed_through_abort: 0,
         malform: MalformNone,
-        malform_line: 0
+        malform_line: 0,
+        bs_stall_at: 0,
+        bs_stall_cycles: 0
     };
     ok = 1'b0;
     fd = $fopen(case_path, "r");
@@ -343,12 +348,15 @@ module tb_enc_intra_top;
         "malform": begin
           case (value)
             "early": cfg.malform = MalformEarly;
-            "late":  cfg.malform = MalformLate;
+            "late": cfg.malform = MalformLate;
             "tuser": cfg.malform = MalformTuser;
-            default: fail($sformatf("malform %s is not early, late or tuser", value));
+            "no_tuser": cfg.malform = MalformNoTuser;
+            default: fail($sformatf("malform %s is not early, late, tuser or no_tuser", value));
           endcase
         end
         "malform_line": cfg.malform_line = parse_int(value);
+        "bs_stall_at": cfg.bs_stall_at = parse_int(value);
+        "bs_stall_cycles": cfg.bs_stall_cycles = parse_int(value);
         "command_checks": cfg.command_checks = parse_int(value);
         "cpb_check": cfg.cpb_check = parse_int(value);
         "latency_check": cfg.latency_check = parse_int(value);
@@ -552,6 +560,19 @@ module tb_enc_intra_top;
       if (data != 0) fail($sformatf("register %h reads %h in the intra build", read_only[i], data));
     end
 
+    // Addresses between them that no build maps
+    u_apb.read(12'h0B8, data, slverr);
+    if (!slverr) fail("read of unmapped address 0B8 completed without PSLVERR");
+    read_reg(RegError, data);
+    if (data != 32'h1) fail($sformatf("ERROR %h after the read of 0B8, expected UNMAPPED", data));
+    write_reg(RegError, 32'hFFFF_FFFF);
+    u_apb.write(12'h0A8, 32'h0000_0001, slverr);
+    if (!slverr) fail("write to unmapped address 0A8 completed without PSLVERR");
+    read_reg(RegError, data);
+    if (data != 32'h1) fail($sformatf("ERROR %h after the write to 0A8, expected UNMAPPED", data));
+    write_reg(RegError, 32'hFFFF_FFFF);
+    write_reg(RegIrqStatus, IrqCmdError);
+
     // Every IRQ_ENABLE bit can be written, SLICE_DONE and RING_LEVEL included
     write_reg(RegIrqEnable, 32'h7F);
     read_reg(RegIrqEnable, data);
@@ -673,7 +694,7 @@ module tb_enc_intra_top;
     for (int x = 0; x < beats; x++) begin
       beat = '0;
       for (int i = 0; i < 4; i++) beat.tdata[8*i+:8] = 8'($fgetc(input_fd));
-      beat.tuser = x == 0 && (index == 0 || shape == MalformTuser);
+      beat.tuser = x == 0 && (index == 0 || shape == MalformTuser) && shape != MalformNoTuser;
       beat.tlast = x == beats - 1;
       u_source.push(beat);
     end
@@ -722,8 +743,10 @@ module tb_enc_intra_top;
       automatic int picture = in_picture;
       automatic int line = in_line;
       automatic int beat = in_beat + 1;
-      if (pix_req.tuser && !(cfg.malform == MalformTuser && in_picture == cfg.abort_picture &&
-                             line == cfg.malform_line)) begin
+      // A picture sent without tuser starts where the previous one ended
+      if ((pix_req.tuser && !(cfg.malform == MalformTuser && in_picture == cfg.abort_picture &&
+                              line == cfg.malform_line)) ||
+          (cfg.malform == MalformNoTuser && line >= lines_per_picture)) begin
         picture = in_picture + 1;
         line = 0;
         beat = 1;
@@ -943,6 +966,18 @@ module tb_enc_intra_top;
     $fdisplay(log_fd, "abort recovered at cycle %0d, next picture %0d", cycle, next_push);
   endtask
 
+  // One long sink stall, which fills every buffer behind the output and stops the input
+  task automatic stall_sink();
+    if (cfg.bs_stall_cycles == 0) return;
+    while (cycle < longint'(cfg.bs_stall_at)) @(posedge clk);
+    $fdisplay(log_fd, "sink stalled at cycle %0d for %0d cycles", cycle, cfg.bs_stall_cycles);
+    u_sink.set_ready_percent(0);
+    repeat (cfg.bs_stall_cycles) @(posedge clk);
+    u_sink.set_ready_percent(cfg.bs_ready);
+    $fdisplay(log_fd, "sink released at cycle %0d, %0d pixel beats waiting", cycle,
+              u_source.pending());
+  endtask
+
   // Watchdogs on the whole run and on progress
   initial begin
     wait (watchdog_cycles != 0);
@@ -1132,6 +1167,7 @@ module tb_enc_intra_top;
     progress_cycle = cycle;
     fork
       feed_pixels();
+      stall_sink();
     join_none
     if (cfg.queue_checks != 0) fill_command_queue();
 
