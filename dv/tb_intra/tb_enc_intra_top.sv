@@ -114,6 +114,8 @@ module tb_enc_intra_top;
     int malform_line;
     int bs_stall_at;
     int bs_stall_cycles;
+    int pixels_first;
+    int abort_twice;
   } case_t;
 
   case_t cfg;
@@ -293,7 +295,9 @@ module tb_enc_intra_top;
         malform: MalformNone,
         malform_line: 0,
         bs_stall_at: 0,
-        bs_stall_cycles: 0
+        bs_stall_cycles: 0,
+        pixels_first: 0,
+        abort_twice: 0
     };
     ok = 1'b0;
     fd = $fopen(case_path, "r");
@@ -357,6 +361,8 @@ module tb_enc_intra_top;
         "malform_line": cfg.malform_line = parse_int(value);
         "bs_stall_at": cfg.bs_stall_at = parse_int(value);
         "bs_stall_cycles": cfg.bs_stall_cycles = parse_int(value);
+        "pixels_first": cfg.pixels_first = parse_int(value);
+        "abort_twice": cfg.abort_twice = parse_int(value);
         "command_checks": cfg.command_checks = parse_int(value);
         "cpb_check": cfg.cpb_check = parse_int(value);
         "latency_check": cfg.latency_check = parse_int(value);
@@ -374,6 +380,10 @@ module tb_enc_intra_top;
     if (cfg.width < 32 || cfg.height < 16 || cfg.frames < 1 || cfg.width % 4 != 0 ||
         cfg.height % 2 != 0) begin
       fail("case has no valid picture size for the intra build or no frame count");
+      return;
+    end
+    if (cfg.pixels_first != 0 && (cfg.reset_at != 0 || cfg.queue_checks != 0)) begin
+      fail("pixels_first needs no reset_at and no queue_checks");
       return;
     end
     if (cfg.cpb_check != 0 && cfg.rc == 0) begin
@@ -633,6 +643,7 @@ module tb_enc_intra_top;
   bit abort_open = 1'b0;
   int generation = 0;
   bit pixel_hold = 1'b0;
+  bit pixels_released = 1'b0;
   bit done_hold_checked = 1'b0;
   bit idle_abort_done = 1'b0;
   longint unsigned malformed_sent_cycle = 0;
@@ -700,6 +711,11 @@ module tb_enc_intra_top;
     end
   endtask
 
+  // The first picture of a pixels_first case leaves as soon as reset is released
+  function automatic bit sent_before_push(int pic);
+    return cfg.pixels_first != 0 && pic == 0 && pixels_released;
+  endfunction
+
   // The feeder keeps about two lines queued, so that a reset finds little to throw away
   longint unsigned feed_origin = 0;
   longint unsigned lines_fed = 0;
@@ -709,7 +725,10 @@ module tb_enc_intra_top;
     forever begin
       gen = generation;
       for (int pic = 0; pic < cfg.frames && gen == generation; pic++) begin
-        while ((feed_gate <= pic || pixel_hold) && gen == generation) @(posedge clk);
+        while ((pixel_hold || !(feed_gate > pic || sent_before_push(
+            pic
+        ))) && gen == generation)
+        @(posedge clk);
         for (int index = 0; index < lines_per_picture && gen == generation; index++) begin
           if (pic == cfg.abort_picture && index == cfg.drop_line) continue;
           while (u_source.pending() > 2 * beats_per_line && gen == generation) @(posedge clk);
@@ -956,6 +975,16 @@ module tb_enc_intra_top;
     read_reg(RegIrqStatus, data);
     if (!data[4]) fail($sformatf("IRQ_STATUS %h after the abort, ABORTED not set", data));
 
+    // A second abort while halted changes nothing
+    if (cfg.abort_twice != 0) begin
+      write_reg(RegCtrl, CtrlAbort);
+      repeat (20) @(posedge clk);
+      read_reg(RegStatus, data);
+      if (data[0] || !data[1] || !data[2] || data[6:4] != 0 || data[10:8] != 0) begin
+        fail($sformatf("STATUS %h after a second abort while halted", data));
+      end
+    end
+
     write_reg(RegFrameCtrl, {12'h0, 4'h0, 2'b00, 6'(cfg.qp), 7'h0, 1'b0});
     expect_refused("IDR clear", 32'h14);
     write_reg(RegCtrl, CtrlResume);
@@ -1027,6 +1056,7 @@ module tb_enc_intra_top;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
+    pixels_released = 1'b1;
     repeat (2) @(posedge clk);
     #1;
     read_reg(RegId, data);
@@ -1162,11 +1192,16 @@ module tb_enc_intra_top;
               case_path, cfg.width, cfg.height, cfg.frames, seed, latency_target);
 
     #1;
+    if (cfg.pixels_first != 0) begin
+      fork
+        feed_pixels();
+      join_none
+    end
     reset_and_setup();
     reset_cycle = cfg.reset_at > 0 ? cycle + longint'(cfg.reset_at) : 0;
     progress_cycle = cycle;
     fork
-      feed_pixels();
+      if (cfg.pixels_first == 0) feed_pixels();
       stall_sink();
     join_none
     if (cfg.queue_checks != 0) fill_command_queue();
@@ -1221,7 +1256,13 @@ module tb_enc_intra_top;
       if (next_push == cfg.idle_abort && !idle_abort_done && accounted == next_push) begin
         abort_while_idle();
       end
+      // A pixels_first case pushes its first command once the pixels have waited a while
+      if (cfg.pixels_first != 0 && next_push == 0 && cycle >= reset_end_cycle + 2000) begin
+        $fdisplay(log_fd, "first push at cycle %0d, %0d pixel beats taken before it", cycle,
+                  u_pix_rules.transfers);
+      end
       if (next_push < cfg.frames && next_push - accounted < CommandsAhead &&
+          !(cfg.pixels_first != 0 && next_push == 0 && cycle < reset_end_cycle + 2000) &&
           !(abort_written && abort_open) && !(next_push == cfg.idle_abort && !idle_abort_done) &&
           !(cfg.malform != MalformNone && abort_open && next_push > cfg.abort_picture)) begin
         push_picture(next_push);
