@@ -1134,6 +1134,8 @@ module tb_enc_intra_top;
     end
     read_reg(RegError, data);
     if (data != 0) fail($sformatf("ERROR %h after an abort while idle", data));
+    read_reg(RegIrqStatus, data);
+    $fdisplay(log_fd, "IRQ_STATUS %h after the abort while idle", data);
     idle_abort_done = 1'b1;
   endtask
 
