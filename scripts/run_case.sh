@@ -134,9 +134,10 @@ run_intra_case() {
   if [ "$records" -ne "$pictures" ]; then
     problem "$records pictures encoded, expected $pictures"
   fi
-  awk 'NR == FNR { if ($1 !~ /^#/) { bytes[$1] = $7; qp[$1] = $5 } next }
-       $7 != bytes[$3] || $9 != qp[$3] {
-         print "record of picture " $3 ": " $7 " bytes, average QP " $9 "; model " bytes[$3] ", " qp[$3]
+  awk 'NR == FNR { if ($1 !~ /^#/) { bytes[$1] = $7; qp[$1] = $5; underflow[$1] = $6 } next }
+       $7 != bytes[$3] || $9 != qp[$3] || $13 != underflow[$3] {
+         print "record of picture " $3 ": " $7 " bytes, average QP " $9 ", underflow " $13 \
+           "; model " bytes[$3] ", " qp[$3] ", " underflow[$3]
        }' "$cpb" "$dir/records.txt" > "$dir/records.diff"
   if [ -s "$dir/records.diff" ]; then
     problem "done records differ from the model"
@@ -181,6 +182,19 @@ run_intra_case() {
     if ! grep -q '^PASS stream check' "$dir/stream_check.log"; then
       problem "stream check failed"
       grep -m 5 '^FAIL' "$dir/stream_check.log" | sed "s/^/  $name: /"
+    fi
+
+    # Pictures whose CPB_UNDERFLOW is set against those the checker finds below zero. The
+    # checker numbers the pictures received, so a case with a stop is left out.
+    local flagged found
+    flagged=$(awk '$13 == 1 { printf " %s", $3 }' "$dir/records.txt")
+    found=$(sed -n 's/^cpb: underflow at picture \([0-9]*\),.*/ \1/p' "$dir/stream_check.log" | tr -d '\n')
+    if [ -n "$abort_picture" ]; then
+      :
+    elif [ "$flagged" != "$found" ]; then
+      problem "CPB_UNDERFLOW set for pictures (${flagged# }), the checker finds (${found# })"
+    elif [ "$(value underflow_expected)" = 1 ] && [ -z "$found" ]; then
+      problem "no picture underflows the CPB"
     fi
   fi
 }

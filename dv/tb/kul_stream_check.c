@@ -8,7 +8,7 @@
 
 typedef struct {
   long long width, height, frames, idr_period, rc, bitrate, cpb_size, fps_num, fps_den;
-  long long rate_target, error_picture, slice_max, intra_only;
+  long long rate_target, error_picture, slice_max, intra_only, underflow_expected;
 } case_t;
 
 typedef struct {
@@ -69,6 +69,7 @@ static int read_case(const char *path, case_t *c) {
     else if (!strcmp(key, "stream_error_picture")) c->error_picture = value;
     else if (!strcmp(key, "slice_max")) c->slice_max = value;
     else if (!strcmp(key, "intra_only")) c->intra_only = value;
+    else if (!strcmp(key, "underflow_expected")) c->underflow_expected = value;
   }
   if (c->intra_only) c->idr_period = 1;
   fclose(f);
@@ -403,7 +404,12 @@ int main(int argc, char **argv) {
                pic_delay[p], delay);
       }
       fullness -= 8 * pic_bytes[p];
-      if (fullness < 0) fail("cpb", "underflow at picture %d, fullness %lld", p, fullness);
+      // A case that drives the CPB below zero on purpose lists the underflows, which
+      // run_case.sh compares with the done records
+      if (fullness < 0 && c.underflow_expected)
+        printf("cpb: underflow at picture %d, fullness %lld\n", p, fullness);
+      else if (fullness < 0)
+        fail("cpb", "underflow at picture %d, fullness %lld", p, fullness);
       if (fullness < min_f) min_f = fullness;
       fullness -= 8 * filler_bytes[p];
       long long arrival = fb_q + (acc + fb_r >= c.fps_num ? 1 : 0);

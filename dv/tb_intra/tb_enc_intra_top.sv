@@ -116,6 +116,7 @@ module tb_enc_intra_top;
     int bs_stall_cycles;
     int pixels_first;
     int abort_twice;
+    int underflow_expected;
   } case_t;
 
   case_t cfg;
@@ -297,7 +298,8 @@ module tb_enc_intra_top;
         bs_stall_at: 0,
         bs_stall_cycles: 0,
         pixels_first: 0,
-        abort_twice: 0
+        abort_twice: 0,
+        underflow_expected: 0
     };
     ok = 1'b0;
     fd = $fopen(case_path, "r");
@@ -363,6 +365,7 @@ module tb_enc_intra_top;
         "bs_stall_cycles": cfg.bs_stall_cycles = parse_int(value);
         "pixels_first": cfg.pixels_first = parse_int(value);
         "abort_twice": cfg.abort_twice = parse_int(value);
+        "underflow_expected": cfg.underflow_expected = parse_int(value);
         "command_checks": cfg.command_checks = parse_int(value);
         "cpb_check": cfg.cpb_check = parse_int(value);
         "latency_check": cfg.latency_check = parse_int(value);
@@ -384,6 +387,11 @@ module tb_enc_intra_top;
     end
     if (cfg.pixels_first != 0 && (cfg.reset_at != 0 || cfg.queue_checks != 0)) begin
       fail("pixels_first needs no reset_at and no queue_checks");
+      return;
+    end
+    if (cfg.underflow_expected != 0 && (cfg.rc == 0 || cfg.abort_picture >= 0 || cfg.reset_at != 0))
+    begin
+      fail("underflow_expected needs rate control and no stop");
       return;
     end
     if (cfg.cpb_check != 0 && cfg.rc == 0) begin
@@ -836,6 +844,7 @@ module tb_enc_intra_top;
 
   // Bytes of one access unit, from the monitor into the stream file or dropped
   longint unsigned stream_bytes = 0;
+  int unsigned underflow_records = 0;
   longint unsigned record_bytes = 0;
 
   task automatic take_access_unit(int pic, longint unsigned bytes, bit keep);
@@ -875,10 +884,16 @@ module tb_enc_intra_top;
       return;
     end
     commands_queued--;
-    if (info[2]) fail($sformatf("CPB underflow reported for picture %0d", accounted));
+    // Underflow records are compared with the model and the stream checker by run_case.sh
+    if (info[2]) begin
+      underflow_records++;
+      if (cfg.underflow_expected == 0) begin
+        fail($sformatf("CPB underflow reported for picture %0d", accounted));
+      end
+    end
     if (is_malformed(accounted)) record_kind = "MALFORMED";
-    $fdisplay(log_fd, "%s pic %0d status %0d bytes %0d avg_qp %0d cycle %0d", record_kind,
-              accounted, info[1:0], bytes, info[13:8], cycle);
+    $fdisplay(log_fd, "%s pic %0d status %0d bytes %0d avg_qp %0d cycle %0d underflow %0d",
+              record_kind, accounted, info[1:0], bytes, info[13:8], cycle, info[2]);
     case (info[1:0])
       2'd0:
       if (is_malformed(accounted)) begin
@@ -1148,6 +1163,7 @@ module tb_enc_intra_top;
     commands_queued = 0;
     feed_gate = 0;
     stream_bytes = 0;
+    underflow_records = 0;
     record_bytes = 0;
     row_in_time.delete();
   endtask
@@ -1280,7 +1296,11 @@ module tb_enc_intra_top;
     repeat (20) @(posedge clk);
     read_reg(RegIrqStatus, data);
     if (!data[0]) fail("PIC_DONE never set");
-    if (data[1] || data[2] || data[3]) fail($sformatf("IRQ_STATUS %h at the end", data));
+    if (data[2] || data[3]) fail($sformatf("IRQ_STATUS %h at the end", data));
+    if (data[1] != (underflow_records != 0)) begin
+      fail($sformatf("IRQ_STATUS %h at the end after %0d underflow records", data, underflow_records
+           ));
+    end
     read_reg(RegError, data);
     if (data != 0) fail($sformatf("ERROR %h at the end", data));
     read_reg(RegStatus, data);
