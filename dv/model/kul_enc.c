@@ -923,6 +923,9 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
   if (!cfg->intra_only && cfg->abort_picture > 0) stop_picture = cfg->abort_picture;
   if (!cfg->intra_only && cfg->error_picture > 0) stop_picture = cfg->error_picture;
   if (!cfg->intra_only && cfg->stream_error_picture > 0) stop_picture = cfg->stream_error_picture;
+  // The intra build drops the lines of a stopped picture instead of coding it again, so the
+  // command after the stop codes the next picture and starts the new sequence
+  int restart_picture = cfg->intra_only && cfg->abort_picture > 0 ? cfg->abort_picture + 1 : -1;
   for (int pic = 0; pic < cfg->frames; pic++) {
     if (fread(frame, 1, (size_t)frame_size, in) != (size_t)frame_size) {
       fprintf(stderr, "kul_model: input ends before picture %d\n", pic);
@@ -943,6 +946,7 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
       }
 
     int idr = pic == 0 || (cfg->idr_period > 0 && pic % cfg->idr_period == 0);
+    if (pic == restart_picture) run->seq_start = 1;
     long long bits, filler;
     int avg_qp, underflow;
 
