@@ -73,11 +73,12 @@ run_intra_case() {
     return
   fi
 
-  local width height frames abort_picture pictures input
+  local width height frames abort_picture untagged pictures input
   width=$(value width)
   height=$(value height)
   frames=$(value frames)
   abort_picture=$(value abort_picture)
+  untagged=$(value untagged_picture)
   pictures=$frames
   [ -n "$abort_picture" ] && pictures=$((frames - 1))
   input=$dir/input.nv12
@@ -85,9 +86,21 @@ run_intra_case() {
     problem "content generation failed"
   fi
 
+  # A picture sent without tuser is discarded, so the model codes the input without it
+  local model_case=$case_file model_input=$input
+  if [ -n "$untagged" ]; then
+    local picture_bytes=$((width * height * 3 / 2))
+    pictures=$((frames - 1))
+    model_case=$dir/model.case
+    model_input=$dir/model_input.nv12
+    sed -e "s/^frames .*/frames $pictures/" "$case_file" > "$model_case"
+    { head -c $((untagged * picture_bytes)) "$input"
+      tail -c +$(((untagged + 1) * picture_bytes + 1)) "$input"; } > "$model_input"
+  fi
+
   local model_pid=""
   if [ -x "$model" ]; then
-    timeout 3600 "$model" "$case_file" "$input" "$dir/model" --intra > "$dir/model/model.log" 2>&1 &
+    timeout 3600 "$model" "$model_case" "$model_input" "$dir/model" --intra > "$dir/model/model.log" 2>&1 &
     model_pid=$!
   fi
 

@@ -24,7 +24,6 @@ module tb_enc_intra_top;
   localparam int MalformEarly = 1;
   localparam int MalformLate = 2;
   localparam int MalformTuser = 3;
-  localparam int MalformNoTuser = 4;
 
   // Register map
   localparam logic [11:0] RegId = 12'h000;
@@ -117,6 +116,7 @@ module tb_enc_intra_top;
     int pixels_first;
     int abort_twice;
     int underflow_expected;
+    int untagged_picture;
   } case_t;
 
   case_t cfg;
@@ -128,6 +128,7 @@ module tb_enc_intra_top;
   int input_fd = 0;
 
   int width_mbs;
+  int commands_total;
   int height_mbs;
   int lines_per_picture;
   int beats_per_line;
@@ -299,7 +300,8 @@ module tb_enc_intra_top;
         bs_stall_cycles: 0,
         pixels_first: 0,
         abort_twice: 0,
-        underflow_expected: 0
+        underflow_expected: 0,
+        untagged_picture: -1
     };
     ok = 1'b0;
     fd = $fopen(case_path, "r");
@@ -354,10 +356,9 @@ module tb_enc_intra_top;
         "malform": begin
           case (value)
             "early": cfg.malform = MalformEarly;
-            "late": cfg.malform = MalformLate;
+            "late":  cfg.malform = MalformLate;
             "tuser": cfg.malform = MalformTuser;
-            "no_tuser": cfg.malform = MalformNoTuser;
-            default: fail($sformatf("malform %s is not early, late, tuser or no_tuser", value));
+            default: fail($sformatf("malform %s is not early, late or tuser", value));
           endcase
         end
         "malform_line": cfg.malform_line = parse_int(value);
@@ -366,6 +367,7 @@ module tb_enc_intra_top;
         "pixels_first": cfg.pixels_first = parse_int(value);
         "abort_twice": cfg.abort_twice = parse_int(value);
         "underflow_expected": cfg.underflow_expected = parse_int(value);
+        "untagged_picture": cfg.untagged_picture = parse_int(value);
         "command_checks": cfg.command_checks = parse_int(value);
         "cpb_check": cfg.cpb_check = parse_int(value);
         "latency_check": cfg.latency_check = parse_int(value);
@@ -392,6 +394,12 @@ module tb_enc_intra_top;
     if (cfg.underflow_expected != 0 && (cfg.rc == 0 || cfg.abort_picture >= 0 || cfg.reset_at != 0))
     begin
       fail("underflow_expected needs rate control and no stop");
+      return;
+    end
+    if (cfg.untagged_picture >= 0 && (cfg.untagged_picture == 0 ||
+        cfg.untagged_picture + 1 >= cfg.frames || cfg.abort_picture >= 0 || cfg.reset_at != 0 ||
+        cfg.rc != 0)) begin
+      fail("untagged_picture needs an earlier and a later picture, no stop and rate control off");
       return;
     end
     if (cfg.cpb_check != 0 && cfg.rc == 0) begin
@@ -652,6 +660,8 @@ module tb_enc_intra_top;
   int generation = 0;
   bit pixel_hold = 1'b0;
   bit pixels_released = 1'b0;
+  bit untagged_hold = 1'b1;
+  bit untagged_sent = 1'b0;
   bit done_hold_checked = 1'b0;
   bit idle_abort_done = 1'b0;
   longint unsigned malformed_sent_cycle = 0;
@@ -673,7 +683,7 @@ module tb_enc_intra_top;
     // Pixels after an aborted picture wait for the recovery, so that none meets a halted
     // encoder, unless the case sends them straight on
     if (!(abort_open && pic > cfg.abort_picture) || cfg.feed_through_abort != 0) begin
-      feed_gate = pic + 1;
+      feed_gate = cfg.untagged_picture >= 0 && pic >= cfg.untagged_picture ? pic + 2 : pic + 1;
     end
   endtask
 
@@ -713,11 +723,18 @@ module tb_enc_intra_top;
     for (int x = 0; x < beats; x++) begin
       beat = '0;
       for (int i = 0; i < 4; i++) beat.tdata[8*i+:8] = 8'($fgetc(input_fd));
-      beat.tuser = x == 0 && (index == 0 || shape == MalformTuser) && shape != MalformNoTuser;
+      beat.tuser = x == 0 && (index == 0 || shape == MalformTuser) && pic != cfg.untagged_picture;
       beat.tlast = x == beats - 1;
       u_source.push(beat);
     end
   endtask
+
+  // An input picture waits for its command, for a hold, or behind a picture without tuser
+  function automatic bit input_waits(int pic);
+    if (pixel_hold) return 1'b1;
+    if (cfg.untagged_picture >= 0 && pic == cfg.untagged_picture + 1 && untagged_hold) return 1'b1;
+    return !(feed_gate > pic || sent_before_push(pic));
+  endfunction
 
   // The first picture of a pixels_first case leaves as soon as reset is released
   function automatic bit sent_before_push(int pic);
@@ -733,10 +750,7 @@ module tb_enc_intra_top;
     forever begin
       gen = generation;
       for (int pic = 0; pic < cfg.frames && gen == generation; pic++) begin
-        while ((pixel_hold || !(feed_gate > pic || sent_before_push(
-            pic
-        ))) && gen == generation)
-        @(posedge clk);
+        while (input_waits(pic) && gen == generation) @(posedge clk);
         for (int index = 0; index < lines_per_picture && gen == generation; index++) begin
           if (pic == cfg.abort_picture && index == cfg.drop_line) continue;
           while (u_source.pending() > 2 * beats_per_line && gen == generation) @(posedge clk);
@@ -749,6 +763,7 @@ module tb_enc_intra_top;
           queue_line(pic, index);
           lines_fed++;
         end
+        if (pic == cfg.untagged_picture && gen == generation) untagged_sent = 1'b1;
       end
       while (gen == generation) @(posedge clk);
       lines_fed = 0;
@@ -770,10 +785,8 @@ module tb_enc_intra_top;
       automatic int picture = in_picture;
       automatic int line = in_line;
       automatic int beat = in_beat + 1;
-      // A picture sent without tuser starts where the previous one ended
-      if ((pix_req.tuser && !(cfg.malform == MalformTuser && in_picture == cfg.abort_picture &&
-                              line == cfg.malform_line)) ||
-          (cfg.malform == MalformNoTuser && line >= lines_per_picture)) begin
+      if (pix_req.tuser && !(cfg.malform == MalformTuser && in_picture == cfg.abort_picture &&
+                             line == cfg.malform_line)) begin
         picture = in_picture + 1;
         line = 0;
         beat = 1;
@@ -1029,7 +1042,8 @@ module tb_enc_intra_top;
       @(posedge clk);
       if (cycle >= watchdog_cycles) begin
         fail($sformatf(
-             "watchdog after %0d cycles, %0d of %0d pictures done", cycle, accounted, cfg.frames));
+             "watchdog after %0d cycles, %0d of %0d pictures done", cycle, accounted, commands_total
+             ));
         finish_run();
       end
       if (cycle - progress_cycle > 200_000 + 4000 * longint'(width_mbs) * height_mbs) begin
@@ -1037,7 +1051,7 @@ module tb_enc_intra_top;
              "no record for %0d cycles, %0d of %0d pictures done",
              cycle - progress_cycle,
              accounted,
-             cfg.frames
+             commands_total
              ));
         finish_run();
       end
@@ -1132,6 +1146,32 @@ module tb_enc_intra_top;
     done_hold_checked = 1'b1;
   endtask
 
+  // Beats before a tuser are discarded, so the command waits with no record until the next
+  // picture arrives with its tuser
+  task automatic check_untagged();
+    logic [31:0] data;
+    longint unsigned wait_cycles = longint'(RowCyclesPerMb) * width_mbs * height_mbs;
+    bit any;
+    while (accounted < cfg.untagged_picture) begin
+      collect_done(any);
+      if (!any) repeat (8) @(posedge clk);
+    end
+    while (u_source.pending() != 0) @(posedge clk);
+    repeat (wait_cycles) @(posedge clk);
+    read_reg(RegStatus, data);
+    $fdisplay(log_fd, "picture %0d sent without tuser, %0d cycles later STATUS %h",
+              cfg.untagged_picture, wait_cycles, data);
+    if (accounted != cfg.untagged_picture || data[10:8] != 0) begin
+      fail($sformatf(
+           "a record for command %0d came before a picture with tuser (STATUS %h)",
+           cfg.untagged_picture,
+           data
+           ));
+    end
+    progress_cycle = cycle;
+    untagged_hold  = 1'b0;
+  endtask
+
   // An abort with nothing queued or running only sets IDR_REQUIRED
   task automatic abort_while_idle();
     logic [31:0] data;
@@ -1196,6 +1236,7 @@ module tb_enc_intra_top;
     if (!ok) finish_run();
 
     width_mbs = (cfg.width + 15) / 16;
+    commands_total = cfg.untagged_picture >= 0 ? cfg.frames - 1 : cfg.frames;
     height_mbs = (cfg.height + 15) / 16;
     lines_per_picture = cfg.height * 3 / 2;
     beats_per_line = cfg.width / 4;
@@ -1224,7 +1265,7 @@ module tb_enc_intra_top;
     join_none
     if (cfg.queue_checks != 0) fill_command_queue();
 
-    while (accounted < cfg.frames) begin
+    while (accounted < commands_total) begin
       any = 1'b0;
       if (reset_cycle != 0 && cycle >= reset_cycle) begin
         $fdisplay(log_fd, "reset at cycle %0d with %0d pictures pushed, %0d done; starting over",
@@ -1271,6 +1312,7 @@ module tb_enc_intra_top;
           request_abort();
         end
       end
+      if (untagged_sent && untagged_hold) check_untagged();
       if (next_push == cfg.idle_abort && !idle_abort_done && accounted == next_push) begin
         abort_while_idle();
       end
@@ -1279,7 +1321,7 @@ module tb_enc_intra_top;
         $fdisplay(log_fd, "first push at cycle %0d, %0d pixel beats taken before it", cycle,
                   u_pix_rules.transfers);
       end
-      if (next_push < cfg.frames && next_push - accounted < CommandsAhead &&
+      if (next_push < commands_total && next_push - accounted < CommandsAhead &&
           !(cfg.pixels_first != 0 && next_push == 0 && cycle < reset_end_cycle + 2000) &&
           !(abort_written && abort_open) && !(next_push == cfg.idle_abort && !idle_abort_done) &&
           !(cfg.malform != MalformNone && abort_open && next_push > cfg.abort_picture)) begin
