@@ -122,6 +122,24 @@ run_intra_case() {
     return
   fi
 
+  # A picture whose first beats were taken before an abort is lost with them, so the model
+  # codes the input again without it
+  local lost
+  lost=$(awk '/^LOST picture/ { print $3 + 0; exit }' "$dir/rtl/tb.log" 2>/dev/null)
+  if [ -n "$lost" ]; then
+    local picture_bytes=$((width * height * 3 / 2))
+    pictures=$((pictures - 1))
+    sed -e "s/^frames .*/frames $((frames - 1))/" "$case_file" > "$dir/model.case"
+    { head -c $((lost * picture_bytes)) "$input"
+      tail -c +$(((lost + 1) * picture_bytes + 1)) "$input"; } > "$dir/model_input.nv12"
+    echo "  $name: picture $lost lost to the abort, the model codes the input without it"
+    if ! timeout 3600 "$model" "$dir/model.case" "$dir/model_input.nv12" "$dir/model" --intra \
+      > "$dir/model/model.log" 2>&1; then
+      problem "reference model failed without the lost picture (see $dir/model/model.log)"
+      return
+    fi
+  fi
+
   # The model's stream without the aborted picture, which the testbench keeps apart
   local cpb=$dir/model/cpb.txt expected=$dir/expected.264
   if [ -n "$abort_picture" ]; then

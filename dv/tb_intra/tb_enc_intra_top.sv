@@ -662,6 +662,7 @@ module tb_enc_intra_top;
   bit pixels_released = 1'b0;
   bit untagged_hold = 1'b1;
   bit untagged_sent = 1'b0;
+  int lost_picture = -1;
   bit done_hold_checked = 1'b0;
   bit idle_abort_done = 1'b0;
   longint unsigned malformed_sent_cycle = 0;
@@ -683,7 +684,7 @@ module tb_enc_intra_top;
     // Pixels after an aborted picture wait for the recovery, so that none meets a halted
     // encoder, unless the case sends them straight on
     if (!(abort_open && pic > cfg.abort_picture) || cfg.feed_through_abort != 0) begin
-      feed_gate = cfg.untagged_picture >= 0 && pic >= cfg.untagged_picture ? pic + 2 : pic + 1;
+      feed_gate = input_of(pic) + 1;
     end
   endtask
 
@@ -728,6 +729,13 @@ module tb_enc_intra_top;
       u_source.push(beat);
     end
   endtask
+
+  // Input picture that a command codes, past a picture sent without tuser or lost to an abort
+  function automatic int input_of(int pic);
+    if (cfg.untagged_picture >= 0 && pic >= cfg.untagged_picture) return pic + 1;
+    if (lost_picture >= 0 && pic >= lost_picture) return pic + 1;
+    return pic;
+  endfunction
 
   // An input picture waits for its command, for a hold, or behind a picture without tuser
   function automatic bit input_waits(int pic);
@@ -819,6 +827,8 @@ module tb_enc_intra_top;
     longint unsigned when;
     longint unsigned latency;
     int row = 0;
+    // The input monitor counts a lost picture, since it started with tuser
+    int source = lost_picture >= 0 && pic >= lost_picture ? pic + 1 : pic;
     while (u_monitor.pop_slice_end(
         end_offset, when
     )) begin
@@ -827,12 +837,12 @@ module tb_enc_intra_top;
         row++;
         continue;
       end
-      if (!row_in_time.exists(pic * 1024 + row)) begin
+      if (!row_in_time.exists(source * 1024 + row)) begin
         fail($sformatf("slice %0d of picture %0d ended before its input rows", row, pic));
-      end else if (when <= row_in_time[pic*1024+row]) begin
+      end else if (when <= row_in_time[source*1024+row]) begin
         fail($sformatf("slice %0d of picture %0d ended before its last input beat", row, pic));
       end else begin
-        latency = (when - row_in_time[pic*1024+row]) / ClockPeriod;
+        latency = (when - row_in_time[source*1024+row]) / ClockPeriod;
         rows_measured++;
         if (latency > worst_latency) begin
           worst_latency = latency;
@@ -971,6 +981,15 @@ module tb_enc_intra_top;
     $fdisplay(log_fd, "abort written at cycle %0d, %0d lines and %0d beats taken", cycle, in_line,
               in_beat);
     abort_written = 1'b1;
+
+    // The abort drops every beat taken, so a picture that has started is lost and the command
+    // after RESUME codes the next one
+    if (in_picture > cfg.abort_picture) begin
+      lost_picture = in_picture;
+      commands_total--;
+      $fdisplay(log_fd, "LOST picture %0d, its first beats were taken before the abort",
+                lost_picture);
+    end
   endtask
 
   // After the abort: discarded records, HALTED, a refused P command, RESUME
