@@ -551,17 +551,22 @@ module tb_enc_intra_top;
     logic [31:0] data;
     logic slverr;
 
-    // Memory and ring registers hold any value and do not affect a push
+    // Memory and ring registers hold any value and do not affect a push, except bits 3:0 of
+    // the ring base and size, which read as 0
     write_reg(RegSrcLumaLo, 32'h0000_0013);
     write_reg(RegSrcChromaLo, 32'h0000_0021);
     write_reg(RegReconLo, 32'h0000_0008);
     write_reg(RegRefLo, 32'h0000_0004);
-    write_reg(RegRingBaseLo, 32'h0000_0004);
-    write_reg(RegRingSize, 32'h0000_0007);
+    write_reg(RegRingBaseLo, 32'h0000_1004);
+    write_reg(RegRingSize, 32'h0000_2007);
     read_reg(RegSrcLumaLo, data);
     if (data != 32'h13) fail($sformatf("SRC_LUMA_LO reads %h, written 00000013", data));
     read_reg(RegReconLo, data);
     if (data != 32'h8) fail($sformatf("RECON_LO reads %h, written 00000008", data));
+    read_reg(RegRingBaseLo, data);
+    if (data != 32'h1000) fail($sformatf("RING_BASE_LO reads %h, written 00001004", data));
+    read_reg(RegRingSize, data);
+    if (data != 32'h2000) fail($sformatf("RING_SIZE reads %h, written 00002007", data));
     read_reg(RegRingWrPtr, data);
     if (data != 0) fail($sformatf("RING_WR_PTR reads %h after a ring write", data));
 
