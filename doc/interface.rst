@@ -420,5 +420,7 @@ first picture that starts after RESUME.
 Beats that arrive before a picture's ``tuser`` beat are discarded, and a command waits for
 a picture that starts with ``tuser``. A picture whose lines do not match PIC_SIZE (a line
 with ``tlast`` early or late, or a ``tuser`` in mid-picture) is coded with undefined
-content and reported within four picture times, and the encoder does not hang. Software
-recovers from it with an abort and RESUME before the next picture is sent.
+content and reported within four picture times, and the encoder does not hang. After a
+line with ``tlast`` early or late, an abort and RESUME before the next picture is sent
+bring the input back to a clean start. After a ``tuser`` in mid-picture, an abort while
+idle leaves the lines that followed it in the input, and the next command codes them.

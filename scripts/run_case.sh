@@ -96,11 +96,12 @@ run_intra_case() {
     return
   fi
 
-  local width height frames abort_picture pictures input
+  local width height frames abort_picture untagged pictures input
   width=$(value width)
   height=$(value height)
   frames=$(value frames)
   abort_picture=$(value abort_picture)
+  untagged=$(value untagged_picture)
   pictures=$frames
   [ -n "$abort_picture" ] && pictures=$((frames - 1))
   input=$dir/input.nv12
@@ -108,9 +109,21 @@ run_intra_case() {
     problem "content generation failed"
   fi
 
+  # A picture sent without tuser is discarded, so the model codes the input without it
+  local model_case=$case_file model_input=$input
+  if [ -n "$untagged" ]; then
+    local picture_bytes=$((width * height * 3 / 2))
+    pictures=$((frames - 1))
+    model_case=$dir/model.case
+    model_input=$dir/model_input.nv12
+    sed -e "s/^frames .*/frames $pictures/" "$case_file" > "$model_case"
+    { head -c $((untagged * picture_bytes)) "$input"
+      tail -c +$(((untagged + 1) * picture_bytes + 1)) "$input"; } > "$model_input"
+  fi
+
   local model_pid=""
   if [ -x "$model" ]; then
-    timeout 3600 "$model" "$case_file" "$input" "$dir/model" --intra > "$dir/model/model.log" 2>&1 &
+    timeout 3600 "$model" "$model_case" "$model_input" "$dir/model" --intra > "$dir/model/model.log" 2>&1 &
     model_pid=$!
   fi
 
@@ -130,6 +143,24 @@ run_intra_case() {
   elif ! wait "$model_pid"; then
     problem "reference model failed (see $dir/model/model.log)"
     return
+  fi
+
+  # A picture whose first beats were taken before an abort is lost with them, so the model
+  # codes the input again without it
+  local lost
+  lost=$(awk '/^LOST picture/ { print $3 + 0; exit }' "$dir/rtl/tb.log" 2>/dev/null)
+  if [ -n "$lost" ]; then
+    local picture_bytes=$((width * height * 3 / 2))
+    pictures=$((pictures - 1))
+    sed -e "s/^frames .*/frames $((frames - 1))/" "$case_file" > "$dir/model.case"
+    { head -c $((lost * picture_bytes)) "$input"
+      tail -c +$(((lost + 1) * picture_bytes + 1)) "$input"; } > "$dir/model_input.nv12"
+    echo "  $name: picture $lost lost to the abort, the model codes the input without it"
+    if ! timeout 3600 "$model" "$dir/model.case" "$dir/model_input.nv12" "$dir/model" --intra \
+      > "$dir/model/model.log" 2>&1; then
+      problem "reference model failed without the lost picture (see $dir/model/model.log)"
+      return
+    fi
   fi
 
   # The model's stream without the aborted picture, which the testbench keeps apart
@@ -157,9 +188,10 @@ run_intra_case() {
   if [ "$records" -ne "$pictures" ]; then
     problem "$records pictures encoded, expected $pictures"
   fi
-  awk 'NR == FNR { if ($1 !~ /^#/) { bytes[$1] = $7; qp[$1] = $5 } next }
-       $7 != bytes[$3] || $9 != qp[$3] {
-         print "record of picture " $3 ": " $7 " bytes, average QP " $9 "; model " bytes[$3] ", " qp[$3]
+  awk 'NR == FNR { if ($1 !~ /^#/) { bytes[$1] = $7; qp[$1] = $5; underflow[$1] = $6 } next }
+       $7 != bytes[$3] || $9 != qp[$3] || $13 != underflow[$3] {
+         print "record of picture " $3 ": " $7 " bytes, average QP " $9 ", underflow " $13 \
+           "; model " bytes[$3] ", " qp[$3] ", " underflow[$3]
        }' "$cpb" "$dir/records.txt" > "$dir/records.diff"
   if [ -s "$dir/records.diff" ]; then
     problem "done records differ from the model"
@@ -183,12 +215,25 @@ run_intra_case() {
   if [ ! -x "$checker" ]; then
     problem "stream checker not built"
   elif [ -s "$dir/rtl/stream.264" ]; then
-    { cat "$case_file"; echo; echo "frames $pictures"; echo "idr_period 1"; } > "$dir/check.case"
+    { cat "$case_file"; echo; echo "frames $pictures"; echo "intra_only 1"; } > "$dir/check.case"
     "$checker" "$dir/check.case" "$dir/rtl/stream.264" > "$dir/stream_check.log" 2>&1
     grep -E '^cpb:' "$dir/stream_check.log" | sed "s/^/  $name: /"
     if ! grep -q '^PASS stream check' "$dir/stream_check.log"; then
       problem "stream check failed"
       grep -m 5 '^FAIL' "$dir/stream_check.log" | sed "s/^/  $name: /"
+    fi
+
+    # Pictures whose CPB_UNDERFLOW is set against those the checker finds below zero. The
+    # checker numbers the pictures received, so a case with a stop is left out.
+    local flagged found
+    flagged=$(awk '$13 == 1 { printf " %s", $3 }' "$dir/records.txt")
+    found=$(sed -n 's/^cpb: underflow at picture \([0-9]*\),.*/ \1/p' "$dir/stream_check.log" | tr -d '\n')
+    if [ -n "$abort_picture" ]; then
+      :
+    elif [ "$flagged" != "$found" ]; then
+      problem "CPB_UNDERFLOW set for pictures (${flagged# }), the checker finds (${found# })"
+    elif [ "$(value underflow_expected)" = 1 ] && [ -z "$found" ]; then
+      problem "no picture underflows the CPB"
     fi
   fi
 }

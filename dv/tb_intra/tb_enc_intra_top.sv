@@ -19,6 +19,12 @@ module tb_enc_intra_top;
   localparam int AbortWhenRowEnd = 1;
   localparam int AbortWhenNow = 2;
 
+  // How the line malform_line of the aborted picture breaks the picture size
+  localparam int MalformNone = 0;
+  localparam int MalformEarly = 1;
+  localparam int MalformLate = 2;
+  localparam int MalformTuser = 3;
+
   // Register map
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegCtrl = 12'h004;
@@ -35,10 +41,33 @@ module tb_enc_intra_top;
   localparam logic [11:0] RegSliceMax = 12'h038;
   localparam logic [11:0] RegDeblock = 12'h03C;
   localparam logic [11:0] RegFrameCtrl = 12'h060;
+  localparam logic [11:0] RegSrcLumaLo = 12'h040;
+  localparam logic [11:0] RegSrcChromaLo = 12'h048;
+  localparam logic [11:0] RegReconLo = 12'h050;
+  localparam logic [11:0] RegRefLo = 12'h058;
+  localparam logic [11:0] RegRingBaseLo = 12'h070;
+  localparam logic [11:0] RegRingSize = 12'h078;
+  localparam logic [11:0] RegRingWrPtr = 12'h07C;
   localparam logic [11:0] RegDoneBytes = 12'h090;
   localparam logic [11:0] RegDoneOffset = 12'h094;
   localparam logic [11:0] RegDoneInfo = 12'h098;
+  localparam logic [11:0] RegPerfCycles = 12'h0A0;
   localparam logic [11:0] RegPerfMbs = 12'h0A4;
+  localparam logic [11:0] RegPerfSrcStall = 12'h0AC;
+  localparam logic [11:0] RegPerfRingStall = 12'h0B0;
+  localparam logic [11:0] RegPerfWinStall = 12'h0B4;
+  localparam logic [11:0] RegRingThreshold = 12'h0C0;
+  localparam logic [11:0] RegSliceEndPtr = 12'h0C4;
+  localparam logic [11:0] RegSliceCount = 12'h0C8;
+
+  localparam logic [31:0] ErrQueueFull = 32'h2;
+  localparam logic [31:0] ErrInvalidCmd = 32'h4;
+  localparam logic [31:0] IrqCmdError = 32'h8;
+  localparam logic [31:0] IrqSliceDone = 32'h20;
+  localparam logic [31:0] IrqRingLevel = 32'h40;
+
+  // Cycles that a full done queue is left unread before the stream is checked for a start
+  localparam int unsigned DoneHoldCycles = 20000;
 
   localparam logic [31:0] CtrlPush = 32'h1;
   localparam logic [31:0] CtrlAbort = 32'h2;
@@ -71,6 +100,24 @@ module tb_enc_intra_top;
     int abort_when;
     int refusals;
     int early_access;
+    int command_checks;
+    int cpb_check;
+    int latency_check;
+    int register_checks;
+    int queue_checks;
+    int done_hold;
+    int idle_abort;
+    int drop_line;
+    int abort_beat;
+    int feed_through_abort;
+    int malform;
+    int malform_line;
+    int bs_stall_at;
+    int bs_stall_cycles;
+    int pixels_first;
+    int abort_twice;
+    int underflow_expected;
+    int untagged_picture;
   } case_t;
 
   case_t cfg;
@@ -82,10 +129,12 @@ module tb_enc_intra_top;
   int input_fd = 0;
 
   int width_mbs;
+  int commands_total;
   int height_mbs;
   int lines_per_picture;
   int beats_per_line;
   longint unsigned latency_target;
+  longint unsigned malform_bound;
   longint unsigned watchdog_cycles = 0;
 
   // Clock and reset
@@ -241,7 +290,25 @@ module tb_enc_intra_top;
         abort_line: 0,
         abort_when: AbortWhenOpen,
         refusals: 0,
-        early_access: 0
+        early_access: 0,
+        command_checks: 0,
+        cpb_check: 0,
+        latency_check: 1,
+        register_checks: 0,
+        queue_checks: 0,
+        done_hold: 0,
+        idle_abort: -1,
+        drop_line: -1,
+        abort_beat: 0,
+        feed_through_abort: 0,
+        malform: MalformNone,
+        malform_line: 0,
+        bs_stall_at: 0,
+        bs_stall_cycles: 0,
+        pixels_first: 0,
+        abort_twice: 0,
+        underflow_expected: 0,
+        untagged_picture: -1
     };
     ok = 1'b0;
     fd = $fopen(case_path, "r");
@@ -294,6 +361,31 @@ module tb_enc_intra_top;
         end
         "refusals": cfg.refusals = parse_int(value);
         "early_access": cfg.early_access = parse_int(value);
+        "malform": begin
+          case (value)
+            "early": cfg.malform = MalformEarly;
+            "late":  cfg.malform = MalformLate;
+            "tuser": cfg.malform = MalformTuser;
+            default: fail($sformatf("malform %s is not early, late or tuser", value));
+          endcase
+        end
+        "malform_line": cfg.malform_line = parse_int(value);
+        "bs_stall_at": cfg.bs_stall_at = parse_int(value);
+        "bs_stall_cycles": cfg.bs_stall_cycles = parse_int(value);
+        "pixels_first": cfg.pixels_first = parse_int(value);
+        "abort_twice": cfg.abort_twice = parse_int(value);
+        "underflow_expected": cfg.underflow_expected = parse_int(value);
+        "untagged_picture": cfg.untagged_picture = parse_int(value);
+        "command_checks": cfg.command_checks = parse_int(value);
+        "cpb_check": cfg.cpb_check = parse_int(value);
+        "latency_check": cfg.latency_check = parse_int(value);
+        "register_checks": cfg.register_checks = parse_int(value);
+        "queue_checks": cfg.queue_checks = parse_int(value);
+        "done_hold": cfg.done_hold = parse_int(value);
+        "idle_abort": cfg.idle_abort = parse_int(value);
+        "drop_line": cfg.drop_line = parse_int(value);
+        "abort_beat": cfg.abort_beat = parse_int(value);
+        "feed_through_abort": cfg.feed_through_abort = parse_int(value);
         default: ;
       endcase
     end
@@ -303,8 +395,40 @@ module tb_enc_intra_top;
       fail("case has no valid picture size for the intra build or no frame count");
       return;
     end
+    if (cfg.pixels_first != 0 && (cfg.reset_at != 0 || cfg.queue_checks != 0)) begin
+      fail("pixels_first needs no reset_at and no queue_checks");
+      return;
+    end
+    if (cfg.underflow_expected != 0 && (cfg.rc == 0 || cfg.abort_picture >= 0 || cfg.reset_at != 0))
+    begin
+      fail("underflow_expected needs rate control and no stop");
+      return;
+    end
+    if (cfg.untagged_picture >= 0 && (cfg.untagged_picture == 0 ||
+        cfg.untagged_picture + 1 >= cfg.frames || cfg.abort_picture >= 0 || cfg.reset_at != 0 ||
+        cfg.rc != 0)) begin
+      fail("untagged_picture needs an earlier and a later picture, no stop and rate control off");
+      return;
+    end
+    if (cfg.cpb_check != 0 && cfg.rc == 0) begin
+      fail("cpb_check needs rate control");
+      return;
+    end
     if (cfg.abort_picture >= 0 && (cfg.abort_picture + 1 >= cfg.frames || cfg.reset_at != 0)) begin
       fail("abort_picture needs a later picture and no reset_at");
+      return;
+    end
+    if ((cfg.queue_checks != 0 && cfg.frames < 6) || (cfg.done_hold != 0 && cfg.queue_checks == 0)) begin
+      fail("queue_checks needs six pictures, and done_hold needs queue_checks");
+      return;
+    end
+    if ((cfg.drop_line >= 0 || cfg.malform != MalformNone) && cfg.abort_picture < 0) begin
+      fail("drop_line and malform need abort_picture");
+      return;
+    end
+    if (cfg.idle_abort == 0 || cfg.idle_abort >= cfg.frames ||
+        (cfg.idle_abort > 0 && (cfg.abort_picture >= 0 || cfg.reset_at != 0 || cfg.rc != 0))) begin
+      fail("idle_abort needs an earlier picture, no other stop and rate control off");
       return;
     end
     ok = 1'b1;
@@ -368,6 +492,175 @@ module tb_enc_intra_top;
     write_reg(RegSliceMax, 32'h0);
   endtask
 
+  // A refused push must set exactly the ERROR bit of the first failing check, and the encoder
+  // may pop a command meanwhile, so CMD_COUNT must not rise
+  task automatic expect_refused_exactly(string what, logic [31:0] error_bits);
+    logic slverr;
+    logic [31:0] status_before;
+    logic [31:0] data;
+    read_reg(RegStatus, status_before);
+    u_apb.write(RegCtrl, CtrlPush, slverr);
+    if (!slverr) fail($sformatf("push with %s accepted", what));
+    read_reg(RegError, data);
+    if (data != error_bits) begin
+      fail($sformatf("ERROR %h after the push with %s, expected %h", data, what, error_bits));
+    end
+    read_reg(RegStatus, data);
+    if (data[6:4] > status_before[6:4]) begin
+      fail($sformatf(
+           "CMD_COUNT %0d after the refused push with %s, %0d before",
+           data[6:4],
+           what,
+           status_before[6:4]
+           ));
+    end
+    read_reg(RegIrqStatus, data);
+    if ((data & IrqCmdError) == 0) fail($sformatf("CMD_ERROR not set by the push with %s", what));
+    write_reg(RegError, 32'hFFFF_FFFF);
+    write_reg(RegIrqStatus, IrqCmdError);
+  endtask
+
+  // Field checks of the intra build, from reset with no command queued
+  task automatic check_commands();
+    int narrow[4] = '{20, 24, 28, 34};
+    longint mbs = longint'(width_mbs) * height_mbs;
+    longint bound;
+    longint least;
+    write_sequence(cfg.width);
+    write_reg(RegFrameCtrl, {12'h0, 4'h0, 2'b00, 6'(cfg.qp), 7'h0, 1'b1});
+    if (cfg.command_checks != 0) begin
+      foreach (narrow[i]) begin
+        write_reg(RegPicSize, {4'h0, 12'(cfg.height), 3'h0, 13'(narrow[i])});
+        expect_refused_exactly($sformatf("WIDTH %0d", narrow[i]), ErrInvalidCmd);
+      end
+      write_sequence(cfg.width);
+    end
+
+    // The smallest CPB that holds a forced picture of one slice a row
+    if (cfg.cpb_check != 0) begin
+      bound = 3 * (16 * mbs + 1024 + 256 * (height_mbs - 1));
+      least = (bound + 15) / 16 * 16;
+      $fdisplay(log_fd, "smallest CPB_SIZE %0d bits", least);
+      write_reg(RegCpbSize, 32'(least - 16));
+      expect_refused_exactly($sformatf("CPB_SIZE %0d", least - 16), ErrInvalidCmd);
+      write_reg(RegCpbSize, 32'(cfg.cpb_size));
+    end
+  endtask
+
+  // Registers that the intra build ignores or does not keep, from reset
+  task automatic check_registers();
+    logic [11:0] unkept[4] = '{
+        RegPerfSrcStall,
+        RegPerfRingStall,
+        RegPerfWinStall,
+        RegRingThreshold
+    };
+    logic [11:0] read_only[2] = '{RegSliceEndPtr, RegSliceCount};
+    logic [31:0] data;
+    logic slverr;
+
+    // Memory and ring registers hold any value and do not affect a push, except bits 3:0 of
+    // the ring base and size, which read as 0
+    write_reg(RegSrcLumaLo, 32'h0000_0013);
+    write_reg(RegSrcChromaLo, 32'h0000_0021);
+    write_reg(RegReconLo, 32'h0000_0008);
+    write_reg(RegRefLo, 32'h0000_0004);
+    write_reg(RegRingBaseLo, 32'h0000_1004);
+    write_reg(RegRingSize, 32'h0000_2007);
+    read_reg(RegSrcLumaLo, data);
+    if (data != 32'h13) fail($sformatf("SRC_LUMA_LO reads %h, written 00000013", data));
+    read_reg(RegReconLo, data);
+    if (data != 32'h8) fail($sformatf("RECON_LO reads %h, written 00000008", data));
+    read_reg(RegRingBaseLo, data);
+    if (data != 32'h1000) fail($sformatf("RING_BASE_LO reads %h, written 00001004", data));
+    read_reg(RegRingSize, data);
+    if (data != 32'h2000) fail($sformatf("RING_SIZE reads %h, written 00002007", data));
+    read_reg(RegRingWrPtr, data);
+    if (data != 0) fail($sformatf("RING_WR_PTR reads %h after a ring write", data));
+
+    // Registers from 0x0AC to 0x0C8 read 0, accept writes or refuse them as read-only
+    foreach (unkept[i]) begin
+      write_reg(unkept[i], 32'h0000_1234);
+      read_reg(unkept[i], data);
+      if (data != 0) fail($sformatf("register %h reads %h in the intra build", unkept[i], data));
+    end
+    foreach (read_only[i]) begin
+      u_apb.write(read_only[i], 32'h0000_0005, slverr);
+      if (!slverr) fail($sformatf("write to read-only register %h accepted", read_only[i]));
+      read_reg(RegError, data);
+      if (data == 0) fail($sformatf("no ERROR bit after the write to %h", read_only[i]));
+      read_reg(RegIrqStatus, data);
+      if ((data & IrqCmdError) == 0) begin
+        fail($sformatf("CMD_ERROR not set by the write to %h", read_only[i]));
+      end
+      write_reg(RegError, 32'hFFFF_FFFF);
+      write_reg(RegIrqStatus, IrqCmdError);
+      read_reg(read_only[i], data);
+      if (data != 0) fail($sformatf("register %h reads %h in the intra build", read_only[i], data));
+    end
+
+    // Addresses between them that no build maps
+    u_apb.read(12'h0B8, data, slverr);
+    if (!slverr) fail("read of unmapped address 0B8 completed without PSLVERR");
+    read_reg(RegError, data);
+    if (data != 32'h1) fail($sformatf("ERROR %h after the read of 0B8, expected UNMAPPED", data));
+    write_reg(RegError, 32'hFFFF_FFFF);
+    u_apb.write(12'h0A8, 32'h0000_0001, slverr);
+    if (!slverr) fail("write to unmapped address 0A8 completed without PSLVERR");
+    read_reg(RegError, data);
+    if (data != 32'h1) fail($sformatf("ERROR %h after the write to 0A8, expected UNMAPPED", data));
+    write_reg(RegError, 32'hFFFF_FFFF);
+    write_reg(RegIrqStatus, IrqCmdError);
+
+    // Every IRQ_ENABLE bit can be written, SLICE_DONE and RING_LEVEL included
+    write_reg(RegIrqEnable, 32'h7F);
+    read_reg(RegIrqEnable, data);
+    if (data != 32'h7F) fail($sformatf("IRQ_ENABLE reads %h, written 0000007F", data));
+  endtask
+
+  // After the last picture: counters, unkept registers and the interrupt output
+  task automatic check_registers_at_end();
+    logic [11:0] unkept[6] = '{
+        RegPerfSrcStall,
+        RegPerfRingStall,
+        RegPerfWinStall,
+        RegRingThreshold,
+        RegSliceEndPtr,
+        RegSliceCount
+    };
+    longint unsigned mbs = longint'(accounted) * width_mbs * height_mbs;
+    logic [31:0] data;
+    read_reg(RegIrqStatus, data);
+    if ((data & (IrqSliceDone | IrqRingLevel)) != 0) begin
+      fail($sformatf("IRQ_STATUS %h sets SLICE_DONE or RING_LEVEL in the intra build", data));
+    end
+    foreach (unkept[i]) begin
+      read_reg(unkept[i], data);
+      if (data != 0) fail($sformatf("register %h reads %h after the pictures", unkept[i], data));
+    end
+    read_reg(RegPerfMbs, data);
+    if (cfg.abort_picture < 0 && data != 32'(mbs)) begin
+      fail($sformatf("PERF_MBS %0d after %0d pictures, expected %0d", data, accounted, mbs));
+    end
+    read_reg(RegPerfCycles, data);
+    if (data == 0 || longint'(data) > cycle - reset_end_cycle) begin
+      fail($sformatf("PERF_CYCLES %0d over %0d cycles since reset", data, cycle - reset_end_cycle));
+    end
+
+    // irq_o follows IRQ_STATUS and IRQ_ENABLE one cycle after the write
+    write_reg(RegIrqEnable, 32'h0);
+    repeat (2) @(posedge clk);
+    if (irq) fail("irq_o high with IRQ_ENABLE 0");
+    write_reg(RegIrqEnable, 32'h1);
+    repeat (2) @(posedge clk);
+    if (!irq) fail("irq_o low with PIC_DONE set and enabled");
+    write_reg(RegIrqStatus, 32'h1);
+    repeat (2) @(posedge clk);
+    if (irq) fail("irq_o high after PIC_DONE was cleared");
+    write_reg(RegIrqEnable, 32'h1F);
+    write_reg(RegIrqStatus, 32'h1);
+  endtask
+
   // Pictures: commands pushed ahead of their pixels, records collected in order
   int next_push = 0;
   int accounted = 0;
@@ -378,6 +671,16 @@ module tb_enc_intra_top;
   bit abort_written = 1'b0;
   bit abort_open = 1'b0;
   int generation = 0;
+  bit pixel_hold = 1'b0;
+  bit pixels_released = 1'b0;
+  bit untagged_hold = 1'b1;
+  bit untagged_sent = 1'b0;
+  int lost_picture = -1;
+  bit done_hold_checked = 1'b0;
+  bit idle_abort_done = 1'b0;
+  longint unsigned malformed_sent_cycle = 0;
+  bit malformed_coded = 1'b0;
+  longint unsigned reset_end_cycle = 0;
 
   task automatic push_picture(int pic);
     write_sequence(cfg.width);
@@ -385,8 +688,17 @@ module tb_enc_intra_top;
     write_reg(RegCtrl, CtrlPush);
     commands_queued++;
 
-    // Pixels after an aborted picture wait for the recovery, so that none meets a halted encoder
-    if (!(abort_open && pic > cfg.abort_picture)) feed_gate = pic + 1;
+    // Only INVALID_CMD applies here, because the sequence is unchanged and no IDR is required
+    if (cfg.command_checks != 0 && pic == 0) begin
+      write_reg(RegFrameCtrl, {12'h0, 4'h1, 2'b00, 6'(cfg.qp), 7'h0, 1'b0});
+      expect_refused_exactly("IDR clear after an accepted IDR command", ErrInvalidCmd);
+    end
+
+    // Pixels after an aborted picture wait for the recovery, so that none meets a halted
+    // encoder, unless the case sends them straight on
+    if (!(abort_open && pic > cfg.abort_picture) || cfg.feed_through_abort != 0) begin
+      feed_gate = input_of(pic) + 1;
+    end
   endtask
 
   // Input: luma lines with a chroma line after every second one
@@ -407,6 +719,11 @@ module tb_enc_intra_top;
     longint frame_bytes = longint'(cfg.width) * cfg.height * 3 / 2;
     longint offset;
     axis_pix_req_t beat;
+    int shape = pic == cfg.abort_picture && index == cfg.malform_line ? cfg.malform : MalformNone;
+    int beats = beats_per_line;
+    if (shape == MalformEarly) beats = beats_per_line / 2;
+    if (shape == MalformLate) beats = beats_per_line + beats_per_line / 2;
+    if (shape != MalformNone) malformed_sent_cycle = cycle;
     if (is_chroma_line(index)) begin
       offset = longint'(cfg.width) * cfg.height + longint'(index / 3) * cfg.width;
     end else begin
@@ -417,14 +734,33 @@ module tb_enc_intra_top;
       fail($sformatf("cannot seek to line %0d of picture %0d", index, pic));
       return;
     end
-    for (int x = 0; x < beats_per_line; x++) begin
+    for (int x = 0; x < beats; x++) begin
       beat = '0;
       for (int i = 0; i < 4; i++) beat.tdata[8*i+:8] = 8'($fgetc(input_fd));
-      beat.tuser = index == 0 && x == 0;
-      beat.tlast = x == beats_per_line - 1;
+      beat.tuser = x == 0 && (index == 0 || shape == MalformTuser) && pic != cfg.untagged_picture;
+      beat.tlast = x == beats - 1;
       u_source.push(beat);
     end
   endtask
+
+  // Input picture that a command codes, past a picture sent without tuser or lost to an abort
+  function automatic int input_of(int pic);
+    if (cfg.untagged_picture >= 0 && pic >= cfg.untagged_picture) return pic + 1;
+    if (lost_picture >= 0 && pic >= lost_picture) return pic + 1;
+    return pic;
+  endfunction
+
+  // An input picture waits for its command, for a hold, or behind a picture without tuser
+  function automatic bit input_waits(int pic);
+    if (pixel_hold) return 1'b1;
+    if (cfg.untagged_picture >= 0 && pic == cfg.untagged_picture + 1 && untagged_hold) return 1'b1;
+    return !(feed_gate > pic || sent_before_push(pic));
+  endfunction
+
+  // The first picture of a pixels_first case leaves as soon as reset is released
+  function automatic bit sent_before_push(int pic);
+    return cfg.pixels_first != 0 && pic == 0 && pixels_released;
+  endfunction
 
   // The feeder keeps about two lines queued, so that a reset finds little to throw away
   longint unsigned feed_origin = 0;
@@ -435,8 +771,9 @@ module tb_enc_intra_top;
     forever begin
       gen = generation;
       for (int pic = 0; pic < cfg.frames && gen == generation; pic++) begin
-        while (feed_gate <= pic && gen == generation) @(posedge clk);
+        while (input_waits(pic) && gen == generation) @(posedge clk);
         for (int index = 0; index < lines_per_picture && gen == generation; index++) begin
+          if (pic == cfg.abort_picture && index == cfg.drop_line) continue;
           while (u_source.pending() > 2 * beats_per_line && gen == generation) @(posedge clk);
           if (cfg.row_cycles > 0) begin
             if (lines_fed == 0) feed_origin = cycle;
@@ -447,6 +784,7 @@ module tb_enc_intra_top;
           queue_line(pic, index);
           lines_fed++;
         end
+        if (pic == cfg.untagged_picture && gen == generation) untagged_sent = 1'b1;
       end
       while (gen == generation) @(posedge clk);
       lines_fed = 0;
@@ -456,28 +794,40 @@ module tb_enc_intra_top;
   // Input monitor: the time each row's last beat was taken, and the abort trigger
   int in_picture = -1;
   int in_line = 0;
+  int in_beat = 0;
   longint unsigned row_in_time[int];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_picture <= -1;
       in_line <= 0;
+      in_beat <= 0;
     end else if (pix_req.tvalid && pix_rsp.tready) begin
       automatic int picture = in_picture;
       automatic int line = in_line;
-      if (pix_req.tuser) begin
+      automatic int beat = in_beat + 1;
+      if (pix_req.tuser && !(cfg.malform == MalformTuser && in_picture == cfg.abort_picture &&
+                             line == cfg.malform_line)) begin
         picture = in_picture + 1;
         line = 0;
+        beat = 1;
+      end
+      if (picture == cfg.abort_picture && line == cfg.abort_line && beat == cfg.abort_beat) begin
+        abort_requested = 1'b1;
       end
       if (pix_req.tlast) begin
         if (picture >= 0 && row_ended_by(line) >= 0) begin
           row_in_time[picture*1024+row_ended_by(line)] = $time;
         end
         line++;
-        if (picture == cfg.abort_picture && line == cfg.abort_line) abort_requested = 1'b1;
+        beat = 0;
+        if (picture == cfg.abort_picture && line == cfg.abort_line && cfg.abort_beat == 0) begin
+          abort_requested = 1'b1;
+        end
       end
       in_picture <= picture;
       in_line <= line;
+      in_beat <= beat;
     end
   end
 
@@ -490,6 +840,8 @@ module tb_enc_intra_top;
     longint unsigned when;
     longint unsigned latency;
     int row = 0;
+    // The input monitor counts a lost picture, since it started with tuser
+    int source = lost_picture >= 0 && pic >= lost_picture ? pic + 1 : pic;
     while (u_monitor.pop_slice_end(
         end_offset, when
     )) begin
@@ -498,18 +850,18 @@ module tb_enc_intra_top;
         row++;
         continue;
       end
-      if (!row_in_time.exists(pic * 1024 + row)) begin
+      if (!row_in_time.exists(source * 1024 + row)) begin
         fail($sformatf("slice %0d of picture %0d ended before its input rows", row, pic));
-      end else if (when <= row_in_time[pic*1024+row]) begin
+      end else if (when <= row_in_time[source*1024+row]) begin
         fail($sformatf("slice %0d of picture %0d ended before its last input beat", row, pic));
       end else begin
-        latency = (when - row_in_time[pic*1024+row]) / ClockPeriod;
+        latency = (when - row_in_time[source*1024+row]) / ClockPeriod;
         rows_measured++;
         if (latency > worst_latency) begin
           worst_latency = latency;
           worst_where   = $sformatf("picture %0d row %0d", pic, row);
         end
-        if (latency > latency_target) begin
+        if (latency > latency_target && cfg.latency_check != 0) begin
           fail($sformatf(
                "row %0d of picture %0d took %0d cycles from its last pixel, target %0d",
                row,
@@ -528,6 +880,7 @@ module tb_enc_intra_top;
 
   // Bytes of one access unit, from the monitor into the stream file or dropped
   longint unsigned stream_bytes = 0;
+  int unsigned underflow_records = 0;
   longint unsigned record_bytes = 0;
 
   task automatic take_access_unit(int pic, longint unsigned bytes, bit keep);
@@ -551,6 +904,7 @@ module tb_enc_intra_top;
   endtask
 
   task automatic collect_done(output bit any);
+    string record_kind = "DONE";
     logic [31:0] status;
     logic [31:0] bytes;
     logic [31:0] info;
@@ -566,11 +920,23 @@ module tb_enc_intra_top;
       return;
     end
     commands_queued--;
-    if (info[2]) fail($sformatf("CPB underflow reported for picture %0d", accounted));
-    $fdisplay(log_fd, "DONE pic %0d status %0d bytes %0d avg_qp %0d cycle %0d", accounted,
-              info[1:0], bytes, info[13:8], cycle);
+    // Underflow records are compared with the model and the stream checker by run_case.sh
+    if (info[2]) begin
+      underflow_records++;
+      if (cfg.underflow_expected == 0) begin
+        fail($sformatf("CPB underflow reported for picture %0d", accounted));
+      end
+    end
+    if (is_malformed(accounted)) record_kind = "MALFORMED";
+    $fdisplay(log_fd, "%s pic %0d status %0d bytes %0d avg_qp %0d cycle %0d underflow %0d",
+              record_kind, accounted, info[1:0], bytes, info[13:8], cycle, info[2]);
     case (info[1:0])
-      2'd0: begin
+      2'd0:
+      if (is_malformed(accounted)) begin
+        take_access_unit(accounted, longint'(bytes), 1'b0);
+        drop_slice_ends(u_monitor.taken);
+        malformed_coded = 1'b1;
+      end else begin
         take_access_unit(accounted, longint'(bytes), 1'b1);
         measure_rows(accounted, u_monitor.taken);
         $display("tb_enc_intra_top: picture %0d, %0d bytes, average QP %0d", accounted, bytes,
@@ -590,6 +956,28 @@ module tb_enc_intra_top;
     accounted++;
   endtask
 
+  function automatic bit is_malformed(int pic);
+    return cfg.malform != MalformNone && pic == cfg.abort_picture;
+  endfunction
+
+  // The picture with a broken line must be coded, whatever its content, and then an abort
+  // and RESUME give a clean start at the next tuser
+  task automatic recover_from_malformed();
+    logic [31:0] data;
+    request_abort();
+    repeat (20) @(posedge clk);
+    read_reg(RegStatus, data);
+    if (data[0] || data[1] || !data[2] || data[6:4] != 0 || data[10:8] != 0) begin
+      fail($sformatf(
+           "STATUS %h after the abort of an idle encoder, expected IDR_REQUIRED alone", data));
+    end
+    write_reg(RegCtrl, CtrlResume);
+    next_push  = cfg.abort_picture + 1;
+    abort_open = 1'b0;
+    $fdisplay(log_fd, "abort after the malformed picture at cycle %0d, next picture %0d", cycle,
+              next_push);
+  endtask
+
   // Slices of an aborted picture count for nothing
   task automatic drop_slice_ends(longint unsigned end_offset);
     longint unsigned when;
@@ -599,11 +987,22 @@ module tb_enc_intra_top;
 
   task automatic request_abort();
     string packet = u_monitor.packet_open() ? "open" : "closed";
-    $fdisplay(log_fd, "abort at cycle %0d, %0d lines of picture %0d taken, packet %s", cycle,
-              in_line, in_picture, packet);
+    $fdisplay(log_fd, "abort at cycle %0d, %0d lines and %0d beats of picture %0d taken, packet %s",
+              cycle, in_line, in_beat, in_picture, packet);
     u_monitor.note_abort();
     write_reg(RegCtrl, CtrlAbort);
+    $fdisplay(log_fd, "abort written at cycle %0d, %0d lines and %0d beats taken", cycle, in_line,
+              in_beat);
     abort_written = 1'b1;
+
+    // The abort drops every beat taken, so a picture that has started is lost and the command
+    // after RESUME codes the next one
+    if (in_picture > cfg.abort_picture) begin
+      lost_picture = in_picture;
+      commands_total--;
+      $fdisplay(log_fd, "LOST picture %0d, its first beats were taken before the abort",
+                lost_picture);
+    end
   endtask
 
   // After the abort: discarded records, HALTED, a refused P command, RESUME
@@ -636,6 +1035,16 @@ module tb_enc_intra_top;
     read_reg(RegIrqStatus, data);
     if (!data[4]) fail($sformatf("IRQ_STATUS %h after the abort, ABORTED not set", data));
 
+    // A second abort while halted changes nothing
+    if (cfg.abort_twice != 0) begin
+      write_reg(RegCtrl, CtrlAbort);
+      repeat (20) @(posedge clk);
+      read_reg(RegStatus, data);
+      if (data[0] || !data[1] || !data[2] || data[6:4] != 0 || data[10:8] != 0) begin
+        fail($sformatf("STATUS %h after a second abort while halted", data));
+      end
+    end
+
     write_reg(RegFrameCtrl, {12'h0, 4'h0, 2'b00, 6'(cfg.qp), 7'h0, 1'b0});
     expect_refused("IDR clear", 32'h14);
     write_reg(RegCtrl, CtrlResume);
@@ -646,6 +1055,18 @@ module tb_enc_intra_top;
     $fdisplay(log_fd, "abort recovered at cycle %0d, next picture %0d", cycle, next_push);
   endtask
 
+  // One long sink stall, which fills every buffer behind the output and stops the input
+  task automatic stall_sink();
+    if (cfg.bs_stall_cycles == 0) return;
+    while (cycle < longint'(cfg.bs_stall_at)) @(posedge clk);
+    $fdisplay(log_fd, "sink stalled at cycle %0d for %0d cycles", cycle, cfg.bs_stall_cycles);
+    u_sink.set_ready_percent(0);
+    repeat (cfg.bs_stall_cycles) @(posedge clk);
+    u_sink.set_ready_percent(cfg.bs_ready);
+    $fdisplay(log_fd, "sink released at cycle %0d, %0d pixel beats waiting", cycle,
+              u_source.pending());
+  endtask
+
   // Watchdogs on the whole run and on progress
   initial begin
     wait (watchdog_cycles != 0);
@@ -653,7 +1074,8 @@ module tb_enc_intra_top;
       @(posedge clk);
       if (cycle >= watchdog_cycles) begin
         fail($sformatf(
-             "watchdog after %0d cycles, %0d of %0d pictures done", cycle, accounted, cfg.frames));
+             "watchdog after %0d cycles, %0d of %0d pictures done", cycle, accounted, commands_total
+             ));
         finish_run();
       end
       if (cycle - progress_cycle > 200_000 + 4000 * longint'(width_mbs) * height_mbs) begin
@@ -661,7 +1083,7 @@ module tb_enc_intra_top;
              "no record for %0d cycles, %0d of %0d pictures done",
              cycle - progress_cycle,
              accounted,
-             cfg.frames
+             commands_total
              ));
         finish_run();
       end
@@ -669,13 +1091,14 @@ module tb_enc_intra_top;
   end
 
   task automatic finish_run();
+    string latency_note = cfg.latency_check != 0 ? "" : " (not checked in this case)";
     errors += u_apb_checker.errors + u_apb.errors + u_pix_rules.errors + u_bs_rules.errors +
         u_monitor.errors + u_sink.errors;
     if (log_fd != 0) begin
       $fdisplay(log_fd, "stream bytes %0d, done record bytes %0d, NAL units %0d, cut %0d",
                 stream_bytes, record_bytes, u_monitor.nal_units, u_monitor.cut_units);
-      $fdisplay(log_fd, "LATENCY worst %0d cycles (%s) over %0d rows, target %0d", worst_latency,
-                worst_where, rows_measured, latency_target);
+      $fdisplay(log_fd, "LATENCY worst %0d cycles (%s) over %0d rows, target %0d%s", worst_latency,
+                worst_where, rows_measured, latency_target, latency_note);
       $fdisplay(log_fd, "end at cycle %0d", cycle);
       $fdisplay(log_fd, "TB %s %0d errors", errors == 0 ? "PASS" : "FAIL", errors);
       $fclose(log_fd);
@@ -695,6 +1118,7 @@ module tb_enc_intra_top;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
+    pixels_released = 1'b1;
 
     // With early_access the first write starts while the release is still synchronized. Its
     // access phase begins at the second edge, where the block is still in reset, so it must
@@ -723,8 +1147,106 @@ module tb_enc_intra_top;
     end
     read_reg(RegStatus, data);
     if (data != 32'h4) fail($sformatf("STATUS reads %h after reset", data));
+    reset_end_cycle = cycle;
     write_reg(RegIrqEnable, 32'h1F);
     if (cfg.refusals != 0) check_refusals();
+    if (cfg.register_checks != 0) check_registers();
+    if (cfg.command_checks != 0 || cfg.cpb_check != 0) check_commands();
+  endtask
+
+  // Five commands with their pixels held: one popped and four queued, so that a push meets a
+  // full queue
+  task automatic fill_command_queue();
+    logic [31:0] data;
+    pixel_hold = 1'b1;
+    do begin
+      push_picture(next_push);
+      next_push++;
+      read_reg(RegStatus, data);
+    end while (data[6:4] < 4 && next_push < 6);
+    if (data[6:4] != 4) fail($sformatf("STATUS %h after %0d pushes", data, next_push));
+    write_reg(RegPicSize, {4'h0, 12'(cfg.height), 3'h0, 13'd16});
+    expect_refused_exactly("WIDTH 16 into a full queue", ErrQueueFull);
+    write_sequence(cfg.width);
+    write_reg(RegFrameCtrl, {12'h0, 4'(next_push % 16), 2'b00, 6'(cfg.qp), 7'h0, 1'b1});
+    expect_refused_exactly("a valid command into a full queue", ErrQueueFull);
+    read_reg(RegStatus, data);
+    if (data[6:4] != 4) fail($sformatf("STATUS %h after the pushes into a full queue", data));
+    pixel_hold = 1'b0;
+  endtask
+
+  // With four records unread no picture may start, so the stream stops after four access units
+  task automatic check_done_hold(output bit progressed);
+    logic [31:0] data;
+    progressed = 1'b0;
+    read_reg(RegStatus, data);
+    if (data[10:8] < 4) return;
+    progressed = 1'b1;
+    progress_cycle = cycle;
+    repeat (DoneHoldCycles) @(posedge clk);
+    read_reg(RegStatus, data);
+    $fdisplay(log_fd, "done queue full at cycle %0d, STATUS %h, %0d access units", cycle, data,
+              u_monitor.access_units);
+    if (data[10:8] != 4 || data[6:4] != 3'(commands_queued - 4)) begin
+      fail($sformatf(
+           "STATUS %h with the done queue full and %0d commands pushed", data, commands_queued));
+    end
+    if (u_monitor.access_units != 4 || u_monitor.packet_open()) begin
+      fail($sformatf(
+           "%0d access units (packet %s) while the done queue was full",
+           u_monitor.access_units,
+           u_monitor.packet_open() ? "open" : "closed"
+           ));
+    end
+    done_hold_checked = 1'b1;
+  endtask
+
+  // Beats before a tuser are discarded, so the command waits with no record until the next
+  // picture arrives with its tuser
+  task automatic check_untagged();
+    logic [31:0] data;
+    longint unsigned wait_cycles = longint'(RowCyclesPerMb) * width_mbs * height_mbs;
+    bit any;
+    while (accounted < cfg.untagged_picture) begin
+      collect_done(any);
+      if (!any) repeat (8) @(posedge clk);
+    end
+    while (u_source.pending() != 0) @(posedge clk);
+    repeat (wait_cycles) @(posedge clk);
+    read_reg(RegStatus, data);
+    $fdisplay(log_fd, "picture %0d sent without tuser, %0d cycles later STATUS %h",
+              cfg.untagged_picture, wait_cycles, data);
+    if (accounted != cfg.untagged_picture || data[10:8] != 0) begin
+      fail($sformatf(
+           "a record for command %0d came before a picture with tuser (STATUS %h)",
+           cfg.untagged_picture,
+           data
+           ));
+    end
+    progress_cycle = cycle;
+    untagged_hold  = 1'b0;
+  endtask
+
+  // An abort with nothing queued or running only sets IDR_REQUIRED
+  task automatic abort_while_idle();
+    logic [31:0] data;
+    int unsigned waited = 0;
+    do begin
+      read_reg(RegStatus, data);
+      waited++;
+    end while (data[0] && waited < 1000);
+    $fdisplay(log_fd, "abort while idle at cycle %0d, STATUS %h", cycle, data);
+    write_reg(RegCtrl, CtrlAbort);
+    repeat (20) @(posedge clk);
+    read_reg(RegStatus, data);
+    if (data[0] || data[1] || !data[2] || data[6:4] != 0 || data[10:8] != 0) begin
+      fail($sformatf("STATUS %h after an abort while idle, expected IDR_REQUIRED alone", data));
+    end
+    read_reg(RegError, data);
+    if (data != 0) fail($sformatf("ERROR %h after an abort while idle", data));
+    read_reg(RegIrqStatus, data);
+    $fdisplay(log_fd, "IRQ_STATUS %h after the abort while idle", data);
+    idle_abort_done = 1'b1;
   endtask
 
   // Everything seen before a reset is dropped, and the sequence starts again
@@ -736,6 +1258,7 @@ module tb_enc_intra_top;
     commands_queued = 0;
     feed_gate = 0;
     stream_bytes = 0;
+    underflow_records = 0;
     record_bytes = 0;
     row_in_time.delete();
   endtask
@@ -768,10 +1291,12 @@ module tb_enc_intra_top;
     if (!ok) finish_run();
 
     width_mbs = (cfg.width + 15) / 16;
+    commands_total = cfg.untagged_picture >= 0 ? cfg.frames - 1 : cfg.frames;
     height_mbs = (cfg.height + 15) / 16;
     lines_per_picture = cfg.height * 3 / 2;
     beats_per_line = cfg.width / 4;
     latency_target = 2 * RowCyclesPerMb * longint'(width_mbs);
+    malform_bound = 4 * RowCyclesPerMb * longint'(width_mbs) * height_mbs;
     abort_open = cfg.abort_picture >= 0;
     u_source.set_gap_percent(cfg.pix_gap);
     u_sink.set_ready_percent(cfg.bs_ready);
@@ -781,14 +1306,21 @@ module tb_enc_intra_top;
               case_path, cfg.width, cfg.height, cfg.frames, seed, latency_target);
 
     #1;
+    if (cfg.pixels_first != 0) begin
+      fork
+        feed_pixels();
+      join_none
+    end
     reset_and_setup();
     reset_cycle = cfg.reset_at > 0 ? cycle + longint'(cfg.reset_at) : 0;
     progress_cycle = cycle;
     fork
-      feed_pixels();
+      if (cfg.pixels_first == 0) feed_pixels();
+      stall_sink();
     join_none
+    if (cfg.queue_checks != 0) fill_command_queue();
 
-    while (accounted < cfg.frames) begin
+    while (accounted < commands_total) begin
       any = 1'b0;
       if (reset_cycle != 0 && cycle >= reset_cycle) begin
         $fdisplay(log_fd, "reset at cycle %0d with %0d pictures pushed, %0d done; starting over",
@@ -821,13 +1353,39 @@ module tb_enc_intra_top;
           default: if (u_monitor.packet_open() || cycle >= abort_deadline) request_abort();
         endcase
       end
-      if (next_push < cfg.frames && next_push - accounted < CommandsAhead &&
-          !(abort_written && abort_open)) begin
+      // The picture may end before all its beats are taken, when the encoder reads the broken
+      // line as the start of another picture
+      if (cfg.malform != MalformNone && abort_open && !abort_written) begin
+        if (malformed_coded) begin
+          recover_from_malformed();
+        end else if (malformed_sent_cycle != 0 && cycle > malformed_sent_cycle + malform_bound) begin
+          fail($sformatf(
+               "picture %0d not coded within %0d cycles of its malformed line",
+               cfg.abort_picture,
+               malform_bound
+               ));
+          request_abort();
+        end
+      end
+      if (untagged_sent && untagged_hold) check_untagged();
+      if (next_push == cfg.idle_abort && !idle_abort_done && accounted == next_push) begin
+        abort_while_idle();
+      end
+      // A pixels_first case pushes its first command once the pixels have waited a while
+      if (cfg.pixels_first != 0 && next_push == 0 && cycle >= reset_end_cycle + 2000) begin
+        $fdisplay(log_fd, "first push at cycle %0d, %0d pixel beats taken before it", cycle,
+                  u_pix_rules.transfers);
+      end
+      if (next_push < commands_total && next_push - accounted < CommandsAhead &&
+          !(cfg.pixels_first != 0 && next_push == 0 && cycle < reset_end_cycle + 2000) &&
+          !(abort_written && abort_open) && !(next_push == cfg.idle_abort && !idle_abort_done) &&
+          !(cfg.malform != MalformNone && abort_open && next_push > cfg.abort_picture)) begin
         push_picture(next_push);
         next_push++;
         any = 1'b1;
       end
-      collect_done(ok);
+      if (cfg.done_hold != 0 && !done_hold_checked) check_done_hold(ok);
+      else collect_done(ok);
       if (!ok && !any) repeat (8) @(posedge clk);
     end
 
@@ -835,7 +1393,11 @@ module tb_enc_intra_top;
     repeat (20) @(posedge clk);
     read_reg(RegIrqStatus, data);
     if (!data[0]) fail("PIC_DONE never set");
-    if (data[1] || data[2] || data[3]) fail($sformatf("IRQ_STATUS %h at the end", data));
+    if (data[2] || data[3]) fail($sformatf("IRQ_STATUS %h at the end", data));
+    if (data[1] != (underflow_records != 0)) begin
+      fail($sformatf("IRQ_STATUS %h at the end after %0d underflow records", data, underflow_records
+           ));
+    end
     read_reg(RegError, data);
     if (data != 0) fail($sformatf("ERROR %h at the end", data));
     read_reg(RegStatus, data);
@@ -845,6 +1407,7 @@ module tb_enc_intra_top;
     if (!irq) fail("irq_o low with PIC_DONE enabled and set");
     read_reg(RegPerfMbs, data);
     $fdisplay(log_fd, "PERF_MBS %0d", data);
+    if (cfg.register_checks != 0) check_registers_at_end();
     if (u_monitor.pending() != 0) begin
       fail($sformatf("%0d bitstream bytes after the last record", u_monitor.pending()));
     end
