@@ -32,3 +32,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Unit settings
+
+# kul_nal_stream leaves thousands of M2 end-of-line violations at the pins of its AND-OR
+# and OR-AND cells of four and more inputs, so we keep those cells out of it. AOI211 stays
+# allowed, because ABC crashes in technology mapping when AOI211 and AOI22 are both left
+# out. The platform file assigns the list after this one, so it is restated here.
+ifeq ($(KUL_TOP),kul_nal_stream)
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* \
+  AO211* AO22* AO3* OA211* OA22* OA3* AOI22* OAI22*
+endif
