@@ -232,8 +232,9 @@ Each unit has a testbench in ``dv/unit/<unit>``, run by ``make unit U=<unit>``. 
 unit testbenches were written by the units' designers. Their expected values come from
 the model's DPI-C functions or from an implementation of the standard inside the
 testbench, except in the ``kul_fifo`` testbench and the older tests of the ``kul_regs``
-testbench. Each prints one ``TEST`` line per case. The ``kul_ime`` testbench also runs as ``kul_ime_small``, with the four search lanes of ``EncSmallCfg``
-and the picture width of ``EncCfg``, so that the search in several passes is checked
+testbench. Each prints one ``TEST`` line per case. The ``kul_ime`` testbench also runs
+as ``kul_ime_small``, with the four search lanes of ``EncSmallCfg`` and the picture width
+of ``EncCfg``, so that the search in several passes is checked
 against the same model vectors as the 32-lane search. ``kul_stream_pass`` has no
 testbench of its own.
 
@@ -305,20 +306,17 @@ a:init``). None is left in either build or in ``kul_ime_lane`` read on its own (
 Results
 ~~~~~~~
 
-The entries of the test list, run with ``scripts/run_tests.sh`` on two jobs without the
-coverage counters, on 87cdca3:
+The ``xinit`` entries of the test list in the ``make ci`` of 8cbd41d:
 
 .. csv-table::
    :header-rows: 1
 
    Entry, init_a, init_b, init_c, CPU-seconds
-   ``xinit intra_gate``, pass, pass, pass, 3
-   ``xinit_small intra_gate``, pass, pass, pass, "95, most of them the build"
+   ``xinit intra_gate``, pass, pass, pass, 2
+   ``xinit_small intra_gate``, pass, pass, pass, "79, most of them the build"
    ``xinit width2``, pass, pass, pass, 7
-   ``xinit p_intra_width2``, pass, pass, pass, 15
-   ``xinit intra_latency_w2_sink25``, pass, pass, pass, 3
-
-The five entries take 123 CPU-seconds.
+   ``xinit p_intra_width2``, pass, pass, pass, 11
+   ``xinit intra_latency_w2_sink25``, pass, pass, pass, 4
 
 By hand, with ``scripts/run_case.sh`` as above, ``intra_gate`` passes at the 15 seeds
 ``init_a`` to ``init_o`` at both configurations, and the stream and the whole testbench
@@ -379,11 +377,11 @@ then end at their first mismatch. The other testbenches end with the first test 
 reports a failure, because the copy stops reading their output there and the next line
 they print ends the run.
 
-To keep a two-core ``make ci`` within its time with the coverage counters, three cases
-that only repeat the ground of other CI cases run in ``make regress``:
+Three cases run only in ``make regress``, because CI cases cover their ground and a
+two-core ``make ci`` must stay within its time with the coverage counters:
 
 ==================  ===================================================================
-Moved case          Covered in ``make ci`` by
+Case                Covered in ``make ci`` by
 ==================  ===================================================================
 ``cif``             ``slice_done_cif``, the same ``testsrc2`` content at 352x288 with a
                     slice limit, and ``p_intra_cut_cif``
@@ -393,8 +391,110 @@ Moved case          Covered in ``make ci`` by
                     ``slice_1500`` on the same bars with noise patches
 ==================  ===================================================================
 
-None of them is in ``dv/cover/cases.txt``, so they run on the plain build, and moving
-them leaves the coverage data as it was.
+None of them is in ``dv/cover/cases.txt``, so the coverage data does not depend on them.
+
+Measured figures
+----------------
+
+The cases measure the targets as they check the stream. Every figure below comes from
+the fixed seeds of the test list. The ``make ci`` figures are from one run of ``.ci/run``
+on a clean clone of 8cbd41d. The ``make regress`` figures come from single runs of their
+cases with ``scripts/run_case.sh`` at the commit given, and "model" marks a figure taken
+from the reference model's stream of the case, which the stream of the RTL must equal
+byte for byte.
+
+Cycles per macroblock
+~~~~~~~~~~~~~~~~~~~~~
+
+The target is an average of at most 370 cycles per macroblock over every 1280x720 P
+picture with full search. ``run_case.sh`` prints the worst P picture and the average, and
+the 720p cases return read data 200 cycles after the address. The 176x144 rows show what
+rate control costs on small pictures, where the picture start and end weigh more.
+
+.. csv-table::
+   :header-rows: 1
+
+   Case, Content, "Worst, average", Make target, Commit
+   ``p720_fixed_qp``, "1280x720, fixed QP", "331.2, 331.2", ``make ci``, 8cbd41d
+   ``p_intra_cut_720p``, "1280x720, P picture after a cut, 3,590 of 3,600 macroblocks intra", "331.2, 331.2", ``make ci``, 8cbd41d
+   ``p_intra_cut_720p_perf``, "The same with two more P pictures of the new scene", "331.2, 331.2", ``make regress``, d98b007
+   ``p720_perf``, "1280x720 at 100 Mbit/s", "337.6, 337.5", ``make regress``, d98b007
+   ``p720_pan_limits``, "1280x720, vectors at the search limits, backpressure on every AXI channel", "332.0, 332.0", ``make regress``, d98b007
+   ``p720_1mbps``, "1280x720 at 1 Mbit/s with backpressure", "332.0, 332.0", ``make regress``, d98b007
+   ``hd_1080``, "1920x1080, one P picture", "328.1", ``make regress``, d98b007
+   ``rc_1mbps``, "176x144 at 1 Mbit/s, average only", 369.1, ``make ci``, 8cbd41d
+   "``static_1mbps``, ``rc_20mbps``, ``rc_61440_pan``, ``rc_306048_pan``", "176x144, average only (filler included at 20 Mbit/s)", "370.9, 439.3, 367.7, 368.4", ``make regress``, d98b007
+
+A slice restart costs the time of the macroblocks in flight. At 176x144 with SLICE_MAX
+640 and 700 (``slice_640``, ``slice_700``) that is about 2,500 to 3,200 cycles, taken as
+the difference between P pictures with one restart and without one (``make test``,
+commit not recorded). At 1280x720 with SLICE_MAX 1500 (``slice_720p_1500``) a restart
+costs at most 3,350 cycles in a P picture and 1,680 in an I picture (``make regress``,
+d98b007).
+
+Rate windows
+~~~~~~~~~~~~
+
+The target is a rate within 3% of the set rate over each 30-picture window of a
+60-picture run. The table gives the two windows. The regress cases code 176x144 at the
+bits a macroblock that 1, 20 and 100 Mbit/s give at 3840x2160 (3,072, 61,440 and
+306,048 bit/s), and the model runs of ``selfcheck.sh BUILD uhd`` code 3840x2160 itself.
+
+.. csv-table::
+   :header-rows: 1
+
+   Case, Rate, Windows, Make target, Commit
+   ``rc_1mbps``, 1 Mbit/s, "+0.35%, +0.11%", ``make ci``, 8cbd41d
+   "``static_1mbps``, ``rc_20mbps``, ``rc_100mbps`` (model)", "1, 20 and 100 Mbit/s", "0.00%, 0.00% each", ``make regress``, not recorded
+   "``rc_61440_pan``, ``rc_61440_cut`` (model)", "61,440 bit/s", "0.00%, 0.00% and 0.00%, +0.09%", ``make regress``, not recorded
+   ``rc_306048_pan`` (model), "306,048 bit/s", "+0.71%, +0.27%", ``make regress``, not recorded
+   ``rc_306048_cut``, "306,048 bit/s", "+1.36%, -0.48%", ``make regress``, not recorded
+   "``rc_3072_pan`` and ``rc_3072_cut`` (model, known)", "3,072 bit/s", "+133.85%, +95.31%, missed", ``make regress``, not recorded
+   "``intra_rc_733k``, ``intra_rc_122k`` (intra-only build, model)", "733,312 and 122,880 bit/s", "+0.71%, +0.31% and 0.00%, +0.55%", ``make regress``, not recorded
+   "Pan at 3840x2160 (model)", "100, 20 and 1 Mbit/s", "+0.94%, -0.40%; +0.90%, +0.05%; 0.00%, 0.00%", "``make regress`` (``model uhd``)", 81e325c
+   "The pan cut at picture 20 to a zooming fractal (model)", "100, 20 and 1 Mbit/s", "+0.55%, +0.32%; +0.52%, +0.14%; 0.00%, 0.00%", "``make regress`` (``model uhd``)", "81e325c, 8d34d09, 4105b57"
+
+Intra-only latency
+~~~~~~~~~~~~~~~~~~
+
+The bound is two row times from a row's last input beat to its slice's last byte, given
+in the interface specification for a sink that is ready in at least 25% of cycles. It is
+1,580 cycles at 32 pixels wide, 2,370 at 48 and 8,690 at 176x144. Every other intra-only
+case of ``make ci`` stays within its bound too.
+
+.. csv-table::
+   :header-rows: 1
+
+   Case, "Picture, sink", Worst (cycles), Bound, Make target, Commit
+   ``intra_rc_low``, "176x144 with rate control", "5,591", "8,690", ``make ci``, 8cbd41d
+   ``intra_rc_high``, "176x144 with rate control", "5,333", "8,690", ``make ci``, 8cbd41d
+   ``intra_width3``, "48x48", "2,032", "2,370", ``make ci``, 8cbd41d
+   "``intra_latency_w2_sink25``, ``_w3_``, ``_qcif_``", "32x48, 48x48 and 176x144, ready in 25% of cycles", "837, 1,178, 4,348", "1,580, 2,370, 8,690", ``make ci``, 8cbd41d
+   "The same at ``sink30``", "ready in 30% of cycles", "760, 1,056, 3,811", "1,580, 2,370, 8,690", ``make ci``, 8cbd41d
+   "The same at ``sink50``", "ready in 50% of cycles", "740, 1,013, 3,811", "1,580, 2,370, 8,690", ``make ci``, 8cbd41d
+   "``intra_rc_733k``, ``intra_rc_122k``", "176x144, 60 pictures", "5,689, 4,540", "8,690", ``make regress``, d98b007
+   "The same at ``sink2`` (known)", "ready in 2% of cycles, below the bound's sink", "7,251, 10,152, 119,872", "1,580, 2,370, 8,690", ``make ci``, 8cbd41d
+   ``intra_width2_slow`` (known), "32x48 at QP 22, ready in 30% of cycles", "1,624, missed", "1,580", ``make ci``, 8cbd41d
+
+Stage figures
+~~~~~~~~~~~~~
+
+The design gives every stage a budget of 330 cycles per macroblock. The unit
+testbenches measure the stages, and a testbench with a limit in the table fails when its
+stage goes over it. All the figures below are from the ``make ci`` of 8cbd41d.
+
+.. csv-table::
+   :header-rows: 1
+
+   Stage, Figure, Limit checked, Make target
+   "Integer search, 32 lanes", 321 cycles per macroblock, 330, ``make unit U=kul_ime``
+   "Integer search, the 4 lanes of ``EncSmallCfg``", "2,533 cycles per macroblock", "2,640", ``make unit U=kul_ime_small``
+   "Refinement, partitionings 16x16 to 8x8", "242, 259, 275 and 317 cycles per macroblock", 330, ``make unit U=kul_fme``
+   "Reconstruction, worst macroblock", 256 cycles, 330, ``make unit U=kul_rec``
+   "Intra estimation, consumer always ready", 237 to 245 cycles per macroblock, none, ``make unit U=kul_ipe``
+   "Deblocking, ``dbf_throughput`` (6 by 5 macroblocks)", 104 cycles per macroblock, none, ``make unit U=kul_dbf``
+   "Coder, densest macroblock (384 coefficients)", 229 cycles, 240, ``make unit U=kul_ec``
+   "DMA, bursts in flight at 200 cycles of latency", "32 read, 8 write", "32 read, 8 write", ``make unit U=kul_dma``
 
 Proofs
 ------
@@ -570,19 +670,20 @@ from a list in ``dv/mutants``:
    :header-rows: 1
 
    Rows, Drawn from, Killed, Proved equivalent, Waived
-   "M01 to M30, without M13", every unit, 24, "M03, M16, M17, M29", M36
-   M31 to M43, the files added since the first draw (``draw_added.txt``), 10, "M31, M34", M38
+   "M01 to M30, without M13", every unit, 25, "M03, M16, M17, M29", none
+   M31 to M43, the files added since the first draw (``draw_added.txt``), 9, "M31, M34", "M36, M38"
    M44 to M55, the files that still had no row (``draw_remaining.txt``), 7, "M44, M45, M47, M48, M55", none
    M56 and M57, the files of the ``kul_fme`` and ``kul_nal`` splits (``draw_split.txt``), 1, M56, none
    "M58 to M63, without M62", placed by hand in the modules rebuilt for 384 MHz, 5, none, none
    M64, the rebuilt ``kul_ipe_decide`` (``draw_rebuilt.txt``), 1, none, none
    M65 and M66, ``kul_ime_min`` and ``kul_dma_arb`` (``draw_moved.txt``), 2, none, none
 
-Every row runs in ``make ci`` once the test of its row has passed. In the ``make ci`` of
-1202f76 the rows then in the table gave 48 kills, 12 proved equivalent and 2 waived, and
-M62 failed because its line was gone, so it left the table. M65 and M66 were run with
-``scripts/mutants.sh one`` and are killed. A survivor with a proof in ``dv/mutants/equivalent.tsv`` or
-a reason in ``dv/mutants/waivers.tsv`` is reported as a note, neither passed nor failed.
+Every row runs in ``make ci`` once the test of its row has passed, and in the ``make ci``
+of 8cbd41d the 64 rows gave 50 kills, 12 proved equivalent and 2 waived. A survivor with
+a proof in ``dv/mutants/equivalent.tsv`` or a reason in ``dv/mutants/waivers.tsv`` is
+reported as a note, neither passed nor failed. Of the 64 rows, 30 are on control lines and
+34 on data lines.
+
 ``kul_stream_pass`` is compiled by no unit testbench, so its row M53 runs the intra-only
 case ``intra_width2``, which builds the top-level testbench in the copy. The rows of
 ``kul_nal_stream`` run its own testbench.
@@ -709,20 +810,19 @@ design under ``+stop_on_fail``, where it ends at its first mismatch, as well as 
 normal run. Both pass.
 
 A copy compiles again only the files that its fault changes (see Checks that run in CI).
-The CPU time of one copy, measured with ``scripts/mutants.sh one``, two copies at a time,
-at a commit that was not recorded:
+Each copy is built with the coverage counters. In the ``make ci`` of 8cbd41d the 64 rows
+took 4,216 of its 11,173 CPU-seconds:
 
 .. csv-table::
    :header-rows: 1
 
-   Rows, CPU-seconds a copy
-   "``kul_rec`` rows M01, M03, M47, M48, M54", "141, 165, 150, 153, 70"
-   Rows of the other units, 4 to 96
-   M58 to M63 (on a1e79b4), 7 to 63
-   M53 (builds the intra-only testbench), 290
-
-Building the 15 unit testbenches that have rows took 1,733 CPU-seconds, 567 of them for
-``kul_rec`` (``make unit``, one job each, commit not recorded).
+   Rows, CPU-seconds a copy, CPU-seconds in all
+   ``kul_rec`` (13 rows), 78 to 414, "2,099"
+   ``kul_fme`` (11 rows), 13 to 287, 490
+   ``kul_dbf`` (5 rows), 30 to 185, 378
+   ``kul_nal`` (9 rows), 19 to 65, 350
+   ``kul_ime`` (2 rows), 83 and 182, 265
+   The other units (24 rows), 7 to 105, 634
 
 Faults placed by hand
 ~~~~~~~~~~~~~~~~~~~~~
@@ -731,12 +831,13 @@ M58 to M63 were not drawn. They are placed in modules rebuilt for the 384 MHz cl
 after the last draw: the five-stage length pipeline of ``kul_cavlc_len``, the registered
 neighbour selection of ``kul_rec_nbr``, the registered ready of ``kul_rec_xform``, the
 line-buffer banks of ``kul_stream_in``, the search passes of ``kul_ime`` and
-``kul_ime_sad``, and the registered filler start of ``kul_nal_out``. Like every other row, they are applied by
-``scripts/mutants.sh`` to copies only. All 21 faults planted by hand in these modules were
-killed by the unit tests when run by hand (commit not recorded). The table keeps the six
-that are killed in about a minute of CPU or less and leaves out the faults of
-``kul_rec_nbr`` and ``kul_rec_xform``, because a ``kul_rec`` copy takes 79 to 206
-CPU-seconds. The 15 faults outside the table are not run again.
+``kul_ime_sad``, and the registered filler start of ``kul_nal_out``. Like every other
+row, they are applied by ``scripts/mutants.sh`` to copies only. All 21 faults planted by
+hand in these modules were killed by the unit tests when run by hand (commit not
+recorded). The table took the six that are killed in about a minute of CPU or less, and
+left out the faults of ``kul_rec_nbr`` and ``kul_rec_xform``, because a ``kul_rec`` copy
+takes 78 to 414 CPU-seconds (table above). M62 has left the table with its line (see above), and the 15 faults
+outside the table are not run again.
 
 .. list-table::
    :header-rows: 1
@@ -784,11 +885,10 @@ early lets a 4x4 block overwrite the op that tags the residual of the 8x8 block 
 it. The transform test of the ``kul_rec`` testbench checks that each residual carries the
 op it was issued with, so it kills that fault without the assertions.
 
-The six rows add about 150 CPU-seconds to ``make ci`` with warm caches and at most 196
-when the faulty files compile for the first time, and ``block_length_escapes`` and
-``filler_behind_full_ring`` add about 4 CPU-seconds to the ``kul_ec`` and ``kul_nal``
-entries (commit not recorded). The tag check of the transform test was not timed on its
-own.
+In the ``make ci`` of 8cbd41d the five rows took 169 CPU-seconds (M58 46, M59 42, M60 and
+M61 11 each, M63 59). ``block_length_escapes`` and ``filler_behind_full_ring`` add about 4
+CPU-seconds to the ``kul_ec`` and ``kul_nal`` entries (commit not recorded). The tag check
+of the transform test was not timed on its own.
 
 Coverage
 --------
@@ -915,19 +1015,13 @@ points of ``dv/cover/known.tsv``, which are reported as known failures with thei
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The ``coverage`` entry of the ``make ci`` of 3c79332 passed with 98.9% of 7,339 lines and
-96.7% of 3,022 branches of the whole RTL and 105 of 105 cover points.
-
-The figures per unit and per cover point below are the report of ``make coverage`` at
-de130b2, over testbenches built with the counters at 074ea38 and run one by one through
-``scripts/run_tests.sh`` and ``scripts/run_case.sh``, so their totals are those of that
-RTL. The data came from all 17 unit testbenches, every intra-only case of ``make ci`` and
-42 frame encoder cases and stage runs, ``hd_1080_i`` among them. The cases of
-``dv/cover/cases.txt`` are the small frame encoder cases among those that, with the unit
-testbenches and the intra-only cases, hit every cover point, and the report over those
-59 data files alone, ``hd_1080_i`` included, gives the same figures. ``hd_1080_i`` held
-more than half of the counted frame encoder macroblocks there. It runs on the plain
-build, because ``nal.hd_1080_cropped``, the one point that needed it, is hit by the
+The ``coverage`` entry of the ``make ci`` of 8cbd41d passed with 98.9% of 7,356 lines
+and 96.7% of 3,014 branches of the whole RTL and 105 of 105 cover points. It merged 59
+data files: the 17 unit testbenches, the 18 frame encoder cases of ``dv/cover/cases.txt``
+(with the first run of ``abort_restart``, which finds its restart cycle) and the 23
+intra-only cases that passed. The cases of ``dv/cover/cases.txt`` are small frame encoder
+cases that, with the unit testbenches and the intra-only cases, hit every cover point.
+``hd_1080_i`` runs on the plain build, because ``nal.hd_1080_cropped`` is hit by the
 ``hd_1080_cropping`` test of the ``kul_nal`` testbench with an IDR picture of four
 macroblocks.
 
@@ -935,63 +1029,62 @@ macroblocks.
    :header-rows: 1
 
    Unit, Lines, Branches
-   "``kul_fifo``, the RAM wrappers and ``kul_reset_sync``", 85 of 85 (100.0%), 43 of 43 (100.0%)
-   ``kul_dbf``, 525 of 530 (99.1%), 196 of 207 (94.7%)
-   ``kul_dma``, 117 of 117 (100.0%), 64 of 64 (100.0%)
-   ``kul_ec`` (with the CAVLC scan and length stage), 583 of 595 (98.0%), 220 of 229 (96.1%)
-   ``kul_fetch``, 306 of 308 (99.4%), 120 of 121 (99.2%)
-   ``kul_fme``, 668 of 673 (99.3%), 212 of 219 (96.8%)
-   ``kul_ime`` (with its search lanes), 311 of 311 (100.0%), 88 of 88 (100.0%)
-   ``kul_ipe``, 492 of 493 (99.8%), 165 of 167 (98.8%)
+   "``kul_fifo``, the RAM wrappers and ``kul_reset_sync``", 93 of 93 (100.0%), 43 of 43 (100.0%)
+   ``kul_dbf``, 504 of 509 (99.0%), 184 of 193 (95.3%)
+   ``kul_dma``, 102 of 102 (100.0%), 52 of 52 (100.0%)
+   ``kul_ec`` (with the CAVLC scan and length stage), 631 of 644 (98.0%), 228 of 239 (95.4%)
+   ``kul_fetch``, 308 of 308 (100.0%), 121 of 121 (100.0%)
+   ``kul_fme``, 667 of 672 (99.3%), 214 of 221 (96.8%)
+   ``kul_ime`` (with its search lanes), 327 of 327 (100.0%), 96 of 96 (100.0%)
+   ``kul_ipe``, 542 of 543 (99.8%), 179 of 180 (99.4%)
    ``kul_mb_ctrl`` (with ``kul_mb_slice``), 281 of 282 (99.6%), 138 of 140 (98.6%)
-   ``kul_nal`` (with its stream writer), 740 of 740 (100.0%), 400 of 411 (97.3%)
-   ``kul_rc``, 452 of 462 (97.8%), 166 of 176 (94.3%)
-   ``kul_rec``, "1,750 of 1,778 (98.4%)", 687 of 732 (93.9%)
-   ``kul_refwin``, 273 of 277 (98.6%), 93 of 97 (95.9%)
+   ``kul_nal`` (with its stream writer), 740 of 740 (100.0%), 401 of 411 (97.6%)
+   ``kul_rc``, 454 of 462 (98.3%), 168 of 176 (95.5%)
+   ``kul_rec``, "1,838 of 1,876 (98.0%)", 749 of 792 (94.6%)
+   ``kul_refwin``, 275 of 277 (99.3%), 94 of 97 (96.9%)
    ``kul_regs``, 324 of 324 (100.0%), 160 of 160 (100.0%)
-   ``kul_stream_in`` (with ``kul_stream_pass``), 172 of 172 (100.0%), 79 of 80 (98.8%)
-   Intra-only build (``rtl/kul_enc_intra.f``), "4,879 of 4,931 (98.9%)", "2,058 of 2,138 (96.3%)"
-   Frame encoder build (``rtl/kul_enc.f``), "6,907 of 6,975 (99.0%)", "2,752 of 2,854 (96.4%)"
-   Whole RTL, "7,079 of 7,147 (99.0%)", "2,831 of 2,934 (96.5%)"
+   ``kul_stream_in`` (with ``kul_stream_pass``), 190 of 197 (96.4%), 88 of 93 (94.6%)
+   Intra-only build (``rtl/kul_enc_intra.f``), "5,093 of 5,161 (98.7%)", "2,154 of 2,234 (96.4%)"
+   Frame encoder build (``rtl/kul_enc.f``), "7,086 of 7,159 (99.0%)", "2,827 of 2,921 (96.8%)"
+   Whole RTL, "7,276 of 7,356 (98.9%)", "2,915 of 3,014 (96.7%)"
 
-Every one of the 105 cover points is hit in these runs, so ``dv/cover/known.tsv`` is
-empty. The table groups the points as the list above does, with the lowest count of
-each group:
+Every one of the 105 cover points is hit, so ``dv/cover/known.tsv`` is empty. The table
+groups the points as the list above does, with the lowest count of each group:
 
 .. csv-table::
    :header-rows: 1
 
    Cover point, Points, Hit, Fewest hits
-   ``cavlc.sixteen_coefficients``, 1, 1, "5,401"
-   ``cavlc.level_prefix_14_suffix_0``, 1, 1, "3,944"
-   ``cavlc.level_prefix_15_suffix_0``, 1, 1, "5,363"
-   ``cavlc.first_level_ones_N``, 3, 3, "8,292"
-   ``cavlc.nc_*`` (five coeff_token tables), 5, 5, "24,317"
-   ``mb.nbr_X_picture_edge``, 4, 4, "2,080"
-   ``mb.g_slice.nbr_X_slice_edge``, 4, 4, 315
+   ``cavlc.sixteen_coefficients``, 1, 1, "4,578"
+   ``cavlc.level_prefix_14_suffix_0``, 1, 1, "3,365"
+   ``cavlc.level_prefix_15_suffix_0``, 1, 1, "6,151"
+   ``cavlc.first_level_ones_N``, 3, 3, "3,285"
+   ``cavlc.nc_*`` (five coeff_token tables), 5, 5, "12,478"
+   ``mb.nbr_X_picture_edge``, 4, 4, "1,087"
+   ``mb.g_slice.nbr_X_slice_edge``, 4, 4, 194
    ``mb.g_row_slice.nbr_X_row_slice``, 4, 4, 373
-   ``mb.g_intra4x4[M].in_i_picture``, 9, 9, 999
-   ``mb.g_intra4x4[M].in_p_picture``, 9, 9, 373
-   ``mb.g_intra8x8[M].in_i_picture``, 9, 9, 19
-   ``mb.g_intra8x8[M].in_p_picture``, 9, 9, 41
-   ``mb.g_intra16x16[M].in_i_picture``, 4, 4, 471
-   ``mb.g_intra16x16[M].in_p_picture``, 4, 4, 61
-   ``mb.g_chroma[M].in_i_picture``, 4, 4, 901
-   ``mb.g_chroma[M].in_p_picture``, 4, 4, 591
-   "``mb.p_16x16``, ``p_16x8``, ``p_8x16``, ``p_8x8``", 4, 4, 414
-   ``mb.p_skip``, 1, 1, "10,322"
-   ``mb.i_pcm_in_i_picture``, 1, 1, 92
-   ``mb.i_pcm_in_p_picture``, 1, 1, 101
-   ``mb.qp_0``, 1, 1, 397
-   ``mb.qp_51``, 1, 1, 578
-   ``mb.skip_run_picture_end``, 1, 1, 79
-   ``mb.skip_run_slice_end``, 1, 1, 106
-   ``nal.skip_run_restart``, 1, 1, 24
+   ``mb.g_intra4x4[M].in_i_picture``, 9, 9, 404
+   ``mb.g_intra4x4[M].in_p_picture``, 9, 9, 118
+   ``mb.g_intra8x8[M].in_i_picture``, 9, 9, 6
+   ``mb.g_intra8x8[M].in_p_picture``, 9, 9, 6
+   ``mb.g_intra16x16[M].in_i_picture``, 4, 4, 168
+   ``mb.g_intra16x16[M].in_p_picture``, 4, 4, 22
+   ``mb.g_chroma[M].in_i_picture``, 4, 4, 365
+   ``mb.g_chroma[M].in_p_picture``, 4, 4, 183
+   "``mb.p_16x16``, ``p_16x8``, ``p_8x16``, ``p_8x8``", 4, 4, 205
+   ``mb.p_skip``, 1, 1, "1,894"
+   ``mb.i_pcm_in_i_picture``, 1, 1, 118
+   ``mb.i_pcm_in_p_picture``, 1, 1, 83
+   ``mb.qp_0``, 1, 1, 396
+   ``mb.qp_51``, 1, 1, 579
+   ``mb.skip_run_picture_end``, 1, 1, 36
+   ``mb.skip_run_slice_end``, 1, 1, 55
+   ``nal.skip_run_restart``, 1, 1, 11
    ``nal.hd_1080_cropped``, 1, 1, 1
-   ``ring.ring_full``, 1, 1, "31,447"
+   ``ring.ring_full``, 1, 1, "48,476"
    ``ring.ring_full_after_stop``, 1, 1, 2
    "``regs.abort_while_busy``, ``_idle``, ``_stopping``", 3, 3, 1
-   ``regs.error_stop``, 1, 1, 6
+   ``regs.error_stop``, 1, 1, 5
    ``regs.irq_*`` (seven IRQ_STATUS events), 7, 7, 1
    "``dma.read_slverr``, ``read_decerr``, ``write_slverr``, ``write_decerr``", 4, 4, 3
 
@@ -1083,21 +1176,16 @@ not been run with Verilator, so its own initial values were not varied.
 Not yet run
 -----------
 
-The layout target (``make pnr``) and the netlist checks (``make gate``) are not part of
-``make ci``, and the netlist checks run in ``make regress``. The netlist checks take the
-synthesized netlists of both tops at the reduced configurations of ``kul_pkg``
-(``IntraSmallCfg`` and ``EncSmallCfg``, 64 pixels wide), start every flop with a reset
-and every RAM output at X in Icarus and require every control output to be known after
-reset, and run ``intra_gate`` on the intra-only netlist and ``width2_short`` on the frame
-encoder's netlist against the model. The synthesis document ("Synthesis and timing",
-sections Layout and Netlist checks) gives their results.
+The layouts (``make pnr``) and the netlist checks (``make gate``) are not part of
+``make ci``, and the netlist checks run in ``make regress``. The synthesis document
+("Synthesis and timing", sections Layout and Netlist checks) gives their results.
 
 These have not been run: a layout of the units and parts listed there without one, a
 timing run of either top, the netlist checks on netlists of the RTL after the timing
 fixes of ``kul_ipe_decide``, ``kul_fme`` and ``kul_rec``, ``width2`` on the frame
-encoder's netlist, and one whole ``make regress``. The figures of the ``regress`` cases
-come from single runs of those cases with ``scripts/run_case.sh``. One 3840x2160 model
-run of ``make regress`` (``selfcheck.sh BUILD uhd``) takes 25 to 30 CPU-minutes of the
-model. At 1 Mbit/s the underflow guard forces every picture of the pan and every P
-picture of the cut from its first macroblocks, so those runs show the guard and the
-filler rather than the picture QP control.
+encoder's netlist, one whole ``make regress``, and ``make ci`` on two cores at 8cbd41d.
+The figures of the ``regress`` cases come from single runs of those cases with
+``scripts/run_case.sh``. One 3840x2160 model run of ``make regress`` (``selfcheck.sh BUILD
+uhd``) takes 25 to 30 CPU-minutes of the model. At 1 Mbit/s the underflow guard forces
+every picture of the pan and every P picture of the cut from its first macroblocks, so
+those runs show the guard and the filler rather than the picture QP control.
