@@ -139,7 +139,7 @@ frame encoder).
 - `kul_nal_stream` has no layout after two attempts (best 1,024 router violations in the third pass), because the router clears the M2 end-of-line violations at its many multi-input cells slowly.
 - Five parts and `kul_ime` at the reduced configuration are above 60,000 cells and no parameter shrinks them, so they have no layout.
 - The netlist checks ran on netlists of 669997d, before the timing fixes of `kul_ipe_decide`, `kul_fme` and `kul_rec`, and their steps ran one by one rather than as one `make gate`.
-- The frame encoder's netlist case is `width2_short` (an I and a P picture at 32x32), because `width2` would take about 2.5 hours at 5.7 cycles a second.
+- The frame encoder's netlist case is `width2_short` (an I and a P picture at 32x32), because `width2` would take about 2.5 hours at 5.7 cycles a second, and its done records were checked by the testbench but not against the model.
 - `make regress` has not been run whole, so its figures come from single runs of its cases with `scripts/run_case.sh`.
 - `make ci` misses the half-hour aim on two cores (100.0 minutes at 1451b75), because it needs about 11,000 CPU-seconds, 4,216 of them for the planted faults.
 - The `kul_refwin` release bound (43 cycles) is proved only at 4 slots with a DMA that answers within 2 cycles, so the testbench checks a looser bound (3,491 cycles) and skips the fetches during which its memory was slower still (44 of 331 on seed 1).
