@@ -407,9 +407,9 @@ Cycles per macroblock
 ~~~~~~~~~~~~~~~~~~~~~
 
 The target is an average of at most 370 cycles per macroblock over every 1280x720 P
-picture with full search. ``run_case.sh`` prints the worst P picture and the average, and
-the 720p cases return read data 200 cycles after the address. The 176x144 rows show what
-rate control costs on small pictures, where the picture start and end weigh more.
+picture with full search. ``run_case.sh`` prints the worst P picture and the average. In
+the 720p cases the memory model returns read data 200 cycles after the address. The
+176x144 rows have no target.
 
 .. csv-table::
    :header-rows: 1
@@ -459,8 +459,8 @@ Intra-only latency
 
 The bound is two row times from a row's last input beat to its slice's last byte, given
 in the interface specification for a sink that is ready in at least 25% of cycles. It is
-1,580 cycles at 32 pixels wide, 2,370 at 48 and 8,690 at 176x144. Every other intra-only
-case of ``make ci`` stays within its bound too.
+1,580 cycles at 32 pixels wide, 2,370 at 48 and 8,690 at 176x144. Every intra-only case
+of ``make ci`` that the table leaves out stays within its bound.
 
 .. csv-table::
    :header-rows: 1
@@ -1092,15 +1092,16 @@ Netlist checks
 --------------
 
 The netlist checks of ``make gate`` are described with their results in the synthesis
-document ("Synthesis and timing", section Netlist checks). This section covers how we
-traced the unknowns that the ``intra_gate`` case met on the intra-only netlist (from the
-RTL of 0e74138) when every flop and RAM output started at X.
+document ("Synthesis and timing", section Netlist checks). The netlist cases start the
+storage without a reset at 0, because with every flop and RAM output at X the
+``intra_gate`` case meets unknowns on the intra-only netlist (from the RTL of 0e74138),
+and we traced these to the pessimism of the cell models.
 
 We replayed one unit's netlist at a time in Icarus with the port values of its instance
 in the RTL run of ``intra_gate`` at ``IntraSmallCfg`` (Verilator, seed 1, 1,688 rising
 edges), and compared its outputs with the RTL cycle by cycle. Cycles below count the
-rising edges of that run. The units below the
-replayed one can be driven from the same record, so the top's own logic (``kul_regs``,
+rising edges of that run. The units below the replayed one can be driven from the same
+record, so the top's own logic (``kul_regs``,
 ``kul_stream_in`` and ``kul_nal``) and the own logic of ``kul_rec`` were replayed alone
 too. Every flop output and RAM read port was dumped, and an unknown net was followed
 back through the cells offline, with the functions of the ASAP7 cell models. To tell
