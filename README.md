@@ -19,7 +19,7 @@ sends the byte stream on AXI4-Stream, with no frame memory.
              +-- done records, ring pointer       kul_dma: source, reference, reconstruction, bitstream <-------+--+
 ```
 
-## Layout
+## Folders
 
 | Folder | Contents |
 | --- | --- |
@@ -39,8 +39,8 @@ decoder.
 - I (IDR) and P pictures from 16x16 to 4096x2304, with cropping of sizes that are not
   multiples of 16 (1920x1080 is coded as 1088 rows)
 - Full integer search over -64..+63 by -32..+31 with 32 candidates a cycle, partitions
-  16x16, 16x8, 8x16 and 8x8, half- and quarter-sample refinement with SATD costs, and
-  the P_Skip candidate checked again against the final neighbours
+  16x16, 16x8, 8x16 and 8x8, half- and quarter-sample refinement with SATD costs, the
+  P_Skip candidate and the P_Skip conversion against the final neighbours
 - Intra4x4, Intra8x8 and Intra16x16 with the four chroma modes, estimated on source
   pixels in every picture
 - Intra macroblocks in P pictures, chosen where they cost less than P_Skip and the refined
@@ -115,7 +115,7 @@ synthesis notes those of every unit, part, layout and netlist check.
 | Coverage | 90% of lines and branches, every exclusion with a reason, every cover point | 98.9% of 7,356 lines, 96.7% of 3,014 branches, 105 of 105 cover points, 9 exclusions | `make ci` | 8cbd41d |
 | Proofs | Ordering, ownership, nothing lost or duplicated and progress, proved at small sizes | 43 of 43 entries pass: 24 unbounded proofs, 2 bounded at 12 cycles, 12 covers, 4 netlist comparisons and a simulation of the DMA properties | `make formal` | 8cbd41d |
 | Planted faults | 30 one-line faults, each killed or proved equivalent, at most two waived | 64 rows: 50 killed, 12 proved equivalent, 2 waived (M36, M38) | `make mutants` | 8cbd41d |
-| Timing | No negative setup slack at 2,604 ps at the slow corner | Every unit and part timed so far meets after buffering, the thinnest being `kul_rec_xform` in `kul_rec` (+15.2 ps). Neither top is timed (known issue). | `make synth U=<unit>` | 2b8da56 for `kul_rec`, the others in the synthesis notes |
+| Timing | No negative setup slack at 2,604 ps at the slow corner | Every unit and part that has been timed meets after buffering, the thinnest being `kul_rec_xform` in `kul_rec` (+15.2 ps). Neither top is timed (known issue). | `make synth U=<unit>` | 2b8da56 for `kul_rec`, the others in the synthesis notes |
 | Layouts | Every net routed, no router DRC violation, no negative setup or hold slack at both corners | `kul_mb_ctrl`, `kul_stream_pass`, `kul_regs` and the parts `kul_fme_address`, `kul_rec_mvp`, `kul_ipe_decide` and `kul_ipe_satd` meet. The other units and parts have no layout (known issue). | `make pnr U=<unit>` | 37bc0e1, 074ea38, 87cdca3, b65083c |
 | Netlist checks | Netlist passes one top-level test, and every control output is known after reset from X | Both builds leave reset with every control output known, and `intra_gate` and `width2_short` pass on the netlists against the model and ffmpeg | `make gate` | netlists of 669997d |
 | CI time | Half an hour, and at most 120 minutes on two cores | Two cores: not measured at 8cbd41d, because no machine with two free cores was available, and 100.0 minutes at 1451b75. Eight cores: 24.6 minutes (1,477 s, 11,173 CPU-seconds). | `make ci` | 1451b75, 8cbd41d |
@@ -142,8 +142,8 @@ frame encoder).
 - The frame encoder's netlist case is `width2_short` (an I and a P picture at 32x32), because `width2` would take about 2.5 hours at 5.7 cycles a second, and its done records were checked by the testbench but not against the model.
 - `make regress` has not been run whole, so its figures come from single runs of its cases with `scripts/run_case.sh`.
 - `make ci` misses the half-hour aim on two cores (100.0 minutes at 1451b75), because it needs about 11,000 CPU-seconds, 4,216 of them for the planted faults.
-- The `kul_refwin` release bound (43 cycles) is proved only at 4 slots with a DMA that answers within 2 cycles, so the testbench checks a looser bound (3,491 cycles) and skips the fetches during which its memory was slower still (44 of 331 on seed 1).
-- The `kul_dma` read path is proved unbounded for routing and order only, so its command-level checks are proved to 12 cycles and otherwise run in the unit testbench.
+- The `kul_refwin` release bound (43 cycles) is proved only at 4 slots with a DMA that answers within 2 cycles, and the testbench checks a looser bound (3,491 cycles) that skips the fetches during which its memory was slower still (44 of 331 on seed 1).
+- The `kul_dma` read path is proved unbounded for routing and order only, and its command-level checks only to 12 cycles, beyond which the unit testbench checks them.
 - Planted faults M36 and M38 are waived without a proof, because the values they plant are overwritten before any read, which was checked by reading the RTL.
 - The 15 faults placed by hand outside the planted-fault table are not run again, because the table keeps only faults that are killed in about a minute of CPU.
 - The unit testbenches were written by the units' designers, so only the model and the top-level cases were written without reading the RTL.
