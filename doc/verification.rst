@@ -603,6 +603,11 @@ The ``*_cover*`` entries show that the assumptions leave the interesting traffic
 possible, for example a full queue behind a rollback or four bursts in flight on both
 IDs, within the depth in their name.
 
+Besides these 38 SymbiYosys entries, ``make formal`` runs the four netlist comparisons of
+planted faults (see Mutants) and ``sim_dma``, which runs the ``kul_dma`` properties as
+concurrent assertions in Verilator under random legal inputs. All 43 entries passed in
+the ``make ci`` of 8cbd41d.
+
 The writer's byte buffer is too deep for ``abc pdr`` to find its invariant alone, so
 ``formal/kul_nal_stream_props.sv`` states it as lemmas, each proved with the properties:
 the checker's byte count equals the buffer fill plus the bytes of the output beat, the
