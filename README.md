@@ -109,7 +109,7 @@ synthesis notes those of every unit, part, layout and netlist check.
 | Target | Required | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
 | Throughput | At most 370 cycles per macroblock on average over every 1280x720 P picture with full search, at 384 MHz | 331.2 on average and in the worst picture (`p720_fixed_qp`, read data 200 cycles after the address), and the same after a scene cut (`p_intra_cut_720p`) | `make ci` | 8cbd41d |
-| Exact reconstruction | Decoder output equal to the reconstruction on every picture at every QP from 0 to 51 | In every top-level case of both builds the stream equals the model's byte for byte and ffmpeg's output equals the reconstruction (the model's, for the intra-only build), with no emulated start code and no CPB underflow or overflow. Fixed QPs 0, 10, 22, 30, 40 and 51 are run in `qp_sweep_qp*`, and QP 0 and 51 also in `p_intra_qp*` and `intra_qp*`. | `make ci` | 8cbd41d |
+| Exact reconstruction | Decoder output equal to the reconstruction on every picture at every QP from 0 to 51 | In every top-level case of both builds the stream equals the model's byte for byte and ffmpeg's output equals the reconstruction (the model's, for the intra-only build), with no emulated start code and no CPB underflow or overflow. Fixed QPs 0, 10, 22, 30, 40 and 51 are run in `qp_sweep_qp*`, and the `kul_rec` testbench checks the transforms and reconstruction at every QP from 0 to 51 against its own implementation of the standard (`xform_*_all_qp`). | `make ci`, `make unit U=kul_rec` | 8cbd41d |
 | Rate control | Within 3% of the set rate over each 30-picture window of 60 pictures | +0.35% and +0.11% (`rc_1mbps`, 176x144 at 1 Mbit/s). Nine more cases and six 3840x2160 model runs are within 3%, and the two cases at 3,072 bit/s miss (known issue). | `make ci`, `make regress` | 8cbd41d, the others in the verification plan |
 | Intra-only latency | At most two macroblock rows' time from a row's last pixel in to its slice's last byte out | 5,591 of 8,690 cycles at 176x144 with rate control (`intra_rc_low`), and 2,032 of 2,370 at 48x48 (`intra_width3`), the closest to its bound. Every other intra-only case meets its bound apart from `intra_width2_slow` and the cases with a sink ready in 2% of cycles (known issues). | `make ci` | 8cbd41d |
 | Coverage | 90% of lines and branches, every exclusion with a reason, every cover point | 98.9% of 7,356 lines, 96.7% of 3,014 branches, 105 of 105 cover points, 9 exclusions | `make ci` | 8cbd41d |
