@@ -343,7 +343,7 @@ Checks that run in CI
 of the units whose own tests pass, as one pool of ``nproc`` jobs started longest first,
 and then the coverage report over the data of the passing entries (see Coverage).
 A mutant starts only after the test named in its row has passed. A test that cannot run
-is a failure. Entries marked ``known`` stand in the known-issues list of the README; they
+is a failure. Entries marked ``known`` stand in the known-issues list of the README. They
 run and are reported, and are not counted. Testbench builds go through ``ccache`` when it
 is installed. The unit testbenches are built with one C++ file for every file that
 Verilator writes (``--output-groups 0``), so a mutant copy compiles again only the files
