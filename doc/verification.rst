@@ -234,9 +234,8 @@ the model's DPI-C functions or from an implementation of the standard inside the
 testbench, except in the ``kul_fifo`` testbench and the older tests of the ``kul_regs``
 testbench. Each prints one ``TEST`` line per case. The ``kul_ime`` testbench also runs
 as ``kul_ime_small``, with the four search lanes of ``EncSmallCfg`` and the picture width
-of ``EncCfg``, so that the search in several passes is checked
-against the same model vectors as the 32-lane search. ``kul_stream_pass`` has no
-testbench of its own.
+of ``EncCfg``, so that the search in several passes is checked against the same model
+vectors as the 32-lane search. ``kul_stream_pass`` has no testbench of its own.
 
 Initial values
 --------------
