@@ -36,8 +36,8 @@ sends the byte stream on AXI4-Stream, with no frame memory.
 Every feature below is tested at the top level against the reference model and ffmpeg's
 decoder.
 
-- I (IDR) and P pictures from 16x16 to 4096x2304, with cropping of sizes that are not
-  multiples of 16 (1920x1080 is coded as 1088 rows)
+- I (IDR) and P pictures of even sizes from 16 to 4096 by 16 to 2304 pixels, with
+  cropping of sizes that are not multiples of 16 (1920x1080 is coded as 1088 rows)
 - Full integer search over -64..+63 by -32..+31 with 32 candidates a cycle, partitions
   16x16, 16x8, 8x16 and 8x8, half- and quarter-sample refinement with SATD costs, the
   P_Skip candidate and the P_Skip conversion against the final neighbours
