@@ -37,8 +37,17 @@ VFLAGS := $(VBASE) -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_SLOW=-O0
 # Unit testbenches run for seconds, while optimizing their generated C++ takes many
 # minutes, so they compile without optimization. Their C++ files are not grouped, so that
 # the compiler cache reuses every file that a planted fault leaves unchanged.
-UNIT_VFLAGS := $(VBASE) -CFLAGS "-O0" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
-  -MAKEFLAGS OPT_GLOBAL=-O0 --output-groups 0
+UNIT_OPT := -CFLAGS "-O0" -MAKEFLAGS OPT_FAST=-O0
+# The units below compile their fast C++ at -O1, because their planted faults run the whole
+# testbench or hang until its watchdog. That takes minutes a fault at -O0 and runs several
+# times faster at -O1, which outweighs the longer compile of the files that a fault changes.
+# The other units lose more in compile time than their faults gain.
+UNIT_FAST_SIM := kul_rec kul_fme kul_mb_ctrl
+ifneq ($(filter $(U),$(UNIT_FAST_SIM)),)
+UNIT_OPT := -MAKEFLAGS OPT_FAST=-O1
+endif
+UNIT_VFLAGS := $(VBASE) $(UNIT_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+  --output-groups 0
 MODEL_SRC := $(wildcard dv/model/*.c)
 
 .PHONY: all lint elab test unit top top_intra top_gate model mutants synth pnr formal clean ci regress \
@@ -83,7 +92,8 @@ top_intra:
 # failure can be told from a testbench fault. The RTL takes the testbench's time unit.
 top_gate:
 	@mkdir -p $(GATE_TB_DIR)
-	$(VERILATOR) $(VFLAGS) $(TB_DEFINES) --timescale 1ns/1ps -f rtl/kul_enc.f dv/gate/tb_gate_case_enc.v --top-module tb_gate_case_enc \
+	$(VERILATOR) $(VFLAGS) $(TB_DEFINES) --timescale 1ns/1ps -f rtl/kul_enc.f +incdir+dv/gate dv/gate/tb_gate_case_enc.v \
+	  --top-module tb_gate_case_enc \
 	  -Mdir $(GATE_TB_DIR) -o Vtb_gate_case_enc > $(GATE_TB_DIR)/build.log 2>&1 \
 	  || (tail -40 $(GATE_TB_DIR)/build.log; exit 1)
 

@@ -45,6 +45,29 @@ value() {
   sed -e 's/#.*//' "$case_file" | awk -v key="$1" '$1 == key { print $2; exit }'
 }
 
+# Decoder output of the received stream against a reconstruction at the coded size, cropped
+# to the picture size: check_decoded RECON PICTURES WHAT
+check_decoded() {
+  local recon=$1 pictures=$2 what=$3 expected actual
+  if ! ffmpeg -nostdin -v error -xerror -i "$dir/rtl/stream.264" -f rawvideo -pix_fmt yuv420p \
+    -y "$dir/decoded.yuv" >> "$log" 2>&1; then
+    problem "ffmpeg could not decode the stream"
+  elif ! ffmpeg -nostdin -v error -f rawvideo -pix_fmt yuv420p \
+    -s "$(((width + 15) / 16 * 16))x$(((height + 15) / 16 * 16))" -i "$recon" \
+    -vf "crop=$width:$height:0:0" -f rawvideo -pix_fmt yuv420p \
+    -y "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
+    problem "could not crop $what"
+  else
+    expected=$((width * height * 3 / 2 * pictures))
+    actual=$(stat -c %s "$dir/decoded.yuv")
+    if [ "$actual" -ne "$expected" ]; then
+      problem "decoder gave $actual bytes, expected $expected"
+    elif ! cmp "$dir/decoded.yuv" "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
+      problem "decoder output differs from $what"
+    fi
+  fi
+}
+
 # The intra-only build: AXI4-Stream in and out, every picture IDR with one slice a row, and no
 # reconstruction output, so the decoder is checked against the model's reconstruction
 run_intra_case() {
@@ -73,11 +96,12 @@ run_intra_case() {
     return
   fi
 
-  local width height frames abort_picture pictures input
+  local width height frames abort_picture untagged pictures input
   width=$(value width)
   height=$(value height)
   frames=$(value frames)
   abort_picture=$(value abort_picture)
+  untagged=$(value untagged_picture)
   pictures=$frames
   [ -n "$abort_picture" ] && pictures=$((frames - 1))
   input=$dir/input.nv12
@@ -85,9 +109,21 @@ run_intra_case() {
     problem "content generation failed"
   fi
 
+  # A picture sent without tuser is discarded, so the model codes the input without it
+  local model_case=$case_file model_input=$input
+  if [ -n "$untagged" ]; then
+    local picture_bytes=$((width * height * 3 / 2))
+    pictures=$((frames - 1))
+    model_case=$dir/model.case
+    model_input=$dir/model_input.nv12
+    sed -e "s/^frames .*/frames $pictures/" "$case_file" > "$model_case"
+    { head -c $((untagged * picture_bytes)) "$input"
+      tail -c +$(((untagged + 1) * picture_bytes + 1)) "$input"; } > "$model_input"
+  fi
+
   local model_pid=""
   if [ -x "$model" ]; then
-    timeout 3600 "$model" "$case_file" "$input" "$dir/model" --intra > "$dir/model/model.log" 2>&1 &
+    timeout 3600 "$model" "$model_case" "$model_input" "$dir/model" --intra > "$dir/model/model.log" 2>&1 &
     model_pid=$!
   fi
 
@@ -107,6 +143,24 @@ run_intra_case() {
   elif ! wait "$model_pid"; then
     problem "reference model failed (see $dir/model/model.log)"
     return
+  fi
+
+  # A picture whose first beats were taken before an abort is lost with them, so the model
+  # codes the input again without it
+  local lost
+  lost=$(awk '/^LOST picture/ { print $3 + 0; exit }' "$dir/rtl/tb.log" 2>/dev/null)
+  if [ -n "$lost" ]; then
+    local picture_bytes=$((width * height * 3 / 2))
+    pictures=$((pictures - 1))
+    sed -e "s/^frames .*/frames $((frames - 1))/" "$case_file" > "$dir/model.case"
+    { head -c $((lost * picture_bytes)) "$input"
+      tail -c +$(((lost + 1) * picture_bytes + 1)) "$input"; } > "$dir/model_input.nv12"
+    echo "  $name: picture $lost lost to the abort, the model codes the input without it"
+    if ! timeout 3600 "$model" "$dir/model.case" "$dir/model_input.nv12" "$dir/model" --intra \
+      > "$dir/model/model.log" 2>&1; then
+      problem "reference model failed without the lost picture (see $dir/model/model.log)"
+      return
+    fi
   fi
 
   # The model's stream without the aborted picture, which the testbench keeps apart
@@ -134,9 +188,10 @@ run_intra_case() {
   if [ "$records" -ne "$pictures" ]; then
     problem "$records pictures encoded, expected $pictures"
   fi
-  awk 'NR == FNR { if ($1 !~ /^#/) { bytes[$1] = $7; qp[$1] = $5 } next }
-       $7 != bytes[$3] || $9 != qp[$3] {
-         print "record of picture " $3 ": " $7 " bytes, average QP " $9 "; model " bytes[$3] ", " qp[$3]
+  awk 'NR == FNR { if ($1 !~ /^#/) { bytes[$1] = $7; qp[$1] = $5; underflow[$1] = $6 } next }
+       $7 != bytes[$3] || $9 != qp[$3] || $13 != underflow[$3] {
+         print "record of picture " $3 ": " $7 " bytes, average QP " $9 ", underflow " $13 \
+           "; model " bytes[$3] ", " qp[$3] ", " underflow[$3]
        }' "$cpb" "$dir/records.txt" > "$dir/records.diff"
   if [ -s "$dir/records.diff" ]; then
     problem "done records differ from the model"
@@ -153,34 +208,32 @@ run_intra_case() {
     tail -c +$(((abort_picture + 1) * frame_bytes + 1)) "$dir/model/recon.yuv" >> "$recon"
   fi
   if [ -s "$dir/rtl/stream.264" ]; then
-    if ! ffmpeg -nostdin -v error -xerror -i "$dir/rtl/stream.264" -f rawvideo -pix_fmt yuv420p \
-      -y "$dir/decoded.yuv" >> "$log" 2>&1; then
-      problem "ffmpeg could not decode the stream"
-    elif ! ffmpeg -nostdin -v error -f rawvideo -pix_fmt yuv420p -s "${coded_width}x${coded_height}" \
-      -i "$recon" -vf "crop=$width:$height:0:0" -f rawvideo -pix_fmt yuv420p \
-      -y "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
-      problem "could not crop the model's reconstruction"
-    else
-      local decoded_bytes
-      decoded_bytes=$(stat -c %s "$dir/decoded.yuv")
-      if [ "$decoded_bytes" -ne $((width * height * 3 / 2 * pictures)) ]; then
-        problem "decoder gave $decoded_bytes bytes, expected $((width * height * 3 / 2 * pictures))"
-      elif ! cmp "$dir/decoded.yuv" "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
-        problem "decoder output differs from the model's reconstruction"
-      fi
-    fi
+    check_decoded "$recon" "$pictures" "the model's reconstruction"
   fi
 
   # Framing, start code emulation, SPS and CPB, with every picture an IDR picture
   if [ ! -x "$checker" ]; then
     problem "stream checker not built"
   elif [ -s "$dir/rtl/stream.264" ]; then
-    { cat "$case_file"; echo; echo "frames $pictures"; echo "idr_period 1"; } > "$dir/check.case"
+    { cat "$case_file"; echo; echo "frames $pictures"; echo "intra_only 1"; } > "$dir/check.case"
     "$checker" "$dir/check.case" "$dir/rtl/stream.264" > "$dir/stream_check.log" 2>&1
     grep -E '^cpb:' "$dir/stream_check.log" | sed "s/^/  $name: /"
     if ! grep -q '^PASS stream check' "$dir/stream_check.log"; then
       problem "stream check failed"
       grep -m 5 '^FAIL' "$dir/stream_check.log" | sed "s/^/  $name: /"
+    fi
+
+    # Pictures whose CPB_UNDERFLOW is set against those the checker finds below zero. The
+    # checker numbers the pictures received, so a case with a stop is left out.
+    local flagged found
+    flagged=$(awk '$13 == 1 { printf " %s", $3 }' "$dir/records.txt")
+    found=$(sed -n 's/^cpb: underflow at picture \([0-9]*\),.*/ \1/p' "$dir/stream_check.log" | tr -d '\n')
+    if [ -n "$abort_picture" ]; then
+      :
+    elif [ "$flagged" != "$found" ]; then
+      problem "CPB_UNDERFLOW set for pictures (${flagged# }), the checker finds (${found# })"
+    elif [ "$(value underflow_expected)" = 1 ] && [ -z "$found" ]; then
+      problem "no picture underflows the CPB"
     fi
   fi
 }
@@ -235,7 +288,8 @@ fi
 # The model runs beside the testbench, or before it when KUL_STAGES=1 asks for the
 # stage scoreboard, which reads the model's stage traces at the start
 trace=()
-if [ -x "$model" ]; then
+overlap=$(value overlap)
+if [ -x "$model" ] && [ -z "$overlap" ]; then
   if [ -n "${KUL_STAGES:-}" ]; then
     timeout 3600 "$model" "$case_file" "$input" "$dir/model" --stages > "$dir/model/model.log" 2>&1 &
     model_pid=$!
@@ -272,6 +326,20 @@ grep -E 'P pictures average|first divergence' "$dir/rtl/sim.log" | sed "s/^/  $n
 if [ $status -ne 0 ] || ! grep -q '^TB PASS' "$dir/rtl/tb.log" 2>/dev/null; then
   problem "testbench failed (status $status, see $dir/rtl/tb.log)"
   grep -h -m 5 'ERROR' "$dir/rtl/tb.log" "$dir/rtl/sim.log" 2>/dev/null | sed "s/^/  $name: /"
+fi
+
+# Overlapping buffers leave the content undefined, so the run must only end every picture
+# with status 0 and pass the testbench's own checks, which include the watchdogs
+if [ -n "$overlap" ]; then
+  records=$(grep -c '^pic [0-9]* [IP] status 0 ' "$dir/rtl/tb.log" 2>/dev/null)
+  echo "  $name: ${records:-0} of $frames pictures ended with overlapping buffers"
+  [ "${records:-0}" -eq "$frames" ] || problem "${records:-0} pictures ended, expected $frames"
+  if [ $failed -eq 0 ]; then
+    echo "TEST $name PASS"
+  else
+    echo "TEST $name FAIL"
+  fi
+  exit $failed
 fi
 
 # With the stage scoreboard every channel that carried traffic must pass
@@ -456,22 +524,7 @@ fi
 
 # Decoder output against the reconstruction, cropped to the picture size
 if [ -s "$dir/rtl/stream.264" ] && [ -s "$dir/rtl/recon.yuv" ]; then
-  if ! ffmpeg -nostdin -v error -xerror -i "$dir/rtl/stream.264" -f rawvideo -pix_fmt yuv420p \
-    -y "$dir/decoded.yuv" >> "$log" 2>&1; then
-    problem "ffmpeg could not decode the stream"
-  elif ! ffmpeg -nostdin -v error -f rawvideo -pix_fmt yuv420p -s "${coded_width}x${coded_height}" \
-    -i "$dir/rtl/recon.yuv" -vf "crop=$width:$height:0:0" -f rawvideo -pix_fmt yuv420p \
-    -y "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
-    problem "could not crop the reconstruction"
-  else
-    expected=$(( width * height * 3 / 2 * frames ))
-    actual=$(stat -c %s "$dir/decoded.yuv")
-    if [ "$actual" -ne "$expected" ]; then
-      problem "decoder gave $actual bytes, expected $expected"
-    elif ! cmp "$dir/decoded.yuv" "$dir/recon_cropped.yuv" >> "$log" 2>&1; then
-      problem "decoder output differs from the reconstruction"
-    fi
-  fi
+  check_decoded "$dir/rtl/recon.yuv" "$frames" "the reconstruction"
 else
   problem "no stream to decode"
 fi

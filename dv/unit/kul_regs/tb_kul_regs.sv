@@ -92,9 +92,9 @@ module tb_kul_regs;
       '{RegRefLo, 32'h0000_0000, 32'hFFFF_FFFF},
       '{RegRefHi, 32'h0000_0000, 32'h0000_00FF},
       '{RegFrameCtrl, 32'h0000_1A00, 32'h000F_3F01},
-      '{RegRingBaseLo, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegRingBaseLo, 32'h0000_0000, 32'hFFFF_FFF0},
       '{RegRingBaseHi, 32'h0000_0000, 32'h0000_00FF},
-      '{RegRingSize, 32'h0000_0000, 32'hFFFF_FFFF},
+      '{RegRingSize, 32'h0000_0000, 32'hFFFF_FFF0},
       '{RegRingThreshold, 32'h0000_0000, 32'hFFFF_FFFF}
   };
 
@@ -295,6 +295,8 @@ module tb_kul_regs;
     u_apb.write(addr, data, slverr);
     expect_true(slverr === expect_error, $sformatf(
                 "write %h = %h pslverr %b, expected %b", addr, data, slverr, expect_error));
+    expect_true(u_apb.last_waits == 0, $sformatf(
+                "write %h took %0d wait states", addr, u_apb.last_waits));
   endtask
 
   task automatic read_reg(logic [11:0] addr, output logic [31:0] data, input bit expect_error = 0);
@@ -302,6 +304,8 @@ module tb_kul_regs;
     u_apb.read(addr, data, slverr);
     expect_true(slverr === expect_error, $sformatf(
                 "read %h pslverr %b, expected %b", addr, slverr, expect_error));
+    expect_true(u_apb.last_waits == 0, $sformatf(
+                "read %h took %0d wait states", addr, u_apb.last_waits));
   endtask
 
   task automatic expect_reg(logic [11:0] addr, logic [31:0] want, logic [31:0] mask = '1,
@@ -318,6 +322,8 @@ module tb_kul_regs;
     u_apb_intra.write(addr, data, slverr);
     expect_true(slverr === expect_error, $sformatf(
                 "intra write %h = %h pslverr %b, expected %b", addr, data, slverr, expect_error));
+    expect_true(u_apb_intra.last_waits == 0, $sformatf(
+                "intra write %h took %0d wait states", addr, u_apb_intra.last_waits));
   endtask
 
   task automatic intra_expect(logic [11:0] addr, logic [31:0] want, string what);
@@ -1099,10 +1105,13 @@ module tb_kul_regs;
     int unsigned pulses;
     begin_case();
     apply_reset();
-    write_reg(RegRingBaseLo, 32'h0080_0000);
+    write_reg(RegRingBaseLo, 32'h0080_000F);
     write_reg(RegRingBaseHi, 32'h0000_0001);
-    write_reg(RegRingSize, 32'h0001_0000);
-    expect_true(ring.base == 40'h01_0080_0000 && ring.size == 32'h0001_0000, "ring output");
+    write_reg(RegRingSize, 32'h0001_000F);
+    expect_true(ring.base == 40'h01_0080_0000 && ring.size == 32'h0001_0000,
+                "ring output drops the low four bits");
+    expect_reg(RegRingBaseLo, 32'h0080_0000, '1, "base low four bits read 0");
+    expect_reg(RegRingSize, 32'h0001_0000, '1, "size low four bits read 0");
 
     // Read pointer bounds
     write_reg(RegRingRdPtr, 32'h0000_FFF0);
@@ -1368,12 +1377,13 @@ module tb_kul_regs;
     intra_write(RegSrcLumaLo, 32'h0000_0013);
     intra_try(176, 16'd0, 1'b1, 1'b0, 32'h0, "176 wide");
     intra_try(32, 16'd0, 1'b1, 1'b0, 32'h0, "two macroblocks wide");
-    intra_try(20, 16'd0, 1'b1, 1'b0, 32'h0, "20 pixels wide");
+    intra_try(20, 16'd0, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "20 pixels wide");
+    intra_try(28, 16'd0, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "28 pixels wide");
     intra_try(16, 16'd0, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "one macroblock wide");
     intra_try(18, 16'd0, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "width not a multiple of 4");
     intra_try(176, 16'd640, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "slice limit 640");
     intra_try(176, 16'd1, 1'b1, 1'b1, 32'(1) << ErrInvalidCmd, "slice limit 1");
-    intra_try(176, 16'd0, 1'b0, 1'b1, 32'(1) << ErrNotIdr, "P command");
+    intra_try(176, 16'd0, 1'b0, 1'b1, 32'(1) << ErrInvalidCmd, "P command");
     intra_try(176, 16'd0, 1'b1, 1'b0, 32'h0, "IDR again");
     intra_write(RegError, 32'hFFFF_FFFF);
     intra_write(RegIrqStatus, 32'hFFFF_FFFF);
@@ -1895,6 +1905,224 @@ module tb_kul_regs;
     end_case("regs_intra_new_regs");
   endtask
 
+  // Registers sit at word addresses, so an address with either low bit set is not in the map
+  task automatic test_unaligned();
+    logic [11:0] addrs[] = '{12'h001, 12'h002, 12'h003, 12'h006, 12'h00A, 12'h012, 12'h022,
+                              12'h0C5};
+    logic [31:0] data;
+    int unsigned count;
+    int unsigned aborts;
+    begin_case();
+    apply_reset();
+    program_valid(1'b1);
+    aborts = abort_pulses;
+    foreach (addrs[i]) begin
+      clear_flags();
+      read_reg(addrs[i], data, 1'b1);
+      expect_error_bits(32'(1) << ErrUnmapped, $sformatf("read %h", addrs[i]));
+      clear_flags();
+      write_reg(addrs[i], 32'h0000_0003, 1'b1);
+      expect_error_bits(32'(1) << ErrUnmapped, $sformatf("write %h", addrs[i]));
+    end
+
+    // Nothing was pushed, aborted or written by the refused writes
+    cmd_count(count);
+    expect_true(count == 0 && abort_pulses == aborts, "unaligned CTRL write pushed or aborted");
+    expect_reg(RegIrqEnable, 32'h0, '1, "IRQ_ENABLE after unaligned writes");
+    expect_reg(RegPicSize, {4'h0, 12'd144, 3'h0, 13'd176}, '1, "PIC_SIZE after unaligned writes");
+    expect_reg(RegRingThreshold, 32'h0, '1, "RING_THRESHOLD after unaligned writes");
+    clear_flags();
+    end_case("regs_unaligned");
+  endtask
+
+  // A crossing of the old threshold at the edge that completes a RING_THRESHOLD write still
+  // sets RING_LEVEL, and so does one an edge before it. The new threshold lies above the
+  // level, so the crossing is the only way for the bit to be set.
+  task automatic test_level_meets_threshold_write();
+    logic slverr;
+    begin_case();
+    apply_reset();
+    write_reg(RegRingSize, 32'h0000_1000);
+    for (int delay = 0; delay < 2; delay++) begin
+      write_reg(RegRingThreshold, 32'h0000_0800);
+      @(negedge clk);
+      ring_wr_ptr = 32'h0000_0700;
+      repeat (6) @(negedge clk);
+      write_reg(RegIrqStatus, 32'(1) << IrqRingLevel);
+      expect_reg(RegIrqStatus, 32'h0, '1, "RING_LEVEL clear below the threshold");
+
+      // The bit sets at the third rising edge after the pointer change, which is the edge
+      // that completes a write whose setup phase starts at the next falling edge.
+      @(negedge clk);
+      ring_wr_ptr = 32'h0000_0850;
+      repeat (delay) @(negedge clk);
+      u_apb.write(RegRingThreshold, 32'h0000_0900, slverr);
+      repeat (6) @(negedge clk);
+      expect_reg(RegIrqStatus, 32'(1) << IrqRingLevel, '1, $sformatf(
+                 "crossing %0d edges before the threshold write completes", delay));
+      write_reg(RegIrqStatus, 32'(1) << IrqRingLevel);
+    end
+    @(negedge clk);
+    ring_wr_ptr = '0;
+    write_reg(RegRingThreshold, 32'h0);
+    clear_flags();
+    end_case("regs_level_meets_threshold_write");
+  endtask
+
+  // PSTRB and PPROT are ignored, so every write takes the whole word
+  task automatic test_strobe_prot();
+    logic [3:0] strobes[4] = '{4'h0, 4'h1, 4'h8, 4'h6};
+    logic [31:0] data;
+    logic slverr;
+    int unsigned count;
+    int unsigned aborts;
+    int unsigned resumes;
+    begin_case();
+    apply_reset();
+    foreach (strobes[i]) begin
+      logic [31:0] value;
+      value = 32'h1357_9BDF ^ 32'(i * 32'h1111_1111);
+      u_apb.write_attr(RegBitrate, value, strobes[i], 3'(2 * i + 1), slverr);
+      expect_true(!slverr, $sformatf("write with PSTRB %b refused", strobes[i]));
+      u_apb.read_attr(RegBitrate, 3'(6 - 2 * i), data, slverr);
+      expect_true(!slverr && data == value, $sformatf(
+                  "BITRATE %h after a write of %h with PSTRB %b", data, value, strobes[i]));
+    end
+    write_reg(RegBitrate, 32'h0);
+
+    // Clear, push and counter clear without strobes
+    @(negedge clk);
+    dma_error = 1'b1;
+    @(negedge clk);
+    dma_error = 1'b0;
+    u_apb.write_attr(RegIrqStatus, 32'hFFFF_FFFF, 4'h0, 3'b111, slverr);
+    expect_reg(RegIrqStatus, 32'h0, '1, "IRQ_STATUS after a clear without strobes");
+    program_valid(1'b1);
+    u_apb.write_attr(RegCtrl, 32'(1) << CtrlPush, 4'h0, 3'b111, slverr);
+    expect_true(!slverr, "push without strobes refused");
+    cmd_count(count);
+    expect_true(count == 1, $sformatf("CMD_COUNT %0d after a push without strobes", count));
+    if (cmd_valid) begin
+      cmd_t popped;
+      pop_cmd(popped);
+    end
+    stall_for(0, 5);
+    u_apb.write_attr(RegPerfSrcStall, 32'h0, 4'h0, 3'b101, slverr);
+    expect_reg(RegPerfSrcStall, 32'h0, '1, "PERF_SRC_STALL after a clear without strobes");
+
+    // Reserved CTRL bits do nothing
+    aborts  = abort_pulses;
+    resumes = resume_pulses;
+    write_reg(RegCtrl, 32'hFFFF_FFF8);
+    repeat (3) @(negedge clk);
+    cmd_count(count);
+    expect_true(count == 0 && abort_pulses == aborts && resume_pulses == resumes,
+                "reserved CTRL bits pushed, aborted or resumed");
+    expect_error_bits(32'h0, "accesses with strobes, protection and reserved bits");
+    clear_flags();
+    end_case("regs_strobe_prot");
+  endtask
+
+  // A write of 1 clears only its own bit, and zeros and reserved bits clear nothing
+  task automatic test_w1c_bits();
+    logic [31:0] data;
+    begin_case();
+    apply_reset();
+    write_reg(RegIrqEnable, 32'h7F);
+
+    // Three events and two error causes
+    @(negedge clk);
+    dma_error = 1'b1;
+    @(negedge clk);
+    dma_error = 1'b0;
+    push_done(make_done(0, DoneOk));
+    read_reg(12'h018, data, 1'b1);
+    write_reg(RegRingSize, 32'h0000_0100);
+    write_reg(RegRingRdPtr, 32'h0000_0100, 1'b1);
+    expect_reg(RegIrqStatus, 32'h0D, '1, "PIC_DONE, DMA_ERROR and CMD_ERROR");
+    expect_error_bits(32'h05, "UNMAPPED and INVALID_CMD");
+
+    write_reg(RegIrqStatus, 32'hFFFF_FF80);
+    write_reg(RegError, 32'hFFFF_FFC0);
+    expect_reg(RegIrqStatus, 32'h0D, '1, "IRQ_STATUS after a write of reserved bits");
+    expect_error_bits(32'h05, "ERROR after a write of reserved bits");
+
+    // One bit at a time
+    write_reg(RegIrqStatus, 32'(1) << IrqDmaError);
+    expect_reg(RegIrqStatus, 32'h09, '1, "DMA_ERROR cleared alone");
+    write_reg(RegError, 32'(1) << ErrUnmapped);
+    expect_error_bits(32'h04, "UNMAPPED cleared alone");
+    write_reg(RegIrqStatus, 32'(1) << IrqPicDone);
+    expect_reg(RegIrqStatus, 32'h08, '1, "PIC_DONE cleared alone");
+    @(negedge clk);
+    expect_true(irq, "irq_o held by CMD_ERROR");
+    write_reg(RegIrqStatus, 32'(1) << IrqCmdError);
+    write_reg(RegError, 32'(1) << ErrInvalidCmd);
+    expect_reg(RegIrqStatus, 32'h0, '1, "IRQ_STATUS empty");
+    expect_error_bits(32'h0, "ERROR empty");
+    @(negedge clk);
+    expect_true(!irq, "irq_o low with nothing pending");
+    read_reg(RegDoneInfo, data);
+    write_reg(RegIrqEnable, 32'h0);
+    end_case("regs_w1c_bits");
+  endtask
+
+  // NOT_IDR comes before SEQ_CHANGE and QUEUE_FULL before SEQ_CHANGE, and every refusal
+  // sets CMD_ERROR
+  task automatic expect_refusal(logic [31:0] error_bits, string what);
+    clear_flags();
+    push(1'b1);
+    expect_error_bits(error_bits, what);
+    expect_reg(RegIrqStatus, 32'(1) << IrqCmdError, '1, {what, ": CMD_ERROR"});
+  endtask
+
+  task automatic test_refusal_order();
+    int unsigned count;
+    cmd_t popped;
+    begin_case();
+    apply_reset();
+    program_valid(1'b1);
+    push();
+    pop_cmd(popped);
+
+    // A new sequence after an abort while idle
+    write_reg(RegCtrl, 32'(1) << CtrlAbort);
+    expect_reg(RegStatus, 32'h4, 32'h4, "abort while idle requires IDR");
+    write_reg(RegBitrate, 32'd2_000_000);
+    write_frame_ctrl(1'b0, 4'd1);
+    expect_refusal(32'(1) << ErrNotIdr, "P with a new sequence after an abort");
+
+    // A full queue and a new sequence
+    write_reg(RegBitrate, 32'd1_000_000);
+    write_frame_ctrl(1'b1, 4'd2);
+    push();
+    write_frame_ctrl(1'b0, 4'd3);
+    repeat (3) push();
+    cmd_count(count);
+    expect_true(count == 4, $sformatf("CMD_COUNT %0d, expected 4", count));
+    write_reg(RegBitrate, 32'd2_000_000);
+    expect_refusal(32'(1) << ErrQueueFull, "P with a new sequence into a full queue");
+
+    // With room, the same push is a sequence change
+    pop_cmd(popped);
+    expect_refusal(32'(1) << ErrSeqChange, "P with a new sequence");
+    write_reg(RegBitrate, 32'd1_000_000);
+
+    // Refused ring writes
+    clear_flags();
+    write_reg(RegRingSize, 32'h0000_1000, 1'b1);
+    expect_error_bits(32'(1) << ErrRingBusy, "RING_SIZE with commands queued");
+    expect_reg(RegIrqStatus, 32'(1) << IrqCmdError, '1, "RING_BUSY: CMD_ERROR");
+    repeat (3) pop_cmd(popped);
+    clear_flags();
+    write_reg(RegRingSize, 32'h0000_1000);
+    write_reg(RegRingRdPtr, 32'h0000_1000, 1'b1);
+    expect_error_bits(32'(1) << ErrInvalidCmd, "RING_RD_PTR at RING_SIZE");
+    expect_reg(RegIrqStatus, 32'(1) << IrqCmdError, '1, "RING_RD_PTR refused: CMD_ERROR");
+    clear_flags();
+    end_case("regs_refusal_order");
+  endtask
+
   // Reset clears the new state, and the first access after it reads a new register
   task automatic test_new_regs_reset();
     logic [31:0] data;
@@ -1999,6 +2227,11 @@ module tb_kul_regs;
     test_ring_level();
     test_stall_counters();
     test_intra_new_regs();
+    test_strobe_prot();
+    test_unaligned();
+    test_w1c_bits();
+    test_level_meets_threshold_write();
+    test_refusal_order();
     test_new_regs_reset();
     test_reset_mid_traffic();
     begin_case();
