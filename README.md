@@ -111,12 +111,12 @@ synthesis notes those of every unit, part, layout and netlist check.
 | Throughput | At most 370 cycles per macroblock on average over every 1280x720 P picture with full search, at 384 MHz | 331.2 on average and in the worst picture (`p720_fixed_qp`, read data 200 cycles after the address), and the same after a scene cut (`p_intra_cut_720p`) | `make ci` | 8cbd41d |
 | Exact reconstruction | Decoder output equal to the reconstruction on every picture at every QP from 0 to 51 | In every top-level case of both builds the stream equals the model's byte for byte and ffmpeg's output equals the reconstruction (the model's, for the intra-only build), with no emulated start code and no CPB underflow or overflow. Fixed QPs 0, 10, 22, 30, 40 and 51 are run in `qp_sweep_qp*`, and the `kul_rec` testbench checks the transforms and reconstruction at every QP from 0 to 51 against its own implementation of the standard (`xform_*_all_qp`). | `make ci`, `make unit U=kul_rec` | 8cbd41d |
 | Rate control | Within 3% of the set rate over each 30-picture window of 60 pictures | +0.35% and +0.11% (`rc_1mbps`, 176x144 at 1 Mbit/s). Nine more cases and six 3840x2160 model runs are within 3%, and the two cases at 3,072 bit/s miss (known issue). | `make ci`, `make regress` | 8cbd41d, the others in the verification plan |
-| Intra-only latency | At most two macroblock rows' time from a row's last pixel in to its slice's last byte out | 5,591 of 8,690 cycles at 176x144 with rate control (`intra_rc_low`), and 2,032 of 2,370 at 48x48 (`intra_width3`), the closest to its bound. Every other intra-only case meets its bound apart from `intra_width2_slow` and the cases with a sink ready in 2% of cycles (known issues). | `make ci` | 8cbd41d |
+| Intra-only latency | At most two macroblock rows' time from a row's last pixel in to its slice's last byte out | 5,591 of 8,690 cycles at 176x144 with rate control (`intra_rc_low`), and 2,032 of 2,370 at 48x48 (`intra_width3`), the closest to its bound. Every other intra-only case meets its bound apart from `intra_width2_slow`, the two narrow back-to-back cases and the cases with a sink ready in 2% of cycles (known issues). | `make ci` | 8cbd41d |
 | Coverage | 90% of lines and branches, every exclusion with a reason, every cover point | 98.9% of 7,356 lines, 96.7% of 3,014 branches, 105 of 105 cover points, 9 exclusions | `make ci` | 8cbd41d |
 | Proofs | Ordering, ownership, nothing lost or duplicated and progress, proved at small sizes | 43 of 43 entries pass: 24 unbounded proofs, 2 bounded at 12 cycles, 12 covers, 4 netlist comparisons and a simulation of the DMA properties | `make formal` | 8cbd41d |
 | Planted faults | 30 one-line faults, each killed or proved equivalent, at most two waived | 64 rows: 50 killed, 12 proved equivalent, 2 waived (M36, M38) | `make mutants` | 8cbd41d |
-| Timing | No negative setup slack at 2,604 ps at the slow corner | Every unit and part that has been timed meets after buffering, the thinnest being `kul_rec_xform` in `kul_rec` (+15.2 ps). Neither top is timed (known issue). | `make synth U=<unit>` | 2b8da56 for `kul_rec`, the others in the synthesis notes |
-| Layouts | Every net routed, no router DRC violation, no negative setup or hold slack at both corners | `kul_mb_ctrl`, `kul_stream_pass`, `kul_regs` and the parts `kul_fme_address`, `kul_rec_mvp`, `kul_ipe_decide` and `kul_ipe_satd` meet. The other units and parts have no layout (known issue). | `make pnr U=<unit>` | 37bc0e1, 074ea38, 87cdca3, b65083c |
+| Timing | No negative setup slack at 2,604 ps at the slow corner | Every unit and part timed meets after buffering, the thinnest being `kul_rec_xform` (+15.2 ps) and `kul_rec_nbr` (+18.7 ps), and outside `kul_rec` `kul_dbf` (+196.4 ps). Neither top is timed (known issue). | `make synth U=<unit>` | 4eccfb4, or the earlier commit of a row whose sources are unchanged there (synthesis notes) |
+| Layouts | Every net routed, no router DRC violation, no negative setup or hold slack at both corners | `kul_mb_ctrl`, `kul_stream_pass`, `kul_regs`, `kul_fetch`, `kul_rc`, `kul_nal_stream` and the parts `kul_fme_address`, `kul_rec_mvp`, `kul_ipe_decide` and `kul_ipe_satd` meet. The other units and parts have no layout (known issue). | `make pnr U=<unit>` | 37bc0e1, 074ea38, 87cdca3, b65083c, 4eccfb4, b3436cb |
 | Netlist checks | Netlist passes one top-level test, and every control output is known after reset from X | Both builds leave reset with every control output known, and `intra_gate` and `width2_short` pass on the netlists against the model and ffmpeg | `make gate` | netlists of 669997d |
 | CI time | Half an hour, and at most 120 minutes on two cores | Two cores: not measured at 8cbd41d, because no machine with two free cores was available, and 100.0 minutes at 1451b75. Eight cores: 24.6 minutes (1,477 s, 11,173 CPU-seconds). | `make ci` | 1451b75, 8cbd41d |
 
@@ -131,12 +131,14 @@ frame encoder).
 - At 61,440 bit/s with a CPB of one second or less the underflow guard forces about 95% of the macroblocks, because eight macroblocks in flight at 3,300 bits each exceed two thirds of the fullness.
 - Pictures with many slices cannot come near the smallest CPB that an IDR command accepts, because the underflow guard also reserves the macroblocks in flight and the slice allowance.
 - `intra_width2_slow` misses the intra-only latency by 44 cycles (1,624 of 1,580), because a picture starts only once the previous one has been written and reported.
+- `intra_back_to_back_w2` and `intra_back_to_back_one_row` miss the intra-only latency with narrow pictures sent back to back (1,885 and 1,786 of 1,580), for the same reason.
+- `intra_malformed_tuser` fails, because an abort while idle does not flush the pixel input, so after a `tuser` in mid-picture the lines that followed it are coded into the next picture. The fix needs a flush input on `kul_stream_in` that does not wait for RESUME.
 - The `intra_latency_*_sink2` cases miss the latency with a sink ready in 2% of cycles, below the specified bound, because rate control lets single pictures through at several times the average size.
 - Neither top has been timed after two attempts, because mapping the frame encoder's own logic and timing it by parts takes about two hours, so the units are timed alone.
-- The timing figures come from several commits, several units' RTL has changed since they were timed, and `kul_fme_region` and `kul_fme_address` have not been timed alone.
+- The units of the intra-only build are timed at `EncCfg` only, because every unit is synthesized alone with its default configuration.
+- The RTL of `kul_rec`, `kul_rec_mvp`, `kul_fme_neighbours` and `kul_motion_pkg` changed after 4eccfb4 by two clean-ups (`kul_neighbour_avail` and one median in `kul_pkg`), which were shown equivalent with Yosys but not timed or laid out again.
 - The thinnest margins after buffering, `kul_rec_xform` (+15.2 ps) and `kul_rec_nbr` (+18.7 ps), may not hold in a layout.
-- Nine units and the parts of 24,000 cells and more have no layout, because detailed routing needs some hours and more than 5 GB for each.
-- `kul_nal_stream` has no layout after two attempts (best 1,024 router violations in the third pass), because the router clears the M2 end-of-line violations at its many multi-input cells slowly.
+- Seven units (`kul_ec`, `kul_ime_lane`, `kul_dma`, `kul_stream_in`, `kul_nal`, `kul_refwin` and `kul_dbf`) and the parts of 24,000 cells and more have no layout, because detailed routing needs some hours and more than 5 GB for each.
 - Five parts and `kul_ime` at the reduced configuration are above 60,000 cells and no parameter shrinks them, so they have no layout.
 - The netlist checks ran on netlists of 669997d, before the timing fixes of `kul_ipe_decide`, `kul_fme` and `kul_rec`, and their steps ran one by one rather than as one `make gate`.
 - The frame encoder's netlist case is `width2_short` (an I and a P picture at 32x32), because `width2` would take about 2.5 hours at 5.7 cycles a second, and its done records were checked by the testbench but not against the model.
