@@ -101,24 +101,24 @@ netlist checks.
 ## Measured results
 
 Each row is a target of the requirements. The `make ci` figures come from one run of
-`.ci/run` on a clean clone of 8cbd41d on eight cores, with the fixed seeds of the test
-list, in which 593 entries passed and none failed apart from the four known intra-only
-latency cases. The verification plan gives the figures of every case and unit, and the
+`.ci/run` on a clean clone of 3d89912 on eight cores, with the fixed seeds of the test
+list, in which 632 entries passed and none failed apart from the seven known intra-only
+cases. The verification plan gives the figures of every case and unit, and the
 synthesis notes those of every unit, part, layout and netlist check.
 
 | Target | Required | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Throughput | At most 370 cycles per macroblock on average over every 1280x720 P picture with full search, at 384 MHz | 331.2 on average and in the worst picture (`p720_fixed_qp`, read data 200 cycles after the address), and the same after a scene cut (`p_intra_cut_720p`) | `make ci` | 8cbd41d |
-| Exact reconstruction | Decoder output equal to the reconstruction on every picture at every QP from 0 to 51 | In every top-level case of both builds the stream equals the model's byte for byte and ffmpeg's output equals the reconstruction (the model's, for the intra-only build), with no emulated start code and no CPB underflow or overflow. Fixed QPs 0, 10, 22, 30, 40 and 51 are run in `qp_sweep_qp*`, and the `kul_rec` testbench checks the transforms and reconstruction at every QP from 0 to 51 against its own implementation of the standard (`xform_*_all_qp`). | `make ci`, `make unit U=kul_rec` | 8cbd41d |
-| Rate control | Within 3% of the set rate over each 30-picture window of 60 pictures | +0.35% and +0.11% (`rc_1mbps`, 176x144 at 1 Mbit/s). Nine more cases and six 3840x2160 model runs are within 3%, and the two cases at 3,072 bit/s miss (known issue). | `make ci`, `make regress` | 8cbd41d, the others in the verification plan |
-| Intra-only latency | At most two macroblock rows' time from a row's last pixel in to its slice's last byte out | 5,591 of 8,690 cycles at 176x144 with rate control (`intra_rc_low`), and 2,032 of 2,370 at 48x48 (`intra_width3`), the closest to its bound. Every other intra-only case meets its bound apart from `intra_width2_slow`, the two narrow back-to-back cases and the cases with a sink ready in 2% of cycles (known issues). | `make ci` | 8cbd41d |
-| Coverage | 90% of lines and branches, every exclusion with a reason, every cover point | 98.9% of 7,356 lines, 96.7% of 3,014 branches, 105 of 105 cover points, 9 exclusions | `make ci` | 8cbd41d |
-| Proofs | Ordering, ownership, nothing lost or duplicated and progress, proved at small sizes | 43 of 43 entries pass: 24 unbounded proofs, 2 bounded at 12 cycles, 12 covers, 4 netlist comparisons and a simulation of the DMA properties | `make formal` | 8cbd41d |
-| Planted faults | 30 one-line faults, each killed or proved equivalent, at most two waived | 64 rows: 50 killed, 12 proved equivalent, 2 waived (M36, M38) | `make mutants` | 8cbd41d |
+| Throughput | At most 370 cycles per macroblock on average over every 1280x720 P picture with full search, at 384 MHz | 331.2 on average and in the worst picture (`p720_fixed_qp`, read data 200 cycles after the address), and the same after a scene cut (`p_intra_cut_720p`) | `make ci` | 3d89912 |
+| Exact reconstruction | Decoder output equal to the reconstruction on every picture at every QP from 0 to 51 | In every top-level case of both builds the stream equals the model's byte for byte and ffmpeg's output equals the reconstruction (the model's, for the intra-only build), with no emulated start code and no CPB underflow or overflow. Fixed QPs 0, 10, 22, 30, 40 and 51 are run in `qp_sweep_qp*`, and the `kul_rec` testbench checks the transforms and reconstruction at every QP from 0 to 51 against its own implementation of the standard (`xform_*_all_qp`). | `make ci`, `make unit U=kul_rec` | 3d89912 |
+| Rate control | Within 3% of the set rate over each 30-picture window of 60 pictures | +0.35% and +0.11% (`rc_1mbps`, 176x144 at 1 Mbit/s). Nine more cases and six 3840x2160 model runs are within 3%, and the two cases at 3,072 bit/s miss (known issue). | `make ci`, `make regress` | 3d89912, the others in the verification plan |
+| Intra-only latency | At most two macroblock rows' time from a row's last pixel in to its slice's last byte out | 5,591 of 8,690 cycles at 176x144 with rate control (`intra_rc_low`), and 2,032 of 2,370 at 48x48 (`intra_width3`), the closest to its bound. Every other intra-only case meets its bound apart from `intra_width2_slow`, the two narrow back-to-back cases and the cases with a sink ready in 2% of cycles (known issues). | `make ci` | 3d89912 |
+| Coverage | 90% of lines and branches, every exclusion with a reason, every cover point | 98.9% of 7,339 lines, 96.8% of 3,004 branches, 105 of 105 cover points, 9 exclusions | `make ci` | 3d89912 |
+| Proofs | Ordering, ownership, nothing lost or duplicated and progress, proved at small sizes | 43 of 43 entries pass: 24 unbounded proofs, 2 bounded at 12 cycles, 12 covers, 4 netlist comparisons and a simulation of the DMA properties | `make formal` | 3d89912 |
+| Planted faults | 30 one-line faults, each killed or proved equivalent, at most two waived | 64 rows: 50 killed, 12 proved equivalent, 2 waived (M36, M38) | `make mutants` | 3d89912 |
 | Timing | No negative setup slack at 2,604 ps at the slow corner | Every unit and part timed meets after buffering, the thinnest being `kul_rec_xform` (+15.2 ps) and `kul_rec_nbr` (+18.7 ps), and outside `kul_rec` `kul_dbf` (+196.4 ps). Neither top is timed (known issue). | `make synth U=<unit>` | 4eccfb4, or the earlier commit of a row whose sources are unchanged there (synthesis notes) |
 | Layouts | Every net routed, no router DRC violation, no negative setup or hold slack at both corners | `kul_mb_ctrl`, `kul_stream_pass`, `kul_regs`, `kul_fetch`, `kul_rc`, `kul_nal_stream` and the parts `kul_fme_address`, `kul_rec_mvp`, `kul_ipe_decide` and `kul_ipe_satd` meet. The other units and parts have no layout (known issue). | `make pnr U=<unit>` | 37bc0e1, 074ea38, 87cdca3, b65083c, 4eccfb4, b3436cb |
 | Netlist checks | Netlist passes one top-level test, and every control output is known after reset from X | Both builds leave reset with every control output known, and `intra_gate` and `width2_short` pass on the netlists against the model and ffmpeg | `make gate` | netlists of 669997d |
-| CI time | Half an hour, and at most 120 minutes on two cores | Two cores: not measured at 8cbd41d, because no machine with two free cores was available, and 100.0 minutes at 1451b75. Eight cores: 24.6 minutes (1,477 s, 11,173 CPU-seconds). | `make ci` | 1451b75, 8cbd41d |
+| CI time | Half an hour, and at most 120 minutes on two cores | Eight cores: 25.9 minutes (1,551 s in the test pool, 11,360 CPU-seconds). Two cores: 94.9 minutes estimated by `scripts/ci_estimate.py` from the entry times of that run, not measured (last measured 100.0 minutes at 1451b75). | `make ci` | 3d89912, 1451b75 |
 
 Both tops are past 40,000 cells, so they are laid out unit by unit, and `kul_fme`,
 `kul_ipe` and `kul_rec` part by part. The netlist checks run on the whole tops at the
@@ -138,12 +138,12 @@ frame encoder).
 - The units of the intra-only build are timed at `EncCfg` only, because every unit is synthesized alone with its default configuration.
 - The RTL of `kul_rec`, `kul_rec_mvp`, `kul_fme_neighbours` and `kul_motion_pkg` changed after 4eccfb4 by two clean-ups (`kul_neighbour_avail` and one median in `kul_pkg`), which were shown equivalent with Yosys but not timed or laid out again.
 - The thinnest margins after buffering, `kul_rec_xform` (+15.2 ps) and `kul_rec_nbr` (+18.7 ps), may not hold in a layout.
-- Seven units (`kul_ec`, `kul_ime_lane`, `kul_dma`, `kul_stream_in`, `kul_nal`, `kul_refwin` and `kul_dbf`) and the parts of 24,000 cells and more have no layout, because detailed routing needs some hours and more than 5 GB for each.
+- Seven units (`kul_ec`, `kul_ime_lane`, `kul_dma`, `kul_stream_in`, `kul_nal`, `kul_refwin` and `kul_dbf`) and seven parts of 23,000 to 35,000 cells have no layout, because each needs one to two hours of detailed routing and 6 to 20 GB (`kul_ec` reached global routing at b3436cb with +632.7 ps setup and +3.5 ps hold, no overflow).
 - Five parts and `kul_ime` at the reduced configuration are above 60,000 cells and no parameter shrinks them, so they have no layout.
 - The netlist checks ran on netlists of 669997d, before the timing fixes of `kul_ipe_decide`, `kul_fme` and `kul_rec`, and their steps ran one by one rather than as one `make gate`.
 - The frame encoder's netlist case is `width2_short` (an I and a P picture at 32x32), because `width2` would take about 2.5 hours at 5.7 cycles a second, and its done records were checked by the testbench but not against the model.
 - `make regress` has not been run whole, so its figures come from single runs of its cases with `scripts/run_case.sh`.
-- `make ci` misses the half-hour aim on two cores (100.0 minutes at 1451b75), because it needs about 11,000 CPU-seconds, 4,216 of them for the planted faults.
+- `make ci` misses the half-hour aim on two cores (94.9 minutes estimated at 3d89912, 100.0 measured at 1451b75), because it needs about 11,400 CPU-seconds, most of them for the planted faults.
 - The `kul_refwin` release bound (43 cycles) is proved only at 4 slots with a DMA that answers within 2 cycles, and the testbench checks a looser bound (3,491 cycles) that skips the fetches during which its memory was slower still (44 of 331 on seed 1).
 - The `kul_dma` read path is proved unbounded for routing and order only, and its command-level checks only to 12 cycles, beyond which the unit testbench checks them.
 - Planted faults M36 and M38 are waived without a proof, because the values they plant are overwritten before any read, which was checked by reading the RTL.
@@ -152,3 +152,4 @@ frame encoder).
 - The `kul_fetch` testbench checks its stall output only in the cycles that its ports decide, so 784 cycles of seed 1 stay unchecked.
 - Parameter sets and SEI go through the packer at four bytes a cycle, because only the filler body bypasses it at sixteen.
 - On P pictures the mode decision notice of `kul_rec` waits for the intra estimate, so a late estimate can delay the next skip candidate, though no case has shown a cycle cost.
+- `kul_nal_stream` meets sign-off only with its own setting in `syn/config.mk`, which keeps AND-OR and OR-AND cells of four or more inputs out of it, because with them detailed routing stalls on M2 end-of-line violations.
