@@ -29,9 +29,23 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement, used only when a unit is taken through layout
+# Parts with wide ports need more pin positions than the die at 40 % utilization has on
+# M4 and M5, so they get a lower utilization. Placement keeps the cells at the density
+# below, so they stay together inside the larger die.
+KUL_PIN_UTILIZATION_kul_ime_lane = 36
+KUL_PIN_UTILIZATION_kul_ipe_pred = 20
+KUL_PIN_UTILIZATION_kul_rec_in = 12
+KUL_PIN_UTILIZATION_kul_fme_region = 12
+KUL_PIN_UTILIZATION_kul_rec_issue = 8
+ifneq ($(KUL_PIN_UTILIZATION_$(KUL_TOP)),)
+export CORE_UTILIZATION = $(KUL_PIN_UTILIZATION_$(KUL_TOP))
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+# Hold is repaired to 25 ps, because routing took up to 13 ps of the margin that the
+# repair after clock tree synthesis had left at the fast corner
+export HOLD_SLACK_MARGIN = 25
 
 # Unit settings
 
