@@ -43,21 +43,18 @@ The stream checker's CPB model runs on across IDR pictures and starts again only
 first picture and after a stop, as the encoder's does, and it recomputes the
 ``initial_cpb_removal_delay`` of every buffering period from its own fullness. A case
 with ``perf_target`` holds the target for every P picture, and ``run_case.sh`` prints the
-worst picture and the average. The case keys ``axi_ready`` and ``axi_gap`` set the
-memory model's backpressure, also together with a fixed read latency (``rdlat``).
-The memory model answers an injected error with SLVERR, or with DECERR when the case sets
-``error_resp 3``. With ``abort_in_stop`` the testbench writes CTRL.ABORT as soon as it
-sees the first error response, while the error still stops the picture (HALTED must
-still be clear after the write). The error then sets the record status, and DMA_ERROR
-and ABORTED must both be set.
+worst picture and the average. With ``abort_in_stop`` the testbench writes CTRL.ABORT
+as soon as it sees the first error response, while the error still stops the picture
+(HALTED must still be clear after the write). The error then sets the record status, and
+DMA_ERROR and ABORTED must both be set.
 
 A directed case states what its content must reach, and ``run_case.sh`` reads it from
 the model's trace, which holds one line per macroblock. Since the stream must equal the
 model's, the RTL coded the same macroblocks. A line ``expect_mb PICTURE MACROBLOCK``
 lists a type (``MbPSkip``), trace fields (``forced=1``, ``restart=1``, ``slice=75``) or
-the neighbour keys of the next section that the macroblock holds (the trace's ``nb=``
-field), and a line ``expect_slices PICTURE N`` asks for at least ``N`` slices. A missing
-macroblock, field or key fails the case.
+the neighbour keys of Intra macroblocks in P pictures that the macroblock holds (the
+trace's ``nb=`` field), and a line ``expect_slices PICTURE N`` asks for at least ``N``
+slices. A missing macroblock, field or key fails the case.
 
 A picture stopped by an abort or an AXI error is checked against the model too. The
 model codes that picture first as the testbench pushed it and records, for every
@@ -70,6 +67,34 @@ restart strobe by hierarchical reference only for this timing. A first run with 
 seed finds the cycle of the restart, and a second run completes the CTRL write in that
 cycle and fails if the strobe is not high there.
 
+Besides the comparisons with the model, the frame encoder's testbench checks the
+registers and the memory traffic itself:
+
+- After every reset ID must read 0x4B410100, STATUS 0x4 and RING_WR_PTR 0, and the first
+  access, started in the first cycle after the reset release, must complete without wait
+  states (see ``early_access`` for the other case).
+- Every read must lie inside the source pictures or the three reconstruction buffers, and
+  every write inside the ring or the reconstruction buffers.
+- Each record must have the status that the case expects, the DONE_OFFSET where the
+  previous record ended, and no more DONE_BYTES than were read from the ring.
+- After a stopped picture's record, HALTED and IDR_REQUIRED must be set. ABORTED must be
+  set after an abort and DMA_ERROR after an error response, and neither without its cause
+  (``abort_in_stop`` and ``error_after_abort`` set both). Every command queued behind the
+  stop must give a discarded record with every field 0, both queues must then be empty,
+  a P command must be refused with ERROR NOT_IDR (0x10) and not queued, and HALTED must
+  be clear after RESUME.
+- An abort's record must come within 20,000 cycles of the CTRL write, with no AXI read or
+  write outstanding when ``irq_o`` rises for it, and the bytes of an aborted picture must
+  begin with a start code.
+- At the end PIC_DONE must be set, DMA_ERROR and CMD_ERROR clear, ERROR 0, the encoder
+  idle with both queues empty, ``irq_o`` high and no byte left in the ring. The bytes read
+  from the ring must equal the sum of DONE_BYTES, and PERF_MBS must equal the macroblocks
+  of the records of status 0 to 2 after the last reset.
+
+A run ends at its watchdog after 2,000,000 cycles plus 2,000 a macroblock of every
+picture, or after 500,000 cycles plus 2,000 a macroblock of one picture without a record
+or ring data.
+
 The case ``stall_counters`` checks the stall counters one picture at a time. In picture
 1 the testbench withholds the source rows for 20,000 cycles, and PERF_SRC_STALL must be
 at most that and short of it by no more than 2% and 100 cycles. In picture 2 it leaves
@@ -81,6 +106,18 @@ with the counter's clear and read timing, and picture 4 must count more than pic
 because the window waits for its strips from memory. In every picture with all its rows
 in memory PERF_SRC_STALL stays at 16 or less at both latencies, because a wait for the
 memory is not a source stall.
+
+The case ``ring_resume`` runs the same five pictures with holds of 2,000 cycles and the
+checks above, and also checks how the ring stall ends. Once the 2 KB ring of picture 2
+has been full for the hold, the testbench reads PERF_RING_STALL, takes every byte, writes
+RING_RD_PTR, and reads the counter again 20 cycles after that write and 40 cycles after
+that read. A read returns the count up to two cycles before its setup phase, and the
+interface specification lets the encoder take bytes up to three cycles after the freeing
+write. The counter may therefore grow between the first two reads by at most the cycles
+from the start of the first read to the end of the write, plus two, plus three, and the
+third read must equal the second. The cycles from the RING_RD_PTR write to the next write
+address inside the ring are logged and not checked, because the writer gathers a burst
+first. The case fails if no such address comes.
 
 With ``KUL_STAGES=1`` the stage monitor (``kul_stage_monitor``) compares every channel
 between the units with the model's stage traces and names the first unit that
@@ -101,13 +138,56 @@ carried traffic must then pass.
 
 The intra-only build has its own testbench, ``tb_enc_intra_top`` in ``dv/tb_intra``, with
 the same APB master, an AXI4-Stream pixel source that sends the NV12 lines in stream
-order with random gaps, and a bitstream sink with random backpressure. The sink checks
-the stream rules (``tkeep`` only on a final beat, ``tlast`` at every NAL unit end, a start
-code after every ``tlast``, ``tuser`` on the first beat of each access unit) and measures,
-for every row, the cycles from its last input beat to its slice's ``tlast``, which must
-stay within two row times. A case with the key ``build intra`` runs this testbench, and
-``run_case.sh`` compares the received bytes with the model's (``kul_model --intra``) and
-the decoder's output with the model's reconstruction.
+order with random gaps, and a bitstream sink with random backpressure. A case with the
+key ``build intra`` runs this testbench, and ``run_case.sh`` compares the received bytes
+with the model's (``kul_model --intra``) and the decoder's output with the model's
+reconstruction.
+
+The bitstream monitor (``kul_bs_monitor``) checks the stream rules on every beat:
+
+- a packet starts with a whole beat of start code (``00 00 00 01``, ``tkeep`` all ones
+  and no ``tlast``)
+- ``tuser`` is set on the first beat of exactly the packets that hold an SPS, and the
+  first packet after reset has it
+- ``tkeep`` is all ones before the final beat and a run from byte 0 on it
+- no ``00 00 00``, ``00 00 01`` or ``00 00 02`` appears inside a NAL unit, because that
+  would be a NAL unit end without ``tlast``
+- a NAL unit holds at least two bytes and does not end in a zero byte
+- an empty final beat (``tkeep`` 0) comes only after an abort, and a packet that is still
+  open eight beats after the abort fails
+
+``kul_axis_rules`` checks both links: a beat is held until it is taken, and the device
+side (pixel ``tready``, bitstream ``tvalid``) stays low in reset and for the two edges of
+the reset release.
+
+The testbench reads the done records one by one. A record of status 0 takes its
+DONE_BYTES from the monitor, with ``tuser`` only on the first byte of the access unit, and
+each slice end is paired with the last input beat of its row. A picture must have exactly
+one slice per macroblock row, no slice may end before the last beat of its row, and the
+latency must stay within two row times (2 x 395 cycles per macroblock of width) unless the
+case sets ``latency_check 0``. Status 2 is allowed only for the aborted picture, and a
+record with CPB_UNDERFLOW set only with ``underflow_expected``. ``run_case.sh`` then
+requires as many records of status 0 after the last reset as the model has pictures, each
+with the model's DONE_BYTES, AVG_QP and CPB_UNDERFLOW. The stream checker requires every
+picture to be an IDR picture and checks the row slices: each picture has one slice per
+macroblock row, and slice ``n`` starts at macroblock ``n`` times the width in macroblocks.
+The pictures with CPB_UNDERFLOW set must be exactly those that the checker finds below
+zero (not checked in a case with an abort), and ``underflow_expected`` needs at least one.
+
+After every reset ID must read 0x4B410180 and STATUS 0x4, under the same rule for the
+first access as in the frame encoder's testbench. At the end of a run, 20 cycles after
+the last record, PIC_DONE must be set, DMA_ERROR and
+CMD_ERROR clear, CPB_UNDERFLOW set exactly when a record reported an underflow, ERROR 0,
+the encoder idle with both queues empty, ``irq_o`` high, no byte received after the last
+record, no packet open and every pixel beat taken. A run ends at its watchdog after
+1,000,000 cycles plus 4,000 a macroblock of every picture (plus the row pacing), or after
+200,000 cycles plus 4,000 a macroblock of one picture without a record.
+
+After an abort the intra-only testbench requires HALTED and IDR_REQUIRED, a discarded
+record with every field 0 for each queued command, both queues empty and ABORTED set. A
+push with IDR clear must then be refused with NOT_IDR or INVALID_CMD, and HALTED must be
+clear after RESUME. A picture whose first beats were taken before the abort is lost with
+them, and ``run_case.sh`` runs the model again on the input without it.
 
 ``dv/model/selfcheck.sh BUILD`` runs ffmpeg's decoder on every stream of a set of model
 runs and the stream checker on the rate-controlled ones. ``selfcheck.sh BUILD hd`` runs
@@ -117,6 +197,545 @@ runs and the stream checker on the rate-controlled ones. ``selfcheck.sh BUILD hd
 ``uhd`` pick contents (``pan``, ``cut``) or rates. The CPB is half a second, except at
 1 Mbit/s, where the IDR command needs at least 1,558,272 bits at this size and the run uses
 1,600,000.
+
+Case keys
+~~~~~~~~~
+
+A case file holds one key and its value on a line, and ``#`` starts a comment. A key
+that a reader does not know is ignored. These keys are read by both testbenches, by
+``run_case.sh`` or by the stream checker:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Key
+     - Meaning
+   * - ``width``, ``height``, ``frames``
+     - Picture size in pixels and the number of pictures. The frame encoder's testbench
+       needs even sizes of at least 16, and the intra-only one a width of at least 32 that
+       is a multiple of 4.
+   * - ``source``
+     - The ffmpeg lavfi graph of the content (``testsrc2`` by default). Its first source
+       gets the picture size and rate unless it names a size of its own.
+   * - ``qp``
+     - The picture QP in FRAME_CTRL (26 by default)
+   * - ``rc``, ``bitrate``, ``cpb_size``, ``qp_min``, ``qp_max``, ``qp_step``
+     - RC_CTRL, BITRATE and CPB_SIZE. The defaults are rate control off, 1,000,000 bit/s,
+       1,000,000 bits and the QP range 0 to 51 with a step of 4.
+   * - ``fps_num``, ``fps_den``
+     - FRAME_RATE and the rate of the content (30/1 by default)
+   * - ``deblock_disable``, ``alpha_div2``, ``beta_div2``, ``chroma_qp_offset``
+     - The fields of DEBLOCK
+   * - ``build``
+     - ``intra`` runs the intra-only testbench and the model with ``--intra``
+   * - ``reset_at``
+     - A reset this many cycles after the setup, after which the whole sequence starts
+       again. Only what comes after the last reset is checked.
+   * - ``early_access``
+     - The first write after each reset (IRQ_ENABLE) starts while the release of
+       ``rst_ni`` is still synchronized. It must take at least one wait state, complete
+       without PSLVERR and read back.
+   * - ``abort_picture``
+     - The picture that the testbench aborts. The frame encoder's testbench takes it from
+       1 to the last picture, the intra-only one up to the picture before the last.
+   * - ``rate_target``
+     - The stream checker fails a 30-picture window whose rate is off by more than this
+       many percent
+   * - ``underflow_expected``
+     - Pictures may underflow the CPB. The stream checker lists them instead of failing,
+       and the intra-only testbench accepts records with CPB_UNDERFLOW set.
+
+The frame encoder's testbench reads these keys as well:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Key
+     - Meaning
+   * - ``idr_period``
+     - Every picture whose number is a multiple of it is an IDR picture
+   * - ``slice_max``
+     - SLICE_MAX (0 by default). The stream checker fails a slice NAL unit longer than it.
+   * - ``ring_size``
+     - RING_SIZE (65,536 by default)
+   * - ``ring_drain_delay``
+     - The ring is read at most once in this many cycles
+   * - ``rows_paced``
+     - The source rows of each picture are written into memory two at a time, and
+       ``src_rows_i`` counts each pair this many cycles per macroblock of width after it is
+       written
+   * - ``rdlat``
+     - Read data comes this many cycles after the address, with every channel ready
+   * - ``axi_ready``, ``axi_gap``
+     - The memory model is ready in this percentage of cycles and leaves gaps between
+       responses in this percentage, also with ``rdlat``
+   * - ``perf_target``
+     - Every P picture and their average must take at most this many cycles per
+       macroblock
+   * - ``recon_offset``
+     - Bytes added to the base of every reconstruction and reference buffer
+   * - ``error_picture``
+     - The first 64 bytes of this picture's luma source are answered with an error
+       response. The pictures before it must equal the model's, and the reconstruction
+       after it must equal a second model run over the remaining pictures.
+   * - ``stream_error_picture``
+     - From the restart of this picture that ``abort_restart`` names, every write into the
+       ring is answered with an error response. It needs ``slice_max``.
+   * - ``error_resp``
+     - 2 (SLVERR, the default) or 3 (DECERR). The first error response must carry it.
+   * - ``abort_on``
+     - What the abort waits for. With ``rows`` (the default) the picture waits on its
+       source rows. With ``ring_full`` the ring is no longer read from the start of the
+       picture, and the abort is written once the ring writes have stalled with fewer than
+       16 bytes free. With ``restart`` the CTRL write completes in the cycle of a restart,
+       as described above.
+   * - ``abort_rows``
+     - With ``abort_on rows``, the rows raised for the aborted picture, a multiple of 16
+       no larger than the height less 16. Commands queued behind it keep the camera on its
+       tag, and the abort is written 1,000 cycles per macroblock after the pushes, when
+       STATUS must still show it busy with no record.
+   * - ``abort_restart``
+     - The restart of the stopped picture on which the abort or the bitstream error is
+       placed (1 by default)
+   * - ``abort_in_stop``
+     - CTRL.ABORT is written at the first error response of ``error_picture`` or
+       ``stream_error_picture`` (described above)
+   * - ``error_after_abort``
+     - Every ring write from the abort on is answered with an error response. At least
+       one must come, and DMA_ERROR must be set besides ABORTED.
+   * - ``abort_halted``
+     - After the stop, the recovery IDR command is pushed while HALTED. STATUS must read
+       0x012 2,000 cycles later, and 2,000 cycles after an abort in that state it must read
+       0x016 with nothing in IRQ_STATUS. A P push must then be refused with NOT_IDR with
+       the IDR still queued, and RESUME starts it.
+   * - ``stopped_check``
+     - The bytes of the stopped picture must be one of the model's cuts of it
+   * - ``refuse_cpb_size``
+     - Before the first picture, an IDR push with rate control and this CPB_SIZE must be
+       refused with INVALID_CMD and CMD_ERROR and leave the queue empty, and so must one at
+       the limit minus 16. The limit is 3 x (16 x N + 1024) bits for N macroblocks,
+       rounded up to a multiple of 16. The write-one-to-clear of ERROR and IRQ_STATUS is
+       checked after each.
+   * - ``ring_rebase``
+     - Before this picture is pushed, a RING_SIZE write while the previous picture is
+       coded must be refused with RING_BUSY. Once the encoder is idle the ring moves to a
+       new RING_BASE, both pointers must read 0, and the next record must start at offset 0.
+   * - ``slice_irq``
+     - Pictures are pushed one at a time, and the ring is read on SLICE_DONE up to
+       SLICE_END_PTR, which must not lie beyond RING_WR_PTR. A start code must follow
+       every slice end that is not a picture end, at least one slice must be read while
+       BUSY, a picture with several slices must have bytes read before its record, and
+       SLICE_COUNT must equal the model's slices.
+   * - ``ring_threshold``
+     - RING_THRESHOLD. The ring is read only on RING_LEVEL (and at each record), the level
+       must be at least the threshold then, and RING_LEVEL must be set at least once.
+   * - ``stall_rows``, ``stall_ring``
+     - Both together run the stall counter pictures of ``stall_counters`` with these holds
+       in cycles. The case needs five pictures.
+   * - ``ring_resume``
+     - The end of the ring stall is checked as described for ``ring_resume``
+   * - ``tag_hold``
+     - Picture 1 waits this many cycles with the camera tag eight pictures ahead and
+       ``src_rows_i`` at the full height. STATUS must show it busy with no record and no
+       read of its source. The tag then goes to seven ahead with ``src_rows_i`` at 0, and
+       the picture must be coded.
+   * - ``overlap``
+     - 1 points the reference at the buffer that each picture writes, and 2 places a ring
+       over the first reconstruction buffer. The content is then undefined, so the model
+       does not run, and every picture must end with status 0 and pass the testbench's
+       own checks.
+   * - ``expect_mb``, ``expect_slices``
+     - Macroblocks and slice counts that the model's trace must show (described above)
+
+The intra-only testbench reads these keys as well:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Key
+     - Meaning
+   * - ``pix_gap``
+     - The source offers no beat in this percentage of cycles (20 by default)
+   * - ``bs_ready``
+     - The sink is ready in this percentage of cycles (70 by default)
+   * - ``row_cycles``
+     - The input lines are paced so that a macroblock row (16 luma and 8 chroma lines)
+       takes this many cycles. With 0, the default, the source keeps about two lines queued.
+   * - ``latency_check``
+     - 0 measures the row latency without checking it (1 by default)
+   * - ``bs_stall_at``, ``bs_stall_cycles``
+     - The sink stops at this cycle for this many cycles
+   * - ``abort_line``, ``abort_beat``
+     - The abort is requested when this many lines of ``abort_picture`` have been taken,
+       or this many beats into that line. A picture has 1.5 lines per luma row, with a
+       chroma line after every second luma line.
+   * - ``abort_when``
+     - When the requested abort is written: ``open`` (the default) once an output packet
+       is open or after 20,000 cycles, ``row_end`` right after a slice's last beat (which
+       must come within 20,000 cycles), or ``now``
+   * - ``abort_twice``
+     - A second abort while HALTED must leave STATUS as it was
+   * - ``feed_through_abort``
+     - The pixels of the following pictures are sent on through the abort instead of
+       waiting for the recovery
+   * - ``drop_line``
+     - This line of ``abort_picture`` is not sent
+   * - ``malform``, ``malform_line``
+     - This line of ``abort_picture`` ends after half its beats (``early``), after one and
+       a half times its beats (``late``), or starts with ``tuser`` (``tuser``). The picture
+       must give a record within four picture times (4 x 395 cycles per macroblock) of that
+       line, its bytes are not compared, and an abort while idle and RESUME must give a
+       clean start at the next picture.
+   * - ``untagged_picture``
+     - This picture is sent without ``tuser``. Its command must give no record for 395
+       cycles per macroblock after the input has gone, and the next picture must then be
+       coded as the model codes the input without it.
+   * - ``idle_abort``
+     - Before this picture is pushed, with every earlier record read, an abort must leave
+       STATUS at IDR_REQUIRED alone and ERROR at 0
+   * - ``pixels_first``
+     - Picture 0 is sent from the reset release, and its command is pushed 2,000 cycles
+       later
+   * - ``refusals``
+     - After reset, a push with a width of one macroblock and a push with a nonzero
+       SLICE_MAX must be refused with INVALID_CMD and leave the queue empty
+   * - ``command_checks``
+     - After reset, pushes with widths of 20, 24, 28 and 34 must be refused with exactly
+       INVALID_CMD, CMD_ERROR set and CMD_COUNT not raised. After the first push, a push
+       with IDR clear must be refused in the same way.
+   * - ``cpb_check``
+     - After reset, a push with a CPB_SIZE 16 bits below the smallest one that holds a
+       forced picture of one slice a row must be refused with exactly INVALID_CMD. That
+       size is 3 x (16 x N + 1024 + 256 x (R - 1)) bits for N macroblocks in R rows,
+       rounded up to a multiple of 16.
+   * - ``register_checks``
+     - The register checks of the intra-only build, after reset and after the last
+       picture (described below)
+   * - ``queue_checks``
+     - Five commands are pushed with their pixels held, so that one is popped and four
+       wait. A push with a width of 16 and a valid push must both be refused with exactly
+       QUEUE_FULL, with CMD_COUNT staying at 4. The case needs six pictures.
+   * - ``done_hold``
+     - With ``queue_checks``, four records are left unread for 20,000 cycles. DONE_COUNT
+       must stay at 4 with the other commands queued, and exactly four access units must
+       have been sent with no packet open.
+
+With ``register_checks`` the testbench writes the memory and ring registers after reset.
+They must read back, except the low four bits of RING_BASE_LO and RING_SIZE, which read 0,
+and RING_WR_PTR must stay 0. PERF_SRC_STALL, PERF_RING_STALL, PERF_WIN_STALL and
+RING_THRESHOLD must take a write and read 0, and SLICE_END_PTR and SLICE_COUNT must refuse
+a write with an ERROR bit and CMD_ERROR and read 0. A read of 0x0B8 and a write to 0x0A8
+must be refused with UNMAPPED, and IRQ_ENABLE must take 0x7F. After the last picture
+SLICE_DONE and RING_LEVEL must never have been set, those six registers must read 0,
+PERF_MBS must equal the macroblocks of the pictures coded (in a case without an abort),
+and PERF_CYCLES must be nonzero and no more than the cycles since reset. ``irq_o`` must
+follow IRQ_ENABLE and IRQ_STATUS within two cycles of each write.
+
+Cases
+~~~~~
+
+Every case of the test list is below, in the groups of the list. A case runs in
+``make ci`` unless it is marked ``regress``, and a case marked ``known`` stands in the
+known-issues list of the README. Every case passes only with the checks of the sections
+above, so the table gives the content and what the case adds to them. The cases of intra
+macroblocks in P pictures (``p_intra_*``) are given in their own section below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Content and what it checks
+   * - ``p720_fixed_qp``
+     - One I and two P pictures of 1280x720 at a fixed QP, with reads 200 cycles after the
+       address, against ``perf_target`` 370
+   * - ``p720_perf`` (regress)
+     - The same at 100 Mbit/s with rate control
+   * - ``static_1mbps`` (regress)
+     - 60 still pictures at 1 Mbit/s with a CPB of 1,000,000 bits, where the remainder of
+       the frame period matters, against ``rate_target`` 3
+   * - ``rc_1mbps``
+     - 60 pictures at 1 Mbit/s with a half-second CPB, against ``rate_target`` 3
+   * - ``rc_20mbps``, ``rc_100mbps`` (regress)
+     - The same at 20 and 100 Mbit/s
+   * - ``rc_61440_pan``, ``rc_306048_pan`` (regress)
+     - 60 pictures of a steady pan at 61,440 and 306,048 bit/s (the bits a macroblock of 20
+       and 100 Mbit/s at 3840x2160) with a half-second CPB, against ``rate_target`` 3
+   * - ``rc_61440_cut``, ``rc_306048_cut`` (regress)
+     - The same with a cut from the test pattern to the pan at picture 20
+   * - ``rc_3072_pan``, ``rc_3072_cut`` (regress, known)
+     - The pan and the cut at 3,072 bit/s (1 Mbit/s at 3840x2160) with the smallest CPB
+       that an IDR command accepts, 7,824 bits. Both miss the rate window.
+   * - ``intra_rc_733k``, ``intra_rc_122k`` (regress)
+     - Intra-only build, 60 pictures of a pan at 733,312 and 122,880 bit/s (the top rate
+       and a sixth of it) with a half-second CPB, against ``rate_target`` 3
+   * - ``p720_pan_limits`` (regress)
+     - A 1280x720 pan of 64 by 32 samples into the second picture and back, so that vectors
+       reach both ends of the search range, with reads at 200 cycles, ``axi_ready`` 70,
+       ``axi_gap`` 20 and ``perf_target`` 370
+   * - ``p720_1mbps`` (regress)
+     - 1280x720 at 1 Mbit/s with a half-second CPB and the memory timing of
+       ``p720_pan_limits``, against ``perf_target`` 370
+   * - ``hd_1080`` (regress)
+     - One I and one P picture of a 1920x1080 pan, coded as 1088 rows with cropping
+   * - ``cif`` (regress)
+     - Three pictures at 352x288
+   * - ``qp_sweep_qp0``, ``qp_sweep_qp10``, ``qp_sweep_qp22``, ``qp_sweep_qp30``,
+       ``qp_sweep_qp40``, ``qp_sweep_qp51``
+     - One I and two P pictures at QP 0, 10, 22, 30, 40 and 51
+   * - ``width1``, ``width2``, ``width3``
+     - A pan 1, 2 and 3 macroblocks wide and 64 rows high, for the row interlock at narrow
+       widths
+   * - ``crop_176x136``
+     - A height that is not a multiple of 16, which the SPS crops and the fetch pads
+   * - ``crop_170x134``
+     - Width and height both cropped
+   * - ``hd_1080_i``
+     - One I picture of 1920x1080, coded as 1088 rows with a crop of 8 rows
+   * - ``pan_p``
+     - A steady pan over five pictures, so that P macroblocks carry distinct vectors up to
+       the right column
+   * - ``zoom_p``
+     - A zoom, so that the vectors differ across the picture
+   * - ``window_skip_top``
+     - 352x288 content moving up by 32.5 samples a picture, so that refined and skip
+       vectors reach the top of the vertical range and the skip region starts above the
+       window strip
+   * - ``noise_p``
+     - Uncorrelated noise
+   * - ``pcm_noise``
+     - Noisy texture at QP 4, for I_PCM macroblocks next to coded ones in I and P pictures
+   * - ``static_p``
+     - A still picture, for P pictures of P_Skip macroblocks
+   * - ``idr_period``
+     - An IDR picture every third picture
+   * - ``deblock_off``
+     - The deblocking filter disabled
+   * - ``deblock_offsets``
+     - ``alpha_div2`` 3, ``beta_div2`` -2 and a chroma QP offset of -5
+   * - ``chroma_offset_high``
+     - A chroma QP offset of 12 at QP 45, with ``alpha_div2`` -6 and ``beta_div2`` 6
+   * - ``ring_small``
+     - A 4 KB ring read at most once in 3,000 cycles, so that the ring wraps and the
+       encoder stalls on it
+   * - ``rows_paced``
+     - Source rows raised two at a time, about as fast as the encoder takes them
+       (``rows_paced`` 40)
+   * - ``tag_window``
+     - ``tag_hold`` 20,000 at 64x48
+   * - ``recon_unaligned``
+     - Reconstruction and reference buffers at a base that is 16-byte aligned but not
+       4 KB aligned (``recon_offset`` 4,656)
+   * - ``overlap_ref``
+     - ``overlap 1`` at 64x48, so that every P picture reads the buffer that it writes
+   * - ``overlap_ring``
+     - ``overlap 2`` at 64x48 with a 4 KB ring over the first reconstruction buffer
+   * - ``reset_mid``
+     - A reset 20,000 cycles into the first picture with AXI traffic outstanding, then the
+       whole sequence again
+   * - ``reset_early_access``
+     - The same with ``early_access``
+   * - ``qp_jump``
+     - Rate control at 320,000 bit/s with a QP step of 15 on content that is half still,
+       for QP jumps across skipped macroblocks
+   * - ``axi_error``
+     - An error response on the source of picture 2, then the recovery IDR picture
+   * - ``abort_mid``
+     - An abort of P picture 2 while it waits with 64 of its rows, with the next command
+       queued, then the recovery IDR picture
+   * - ``cpb_underflow``
+     - A cut from still bars to noise at 128,000 bit/s with a CPB of 200,000 bits and an
+       IDR period of 4, so that the underflow guard forces macroblocks in a P picture and
+       in the IDR picture after it
+   * - ``cpb_refused``
+     - ``refuse_cpb_size`` 7,808 at 176x144, then four pictures at 64,000 bit/s with the
+       smallest accepted CPB, 7,824 bits
+   * - ``p_intra_*`` (16 cases)
+     - See Intra macroblocks in P pictures. ``p_intra_cut_720p_perf`` runs in ``make
+       regress``.
+   * - ``slice_640``, ``slice_700``, ``slice_1000``, ``slice_1500``
+     - Still bars with moving noise patches at SLICE_MAX 640 (QP 16), 700, 1,000 and 1,500
+       (QP 22), so that skip runs end in large macroblocks and, at 640, both the early
+       close and the restart happen
+   * - ``slice_cif_640`` (regress)
+     - A zoom that starts from a still picture at 352x288 with SLICE_MAX 640
+   * - ``slice_cif_1500`` (regress)
+     - Still bars with noise patches at 352x288 with SLICE_MAX 1,500
+   * - ``slice_720p_1500`` (regress)
+     - 1280x720 with SLICE_MAX 1,500 and reads at 200 cycles, against ``p720_fixed_qp``
+       for the cost of a restart
+   * - ``slice_skip_runs``
+     - Noise patches at SLICE_MAX 700 and QP 24, chosen so that skip runs are ended by a
+       macroblock that does not fit inside a row, across a row end and after eight skipped
+       macroblocks. The positions are not checked by the case.
+   * - ``slice_restart_rows``
+     - SLICE_MAX 676 at QP 12, chosen so that restarts fall in row 0 of the IDR picture
+       and at the first macroblock of a row. The positions are not checked by the case.
+   * - ``slice_qp0_noise``
+     - Weaker noise at QP 0 with SLICE_MAX 640, for slices of one or two macroblocks near
+       the I_PCM bound
+   * - ``slice_pcm_every_mb``
+     - Strong noise at QP 0 with SLICE_MAX 640, for I_PCM macroblocks in slices of their
+       own
+   * - ``slice_rc_guard``
+     - A cut from still bars to noise at 1 Mbit/s with a CPB of 120,000 bits and
+       SLICE_MAX 700, for restarts of I_PCM macroblocks ahead of the underflow guard
+   * - ``slice_rc_cpb_limit``
+     - Noise at 1 Mbit/s with SLICE_MAX 640 and the smallest accepted CPB, 7,824 bits
+   * - ``slice_rc_many_slices``
+     - See Slices at the underflow guard
+   * - ``abort_ring_full``
+     - ``abort_on ring_full`` for P picture 2 with a 2 KB ring at QP 8, with
+       ``stopped_check`` on the bytes that reached the ring
+   * - ``abort_rows_zero``
+     - An abort of picture 1 with none of its rows raised, so nothing of it is committed,
+       with ``stopped_check``
+   * - ``abort_restart``
+     - ``abort_on restart`` on the first restart of picture 2 at SLICE_MAX 700, with
+       ``stopped_check``
+   * - ``stream_error_restart``
+     - ``stream_error_picture`` 2 at SLICE_MAX 700, so that the stop meets the restart
+   * - ``ring_rebase``
+     - ``ring_rebase`` 2 with an IDR period of 2
+   * - ``axi_error_decerr``, ``stream_error_decerr``
+     - ``axi_error`` and ``stream_error_restart`` with ``error_resp`` 3
+   * - ``error_then_abort``
+     - ``abort_in_stop`` on the source error of picture 2 at 200 cycles of read latency
+   * - ``abort_halted``
+     - An abort of picture 2, the last one, while it waits with 64 of its rows, with
+       ``abort_halted``
+   * - ``abort_then_error``
+     - An abort of picture 2 while it waits with 64 of its rows, with
+       ``error_after_abort``. The record has status 2.
+   * - ``slice_done_cif``
+     - ``slice_irq`` at 352x288 with SLICE_MAX 1,500
+   * - ``ring_level``
+     - ``ring_threshold`` 1,024 with a 4 KB ring at QP 12
+   * - ``stall_counters``, ``ring_resume``
+     - See above
+   * - ``intra_qcif``
+     - Intra-only build at 176x144 with ``refusals``
+   * - ``intra_cif``
+     - 352x288, 22 macroblocks a row
+   * - ``intra_width2``
+     - The smallest width of 32 pixels, 64 rows high, with rows at 790 cycles
+   * - ``intra_width3``
+     - 48x48 at QP 22 with ``bs_ready`` 30 and ``pix_gap`` 50
+   * - ``intra_gate``
+     - One picture of 32x32, the case that also runs on the netlist
+   * - ``intra_width2_slow`` (known)
+     - 32x48 at QP 22 with ``bs_ready`` 30 and ``pix_gap`` 50. It misses the row latency.
+   * - ``intra_latency_w2_sink25``, ``intra_latency_w3_sink25``,
+       ``intra_latency_qcif_sink25``
+     - Strong noise at QP 10 under rate control at the top rate (44,416, 66,624 and
+       733,312 bit/s at 32x48, 48x48 and 176x144) with a half-second CPB, rows at 395
+       cycles per macroblock of width and the sink ready in 25% of cycles
+   * - ``intra_latency_w2_sink30``, ``intra_latency_w3_sink30``,
+       ``intra_latency_qcif_sink30``, ``intra_latency_w2_sink50``,
+       ``intra_latency_w3_sink50``, ``intra_latency_qcif_sink50``
+     - The same with the sink ready in 30% and 50% of cycles
+   * - ``intra_latency_w2_sink2``, ``intra_latency_w3_sink2``,
+       ``intra_latency_qcif_sink2`` (known)
+     - The same with the sink ready in 2% of cycles, below the sink of the specified bound.
+       They miss the row latency.
+   * - ``intra_crop_172x134``
+     - Both directions cropped, with a width that is a multiple of 4 but not of 16
+   * - ``intra_qp0``
+     - Noisy macroblocks at QP 0, for I_PCM next to coded neighbours
+   * - ``intra_qp51``
+     - QP 51
+   * - ``intra_rc_low``
+     - 1 Mbit/s with a CPB of 120,000 bits, for the underflow guard
+   * - ``intra_rc_high``
+     - 4 Mbit/s with filler after the slices and rows at 4,345 cycles
+   * - ``intra_abort``
+     - An abort of picture 1 at line 36 once a slice is leaving, with ``bs_ready`` 30
+   * - ``intra_abort_row_end``
+     - The same with ``abort_when row_end``, so that no packet is open
+   * - ``intra_abort_mid_row``
+     - An abort at line 60 of picture 1, while row 1 is coded
+   * - ``intra_reset_mid``
+     - A reset 20,000 cycles into the first picture with both streams busy, then the whole
+       sequence again
+   * - ``intra_reset_early_access``
+     - The same with ``early_access``
+   * - ``intra_one_row``
+     - The smallest picture, one row of two macroblocks, with rows at 790 cycles
+   * - ``intra_width_max``
+     - The largest width, 4096x32
+   * - ``intra_hd_1080``
+     - One picture of 1920x1080, coded as 1088 rows with a crop of 8 rows in 68 row slices
+   * - ``intra_max_size`` (regress)
+     - One picture of 4096x2304, 144 row slices
+   * - ``intra_deblock_offsets``
+     - ``alpha_div2`` -3, ``beta_div2`` 5 and a chroma QP offset of -7
+   * - ``intra_deblock_off``
+     - The filter disabled, with a chroma QP offset of 12 at QP 45
+   * - ``intra_rc_ntsc``
+     - Rate control at 30000/1001 pictures a second with QP from 24 to 38 in steps of 2, so
+       that the fullness carries a remainder and the limits clip
+   * - ``intra_cpb_bound``
+     - ``cpb_check``, then three pictures at the smallest CPB, 13,968 bits
+   * - ``intra_cpb_underflow``
+     - The smallest CPB at 19,200 bit/s, less than a forced picture costs, with
+       ``underflow_expected``
+   * - ``intra_registers``
+     - ``register_checks`` at 32x32
+   * - ``intra_commands``
+     - ``command_checks`` at 32x32
+   * - ``intra_queues``
+     - ``queue_checks`` and ``done_hold`` at 32x32, with the latency measured and not
+       checked
+   * - ``intra_abort_idle``
+     - ``idle_abort`` 2 at 32x32
+   * - ``intra_abort_last_line``
+     - An abort as soon as the last beat of picture 1 is taken
+   * - ``intra_short_picture``
+     - Line 100 of picture 1 dropped, so that the picture never completes, and an abort
+       once its last beat is taken
+   * - ``intra_abort_mid_line``
+     - An abort three beats into line 50 of picture 1, so that the input stops inside a
+       line
+   * - ``intra_abort_feed_through``
+     - An abort at line 100 of picture 1 with ``feed_through_abort``, so that the rest of
+       picture 1 is discarded after RESUME up to the ``tuser`` of picture 2
+   * - ``intra_sink_stall``
+     - The sink stopped for 100,000 cycles from cycle 30,000, longer than a picture takes,
+       with the latency measured and not checked. No byte may be lost.
+   * - ``intra_pixels_first``
+     - ``pixels_first``
+   * - ``intra_abort_twice``
+     - An abort at line 60 of picture 1 with ``abort_twice``
+   * - ``intra_reset_stalled``
+     - The sink stopped from cycle 15,000 and a reset at cycle 20,000 while a beat waits on
+       it, with the latency measured and not checked
+   * - ``intra_abort_last_line_feed_through``
+     - An abort after the last beat of picture 1 with ``feed_through_abort``. Picture 2 is
+       lost, and the command after RESUME must code picture 3 as the model does.
+   * - ``intra_malformed_early``, ``intra_malformed_late``
+     - ``malform early`` and ``malform late`` on line 40 of picture 1
+   * - ``intra_malformed_tuser`` (known)
+     - ``malform tuser`` on line 40 of picture 1. It fails, because the lines after the
+       ``tuser`` are coded into the next picture, while the case expects a clean start.
+   * - ``intra_malformed_no_tuser``
+     - ``untagged_picture`` 1
+   * - ``intra_abort_rc``
+     - An abort at line 120 of picture 1 under rate control at the top rate, so that the
+       recovery picture starts a new CPB model and buffering period
+   * - ``intra_back_to_back_w2`` (known), ``intra_back_to_back_one_row`` (known)
+     - Pictures of 32x32 and 32x16 sent back to back with no row pacing and ``pix_gap`` 0,
+       against the row latency. Both miss it at the start of every picture after the first.
+   * - ``intra_back_to_back_qcif``
+     - The same at 176x144
+
+Twelve cases also run under the stage monitor (``stages`` entries): ``abort_mid``,
+``axi_error``, ``abort_rows_zero``, ``abort_ring_full``, ``stream_error_restart``,
+``p_intra_abort``, ``error_then_abort``, ``abort_restart``, ``reset_mid`` and the three
+directed neighbour cases. ``width2_short`` (an I and a P picture of 32x32) is not in the
+test list. It is the frame encoder's netlist case of ``make gate``.
 
 Intra macroblocks in P pictures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -236,6 +855,53 @@ testbench. Each prints one ``TEST`` line per case. The ``kul_ime`` testbench als
 as ``kul_ime_small``, with the four search lanes of ``EncSmallCfg`` and the picture width
 of ``EncCfg``, so that the search in several passes is checked against the same model
 vectors as the 32-lane search. ``kul_stream_pass`` has no testbench of its own.
+
+The ``kul_regs`` testbench drives the frame encoder's register file and the intra-only
+one side by side with their own APB masters. Every access it makes must give the
+PSLVERR that the test expects and complete without wait states, and a final test fails
+on any APB protocol error. These tests check the bus rules of the register file:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``regs_first_access_after_reset``
+     - ID read in the first cycle after the reset release, without wait states
+   * - ``regs_access``, ``regs_unmapped``
+     - Read-write registers keep exactly their implemented bits, read-only registers refuse
+       a write with an ERROR bit and CMD_ERROR and keep their value, and an unmapped
+       address is refused with UNMAPPED and changes no register
+   * - ``regs_strobe_prot``
+     - PSTRB and PPROT are ignored, so every write takes the whole word, also a
+       write-one-to-clear of IRQ_STATUS, a push and a counter clear with no strobe set.
+       Reserved CTRL bits neither push, abort nor resume.
+   * - ``regs_unaligned``
+     - An address with either of its low two bits set is refused with UNMAPPED, and a
+       refused CTRL write neither pushes nor aborts
+   * - ``regs_w1c_bits``
+     - A 1 clears only its own bit of IRQ_STATUS or ERROR, zeros and reserved bits clear
+       nothing, and ``irq_o`` stays high until the last enabled bit is cleared
+   * - ``regs_refusal_order``
+     - NOT_IDR comes before SEQ_CHANGE, QUEUE_FULL before SEQ_CHANGE, a ring write with
+       commands queued gives RING_BUSY, a RING_RD_PTR of RING_SIZE gives INVALID_CMD, and
+       every refusal sets CMD_ERROR
+   * - ``regs_level_meets_threshold_write``
+     - A crossing of the old threshold at the edge that completes a RING_THRESHOLD write,
+       or one edge before it, still sets RING_LEVEL
+   * - ``regs_new_regs_reset``
+     - Reset clears the stall counters, RING_THRESHOLD, SLICE_END_PTR, SLICE_COUNT and the
+       SLICE_DONE and RING_LEVEL events, ``irq_o`` is low in reset, and the first access
+       after it has no wait states
+   * - ``regs_reset_mid_traffic``
+     - A reset in the middle of a write with both queues holding entries. The outputs are
+       quiet in reset, the cut write leaves no trace, both queues are empty, and the first
+       access after it has no wait states.
+   * - ``regs_intra_new_regs``
+     - The intra-only register file reads the stall counters, RING_THRESHOLD, SLICE_END_PTR
+       and SLICE_COUNT as 0 and sets neither SLICE_DONE nor RING_LEVEL, while the frame
+       encoder's counts the same events
 
 Initial values
 --------------
