@@ -85,7 +85,7 @@ registers and the memory traffic itself:
   be clear after RESUME.
 - An abort's record must come within 20,000 cycles of the CTRL write, with no AXI read or
   write outstanding when ``irq_o`` rises for it, and the bytes of an aborted picture must
-  begin with a start code.
+  begin with a start code (unless ``error_after_abort`` keeps them out of memory).
 - At the end PIC_DONE must be set, DMA_ERROR and CMD_ERROR clear, ERROR 0, the encoder
   idle with both queues empty, ``irq_o`` high and no byte left in the ring. The bytes read
   from the ring must equal the sum of DONE_BYTES, and PERF_MBS must equal the macroblocks
