@@ -30,15 +30,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement, used only when a unit is taken through layout
 # Parts with wide ports need more pin positions than the die at 40 % utilization has on
-# M4 and M5, so they get a lower utilization. Placement keeps the cells at the density
-# below, so they stay together inside the larger die.
+# M4 and M5. They place their pins on M6 and M7 as well, and the widest also gets a
+# lower utilization. A lower utilization alone would need up to five times the die area,
+# and the router then ran out of memory on kul_rec_in at 12 %.
 KUL_PIN_UTILIZATION_kul_ime_lane = 36
-KUL_PIN_UTILIZATION_kul_ipe_pred = 20
-KUL_PIN_UTILIZATION_kul_rec_in = 12
-KUL_PIN_UTILIZATION_kul_fme_region = 12
-KUL_PIN_UTILIZATION_kul_rec_issue = 8
+KUL_PIN_UTILIZATION_kul_rec_issue = 30
 ifneq ($(KUL_PIN_UTILIZATION_$(KUL_TOP)),)
 export CORE_UTILIZATION = $(KUL_PIN_UTILIZATION_$(KUL_TOP))
+endif
+ifneq ($(filter kul_rec_in kul_ipe_pred kul_fme_region kul_rec_issue,$(KUL_TOP)),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
