@@ -338,6 +338,18 @@ the source beats and a result without an inter candidate. ``kul_nal_stream`` cut
 byte stream into NAL units at each start code, at every slice end and at every flush,
 four bytes a beat.
 
+A stop empties the line buffer of ``kul_stream_in``. On the first cycle of ``stopped_i``
+it clears both slots, the reader's slot and the skid register, drops the beat taken in
+that cycle and then holds ``tready`` low until RESUME, after which it seeks the next
+``tuser``. An abort while ``kul_mb_ctrl`` is idle and not halted stops nothing, so it
+would leave the line buffer as it was. ``kul_mb_ctrl`` therefore passes such an abort on
+as ``idle_abort_o``, a cycle later so that it lands where a stop would, and it reaches
+``flush_i`` of ``kul_stream_in``. The flush clears the same state as a stop but goes
+straight to seeking the next ``tuser``, because no RESUME will follow. We take idle from
+the ``StIdle`` state alone. An abort from ``StSetup`` to ``StRun`` stops the picture, and
+one in ``StStop`` or ``StDiscard`` comes while a stop is already ending it, so both take
+the stop path. The frame encoder leaves ``idle_abort_o`` open.
+
 
 Integer search stage
 --------------------

@@ -341,8 +341,8 @@ source row count, lets every issued AXI transaction complete, writes the record 
 picture (status 1 or 2 with the bytes written), writes a record of status 3 for every
 queued command and empties the queue, sets HALTED and IDR_REQUIRED and raises
 DMA_ERROR or ABORTED. A write of 1 to CTRL.RESUME clears HALTED. The next command must
-be IDR. An abort while idle (BUSY clear) only sets IDR_REQUIRED.
-Commands already queued then stay queued, and the encoder starts them as usual once it
+be IDR. An abort while idle (BUSY clear) sets IDR_REQUIRED and nothing else in the
+registers. Commands already queued then stay queued, and the encoder starts them as usual once it
 is not halted and the done queue has room.
 
 The bytes of a stopped picture start at its DONE_OFFSET like those of any picture. They
@@ -417,10 +417,18 @@ beat with ``tuser``, which starts the next picture. A camera that goes on sendin
 the abort therefore loses the picture it had started, and the next command codes the
 first picture that starts after RESUME.
 
+An abort while idle and not halted (BUSY and HALTED clear) drops the input in the same way,
+but HALTED stays clear and no RESUME is needed. Every beat taken up to the first clock edge
+after the one that completes the CTRL write is dropped, and from then on input beats are
+accepted and discarded until the first beat with ``tuser``. The next command codes the
+picture that this beat starts. For example, a camera that has sent half a picture without a
+command can be brought back to a clean start by an abort, and a command pushed afterwards
+codes its next whole picture. An abort while halted leaves the input waiting for RESUME.
+
 Beats that arrive before a picture's ``tuser`` beat are discarded, and a command waits for
 a picture that starts with ``tuser``. A picture whose lines do not match PIC_SIZE (a line
 with ``tlast`` early or late, or a ``tuser`` in mid-picture) is coded with undefined
-content and reported within four picture times, and the encoder does not hang. After a
-line with ``tlast`` early or late, an abort and RESUME before the next picture is sent
-bring the input back to a clean start. After a ``tuser`` in mid-picture, an abort while
-idle leaves the lines that followed it in the input, and the next command codes them.
+content and reported within four picture times, and the encoder does not hang. An abort
+after that picture is coded and before the next one is sent, with RESUME if the abort
+found the encoder busy, brings the input back to a clean start, because the lines that followed a ``tuser`` in mid-picture are dropped with
+the rest of the input.

@@ -38,6 +38,7 @@ module kul_mb_ctrl_props
   logic busy;
   logic halted;
   logic stopped;
+  logic idle_abort;
   epoch_t epoch;
   logic issue_valid;
   mb_token_t issue;
@@ -60,6 +61,7 @@ module kul_mb_ctrl_props
       .resume_i(resume_i),
       .halted_o(halted),
       .stopped_o(stopped),
+      .idle_abort_o(idle_abort),
       .epoch_o(epoch),
       .issue_valid_o(issue_valid),
       .issue_ready_i(issue_ready_i),
@@ -110,8 +112,12 @@ module kul_mb_ctrl_props
     end
   end
 
-  // An aborted picture with a queued command discarded behind it
   // verilog_format: off
+  // An abort passed on as idle never meets a stop or HALTED
+  idle_abort_clear : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!idle_abort || (!stopped && !halted)));
+
+  // An aborted picture with a queued command discarded behind it
   queued_discard : cover property (@(posedge clk_i) disable iff (!rst_ni)
       (u_check.discarding_q && cmd_valid_i && cmd_ready && done_valid && done_ready_i));
   // verilog_format: on

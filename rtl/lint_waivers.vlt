@@ -5,7 +5,8 @@ lint_off -rule UNUSEDPARAM -file "*kul_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*kul_pkg.sv"
 // The synchronized reset drives the asynchronous resets and the disable clauses of assertions
 lint_off -rule SYNCASYNCNET
-// Occupancy outputs of FIFOs that a unit does not need are left open on purpose
+// Occupancy outputs of FIFOs that a unit does not need, and the outputs of kul_ctrl that
+// only the other build uses (RESUME and the idle abort), are left open on purpose
 lint_off -rule PINCONNECTEMPTY
 // The bitstream units read struct ports, wide function arguments and merge windows in part
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bitstream/*"

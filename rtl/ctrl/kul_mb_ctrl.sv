@@ -25,6 +25,7 @@ module kul_mb_ctrl
   input  logic              resume_i,
   output logic              halted_o,
   output logic              stopped_o,
+  output logic              idle_abort_o,
   output epoch_t            epoch_o,
   output logic              issue_valid_o,
   input  logic              issue_ready_i,
@@ -97,6 +98,7 @@ module kul_mb_ctrl
   pic_t pic_q;
   logic halted_q;
   logic stopped_q;
+  logic idle_abort_q;
   epoch_t epoch_q;
   logic idr_seen_q;
   logic nal_done_q;
@@ -267,11 +269,22 @@ module kul_mb_ctrl
     end
   end
 
+  // An abort with no picture under way stops nothing here. It is passed on a cycle later,
+  // so that the stream input drops what it holds in the cycle in which a stop would.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_abort_q <= 1'b0;
+    end else begin
+      idle_abort_q <= abort_i && (state_q == StIdle) && !halted_q;
+    end
+  end
+
   assign cmd_ready_o = ((state_q == StIdle) && !halted_q && done_ready_i)
       || ((state_q == StDiscard) && done_ready_i);
   assign busy_o = (state_q != StIdle);
   assign halted_o = halted_q;
   assign stopped_o = stopped_q;
+  assign idle_abort_o = idle_abort_q;
   assign pic_start_o = (state_q == StStart);
 
   // Picture context
@@ -569,6 +582,10 @@ module kul_mb_ctrl
       pic_start_o |-> (32'(pic_o.width_mbs) <= Cfg.max_width_mbs)
       && (32'(pic_o.height_mbs) <= Cfg.max_height_mbs) && (32'(pic_o.num_mbs) <= Cfg.max_mbs))
   else $error("kul_mb_ctrl: picture larger than the configuration allows");
+  idle_abort_not_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      idle_abort_o |-> !stopped_q && !halted_q && (state_q inside {StIdle, StSetup}))
+  else $error("kul_mb_ctrl: idle abort passed on during a stop");
   pic_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       busy_o && !pic_start_o && (state_q != StSetup) && $past(

@@ -22,6 +22,7 @@ module kul_stream_in
   input  logic          pic_start_i,
   input  logic          stopped_i,
   input  logic          resume_i,
+  input  logic          flush_i,
   input  axis_pix_req_t pix_req_i,
   output axis_pix_rsp_t pix_rsp_o,
   input  logic          issue_valid_i,
@@ -102,6 +103,7 @@ module kul_stream_in
   logic stop_seen_q;
 
   logic stop_edge;
+  logic drop;
   logic beat_fire;
   logic cut;
   logic line_end;
@@ -117,6 +119,10 @@ module kul_stream_in
   logic free_head;
 
   assign stop_edge = stopped_i && !stop_seen_q;
+
+  // A stop and an abort while idle both drop every beat taken. After a stop the input is
+  // held until RESUME, after an idle abort it seeks the next tuser at once.
+  assign drop = stop_edge || flush_i;
 
   // The port ready comes from flops only. A beat that arrives while the line buffer
   // cannot take it waits in the skid register, which the buffer drains first.
@@ -148,7 +154,7 @@ module kul_stream_in
     if (!rst_ni) begin
       skid_valid_q <= 1'b0;
       skid_q <= '0;
-    end else if (stop_edge) begin
+    end else if (drop) begin
       skid_valid_q <= 1'b0;
     end else if (skid_valid_q) begin
       if (in_ready) skid_valid_q <= 1'b0;
@@ -166,7 +172,7 @@ module kul_stream_in
       InRun:   in_ready = !full_q[wr_slot_q] && !cut;
       default: in_ready = 1'b0;
     endcase
-    if (stop_edge || release_writer) in_ready = 1'b0;
+    if (drop || release_writer) in_ready = 1'b0;
   end
 
   assign beat_fire = in_valid && in_ready && ((mode_q == InRun) || in_beat.user);
@@ -201,8 +207,8 @@ module kul_stream_in
       stop_seen_q <= 1'b0;
     end else begin
       stop_seen_q <= stopped_i;
-      if (stop_edge) begin
-        mode_q <= InHold;
+      if (drop) begin
+        mode_q <= stop_edge ? InHold : InSeek;
         wr_slot_q <= 1'b0;
         wr_open_q <= 1'b0;
         phase_q <= PhaseLuma0;
@@ -265,7 +271,7 @@ module kul_stream_in
       full_q <= '0;
       first_q <= '0;
       rd_slot_q <= 1'b0;
-    end else if (stop_edge) begin
+    end else if (drop) begin
       full_q <= '0;
       first_q <= '0;
       rd_slot_q <= 1'b0;
@@ -553,8 +559,14 @@ module kul_stream_in
     else $error("kul_stream_in: beat written into a full slot");
   ready_only_when_full : assert property (@(posedge clk_i) disable iff (!rst_ni)
       (mode_q == InRun) && in_valid && !in_ready |->
-      full_q[wr_slot_q] || cut || stop_edge || release_writer)
+      full_q[wr_slot_q] || cut || drop || release_writer)
     else $error("kul_stream_in: input stalled with a free slot");
+  flush_while_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i |-> !stopped_i && !busy_q && !token_valid && !out_valid_o && !stage_valid_q)
+    else $error("kul_stream_in: input flushed while a picture is read");
+  flush_seeks : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i |=> (mode_q == InSeek) && (full_q == '0) && !wr_open_q && !skid_valid_q)
+    else $error("kul_stream_in: beats kept after a flush");
   skid_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
       skid_valid_q |-> !pix_rsp_o.tready)
     else $error("kul_stream_in: port ready while a beat waits");

@@ -36,6 +36,7 @@ module kul_enc_intra_top
   // Control
   logic resume;
   logic stopped;
+  logic idle_abort;
   epoch_t epoch;
   pic_t pic;
   logic pic_start;
@@ -112,6 +113,7 @@ module kul_enc_intra_top
     .pic_start_o     (pic_start),
     .resume_o        (resume),
     .stopped_o       (stopped),
+    .idle_abort_o    (idle_abort),
     .epoch_o         (epoch),
     .issue_valid_o   (issue_valid),
     .issue_ready_i   (issue_ready),
@@ -146,6 +148,7 @@ module kul_enc_intra_top
     .pic_start_i  (pic_start),
     .stopped_i    (stopped),
     .resume_i     (resume),
+    .flush_i      (idle_abort),
     .pix_req_i    (pix_req_i),
     .pix_rsp_o    (pix_rsp_o),
     .issue_valid_i(issue_valid),

@@ -143,6 +143,7 @@ module kul_enc_top
     .pic_start_o     (pic_start),
     .resume_o        (),
     .stopped_o       (stopped),
+    .idle_abort_o    (),
     .epoch_o         (epoch),
     .issue_valid_o   (issue_valid),
     .issue_ready_i   (issue_ready),

@@ -14,6 +14,7 @@ module tb_kul_stream_in;
   logic pic_start;
   logic stopped;
   logic resume;
+  logic flush;
   axis_pix_req_t pix_req;
   axis_pix_rsp_t pix_rsp;
   logic issue_valid;
@@ -33,6 +34,7 @@ module tb_kul_stream_in;
     .pic_start_i  (pic_start),
     .stopped_i    (stopped),
     .resume_i     (resume),
+    .flush_i      (flush),
     .pix_req_i    (pix_req),
     .pix_rsp_o    (pix_rsp),
     .issue_valid_i(issue_valid),
@@ -369,6 +371,46 @@ module tb_kul_stream_in;
     report(name, errors_before);
   endtask
 
+  // Abort while idle: the rows of a picture that no command took are dropped, and without
+  // RESUME the input discards beats up to the next tuser, which starts the coded picture
+  task automatic run_idle_flush(string name, int rounds);
+    int errors_before;
+    errors_before = errors;
+    for (int r = 0; r < rounds; r++) begin
+      picture_t leftover;
+      picture_t next_pic;
+      int ready_cycles;
+      src_gap_percent = 10;
+      sink_ready_percent = 80;
+      leftover = make_picture(64, 48);
+      next_pic = make_picture(32 + 4 * $urandom_range(12), 32);
+      queue_picture(leftover, 20 + $urandom_range(24));
+      // Even rounds flush once the input has stopped, odd ones while beats still arrive
+      if (r % 2 == 0) begin
+        repeat (3000) @(negedge clk);
+      end else begin
+        repeat (50 + $urandom_range(1500)) @(negedge clk);
+      end
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+      queue_junk(50);
+      queue_picture(next_pic, 32);
+      ready_cycles = 0;
+      repeat (4) begin
+        @(negedge clk);
+        if (pix_rsp.tready) ready_cycles++;
+      end
+      if (ready_cycles == 0) begin
+        $display("%s: input not taken after the flush", name);
+        errors++;
+      end
+      encode_picture(next_pic, 1, -1);
+      wait_source_empty();
+    end
+    report(name, errors_before);
+  endtask
+
   // Reset in mid-picture: no transfer in reset, beats before the next tuser are dropped
   task automatic run_reset(string name);
     int errors_before;
@@ -404,6 +446,7 @@ module tb_kul_stream_in;
     pic_start = 1'b0;
     stopped = 1'b0;
     resume = 1'b0;
+    flush = 1'b0;
     issue_valid = 1'b0;
     issue = '0;
     src_gap_percent = 0;
@@ -417,6 +460,7 @@ module tb_kul_stream_in;
     run_sizes("stream_in_backpressure", 6, 50, 30, '{48, 80, 44}, '{48, 40});
     run_restart("stream_in_tuser_restart");
     run_abort("stream_in_abort", 4);
+    run_idle_flush("stream_in_idle_flush", 4);
     run_reset("stream_in_reset");
 
     if (errors != 0) $fatal(1, "tb_kul_stream_in: %0d errors", errors);
