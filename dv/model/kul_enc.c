@@ -783,6 +783,7 @@ static int case_read(const char *path, kul_case_t *cfg) {
     else if (!strcmp(key, "abort_picture")) cfg->abort_picture = (int)value;
     else if (!strcmp(key, "error_picture")) cfg->error_picture = (int)value;
     else if (!strcmp(key, "stream_error_picture")) cfg->stream_error_picture = (int)value;
+    else if (!strcmp(key, "idle_abort")) cfg->idle_abort = (int)value;
   }
   fclose(f);
   return 0;
@@ -926,6 +927,9 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
   // The intra build drops the lines of a stopped picture instead of coding it again, so the
   // command after the stop codes the next picture and starts the new sequence
   int restart_picture = cfg->intra_only && cfg->abort_picture > 0 ? cfg->abort_picture + 1 : -1;
+  // An abort while idle sets IDR_REQUIRED, so the next command accepted after it starts a
+  // new sequence as well
+  int idle_restart_picture = cfg->intra_only && cfg->idle_abort > 0 ? cfg->idle_abort : -1;
   for (int pic = 0; pic < cfg->frames; pic++) {
     if (fread(frame, 1, (size_t)frame_size, in) != (size_t)frame_size) {
       fprintf(stderr, "kul_model: input ends before picture %d\n", pic);
@@ -946,7 +950,7 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
       }
 
     int idr = pic == 0 || (cfg->idr_period > 0 && pic % cfg->idr_period == 0);
-    if (pic == restart_picture) run->seq_start = 1;
+    if (pic == restart_picture || pic == idle_restart_picture) run->seq_start = 1;
     long long bits, filler;
     int avg_qp, underflow;
 

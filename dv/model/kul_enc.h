@@ -47,6 +47,7 @@ typedef struct {
   int abort_picture;
   int error_picture;
   int stream_error_picture;
+  int idle_abort;
 } kul_case_t;
 
 typedef struct {

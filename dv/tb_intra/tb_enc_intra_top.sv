@@ -107,6 +107,10 @@ module tb_enc_intra_top;
     int queue_checks;
     int done_hold;
     int idle_abort;
+    int idle_abort_line;
+    int idle_abort_beat;
+    int idle_abort_again;
+    int idle_abort_stall;
     int drop_line;
     int abort_beat;
     int feed_through_abort;
@@ -298,6 +302,10 @@ module tb_enc_intra_top;
         queue_checks: 0,
         done_hold: 0,
         idle_abort: -1,
+        idle_abort_line: -1,
+        idle_abort_beat: 0,
+        idle_abort_again: -1,
+        idle_abort_stall: 0,
         drop_line: -1,
         abort_beat: 0,
         feed_through_abort: 0,
@@ -383,6 +391,10 @@ module tb_enc_intra_top;
         "queue_checks": cfg.queue_checks = parse_int(value);
         "done_hold": cfg.done_hold = parse_int(value);
         "idle_abort": cfg.idle_abort = parse_int(value);
+        "idle_abort_line": cfg.idle_abort_line = parse_int(value);
+        "idle_abort_beat": cfg.idle_abort_beat = parse_int(value);
+        "idle_abort_again": cfg.idle_abort_again = parse_int(value);
+        "idle_abort_stall": cfg.idle_abort_stall = parse_int(value);
         "drop_line": cfg.drop_line = parse_int(value);
         "abort_beat": cfg.abort_beat = parse_int(value);
         "feed_through_abort": cfg.feed_through_abort = parse_int(value);
@@ -426,9 +438,14 @@ module tb_enc_intra_top;
       fail("drop_line and malform need abort_picture");
       return;
     end
-    if (cfg.idle_abort == 0 || cfg.idle_abort >= cfg.frames ||
-        (cfg.idle_abort > 0 && (cfg.abort_picture >= 0 || cfg.reset_at != 0 || cfg.rc != 0))) begin
-      fail("idle_abort needs an earlier picture, no other stop and rate control off");
+    if ((cfg.idle_abort == 0 && cfg.idle_abort_line < 0) || cfg.idle_abort >= cfg.frames ||
+        (cfg.idle_abort >= 0 && (cfg.abort_picture >= 0 || cfg.reset_at != 0 ||
+                                 cfg.untagged_picture >= 0 || cfg.queue_checks != 0))) begin
+      fail("idle_abort needs an earlier picture or idle_abort_line, and no other stop");
+      return;
+    end
+    if (cfg.idle_abort_line >= 0 && cfg.idle_abort + 1 >= cfg.frames) begin
+      fail("idle_abort_line needs a picture after the one it cuts");
       return;
     end
     ok = 1'b1;
@@ -678,6 +695,8 @@ module tb_enc_intra_top;
   int lost_picture = -1;
   bit done_hold_checked = 1'b0;
   bit idle_abort_done = 1'b0;
+  bit idle_abort_requested = 1'b0;
+  longint unsigned idle_abort_deadline = 0;
   longint unsigned malformed_sent_cycle = 0;
   bit malformed_coded = 1'b0;
   longint unsigned reset_end_cycle = 0;
@@ -754,7 +773,13 @@ module tb_enc_intra_top;
   function automatic bit input_waits(int pic);
     if (pixel_hold) return 1'b1;
     if (cfg.untagged_picture >= 0 && pic == cfg.untagged_picture + 1 && untagged_hold) return 1'b1;
-    return !(feed_gate > pic || sent_before_push(pic));
+    return !(feed_gate > pic || sent_before_push(pic) || sent_before_idle_abort(pic));
+  endfunction
+
+  // With idle_abort_line the camera starts the picture of the command after the idle abort
+  // as soon as the encoder is idle, so that the abort finds its first lines taken
+  function automatic bit sent_before_idle_abort(int pic);
+    return cfg.idle_abort_line >= 0 && pic == cfg.idle_abort && accounted >= cfg.idle_abort;
   endfunction
 
   // The first picture of a pixels_first case leaves as soon as reset is released
@@ -815,6 +840,10 @@ module tb_enc_intra_top;
       if (picture == cfg.abort_picture && line == cfg.abort_line && beat == cfg.abort_beat) begin
         abort_requested = 1'b1;
       end
+      if (picture == cfg.idle_abort && line == cfg.idle_abort_line && beat == cfg.idle_abort_beat &&
+          cfg.idle_abort_line >= 0) begin
+        idle_abort_requested = 1'b1;
+      end
       if (pix_req.tlast) begin
         if (picture >= 0 && row_ended_by(line) >= 0) begin
           row_in_time[picture*1024+row_ended_by(line)] = $time;
@@ -823,6 +852,10 @@ module tb_enc_intra_top;
         beat = 0;
         if (picture == cfg.abort_picture && line == cfg.abort_line && cfg.abort_beat == 0) begin
           abort_requested = 1'b1;
+        end
+        if (picture == cfg.idle_abort && line == cfg.idle_abort_line && cfg.idle_abort_beat == 0 &&
+            cfg.idle_abort_line >= 0) begin
+          idle_abort_requested = 1'b1;
         end
       end
       in_picture <= picture;
@@ -1227,17 +1260,46 @@ module tb_enc_intra_top;
     untagged_hold  = 1'b0;
   endtask
 
-  // An abort with nothing queued or running only sets IDR_REQUIRED
+  // An abort with nothing queued or running sets IDR_REQUIRED alone. It drops every beat
+  // taken, so a picture whose tuser was taken is lost and the next command codes the first
+  // picture that starts after the abort.
   task automatic abort_while_idle();
     logic [31:0] data;
     int unsigned waited = 0;
+    string packet;
     do begin
       read_reg(RegStatus, data);
       waited++;
     end while (data[0] && waited < 1000);
-    $fdisplay(log_fd, "abort while idle at cycle %0d, STATUS %h", cycle, data);
+    if (cfg.idle_abort_stall != 0) begin
+      u_sink.set_ready_percent(0);
+      repeat (2) @(posedge clk);
+    end
+    packet = u_monitor.packet_open() ? "open" : "closed";
+    $fdisplay(log_fd, "abort while idle at cycle %0d, STATUS %h, packet %s", cycle, data, packet);
     write_reg(RegCtrl, CtrlAbort);
-    repeat (20) @(posedge clk);
+    $fdisplay(log_fd,
+              "abort while idle written at cycle %0d, %0d lines and %0d beats of picture %0d taken",
+              cycle, in_line, in_beat, in_picture);
+    note_idle_loss();
+
+    // A second abort, back to back or while the input is still discarding
+    if (cfg.idle_abort_again >= 0) begin
+      repeat (cfg.idle_abort_again) @(posedge clk);
+      write_reg(RegCtrl, CtrlAbort);
+      $fdisplay(log_fd,
+                "second abort while idle written at cycle %0d, %0d lines and %0d beats taken",
+                cycle, in_line, in_beat);
+    end
+
+    // Nothing may be offered on the stream while idle, a cut beat included
+    for (int i = 0; i < 20; i++) begin
+      @(posedge clk);
+      if (bs_req.tvalid) begin
+        fail($sformatf("bitstream beat offered at cycle %0d after an abort while idle", cycle));
+        break;
+      end
+    end
     read_reg(RegStatus, data);
     if (data[0] || data[1] || !data[2] || data[6:4] != 0 || data[10:8] != 0) begin
       fail($sformatf("STATUS %h after an abort while idle, expected IDR_REQUIRED alone", data));
@@ -1246,7 +1308,41 @@ module tb_enc_intra_top;
     if (data != 0) fail($sformatf("ERROR %h after an abort while idle", data));
     read_reg(RegIrqStatus, data);
     $fdisplay(log_fd, "IRQ_STATUS %h after the abort while idle", data);
+    if (u_monitor.pending() != 0 || u_monitor.packet_open()) begin
+      fail($sformatf(
+           "%0d bytes received (packet %s) after an abort while idle",
+           u_monitor.pending(),
+           u_monitor.packet_open() ? "open" : "closed"
+           ));
+    end
+
+    // The sink stays stalled while the next command starts
+    if (cfg.idle_abort_stall != 0) begin
+      fork
+        begin
+          repeat (cfg.idle_abort_stall) @(posedge clk);
+          $fdisplay(log_fd, "sink released at cycle %0d after the abort while idle", cycle);
+          u_sink.set_ready_percent(cfg.bs_ready);
+        end
+      join_none
+    end
     idle_abort_done = 1'b1;
+  endtask
+
+  // Every picture whose tuser beat was taken before the abort is lost. The testbench handles
+  // one such picture, which is all that a line buffer of two rows can hold for the cases.
+  task automatic note_idle_loss();
+    int next_input = input_of(accounted);
+    if (in_picture < next_input) return;
+    if (in_picture > next_input) begin
+      fail($sformatf(
+           "pictures %0d to %0d started before the abort while idle", next_input, in_picture));
+      return;
+    end
+    lost_picture = in_picture;
+    commands_total--;
+    $fdisplay(log_fd, "LOST picture %0d, its first beats were taken before the abort while idle",
+              lost_picture);
   endtask
 
   // Everything seen before a reset is dropped, and the sequence starts again
@@ -1369,7 +1465,21 @@ module tb_enc_intra_top;
       end
       if (untagged_sent && untagged_hold) check_untagged();
       if (next_push == cfg.idle_abort && !idle_abort_done && accounted == next_push) begin
-        abort_while_idle();
+        if (cfg.idle_abort_line < 0 || idle_abort_requested) begin
+          abort_while_idle();
+        end else begin
+          if (idle_abort_deadline == 0) idle_abort_deadline = cycle + AbortWait;
+          if (cycle >= idle_abort_deadline) begin
+            fail($sformatf(
+                 "line %0d beat %0d of picture %0d not taken within %0d cycles",
+                 cfg.idle_abort_line,
+                 cfg.idle_abort_beat,
+                 cfg.idle_abort,
+                 AbortWait
+                 ));
+            abort_while_idle();
+          end
+        end
       end
       // A pixels_first case pushes its first command once the pixels have waited a while
       if (cfg.pixels_first != 0 && next_push == 0 && cycle >= reset_end_cycle + 2000) begin
