@@ -67,6 +67,8 @@ static int read_case(const char *path, case_t *c) {
     else if (!strcmp(key, "error_picture")) c->error_picture = value;
     else if (!strcmp(key, "abort_picture")) c->error_picture = value;
     else if (!strcmp(key, "stream_error_picture")) c->error_picture = value;
+    // An abort while idle starts a new sequence at the next command as a stop does
+    else if (!strcmp(key, "idle_abort")) c->error_picture = value;
     else if (!strcmp(key, "slice_max")) c->slice_max = value;
     else if (!strcmp(key, "intra_only")) c->intra_only = value;
     else if (!strcmp(key, "underflow_expected")) c->underflow_expected = value;
@@ -379,7 +381,7 @@ int main(int argc, char **argv) {
 
   // CPB arithmetic of the rate control section, from the bytes received. The state runs on
   // across IDR pictures and starts again only with a sequence, which here is the first
-  // picture or the IDR picture after a stop.
+  // picture or the IDR picture after a stop or an abort while idle.
   if (c.rc) {
     long long fb_q = c.bitrate * c.fps_den / c.fps_num;
     long long fb_r = c.bitrate * c.fps_den % c.fps_num;
