@@ -779,7 +779,8 @@ module tb_enc_intra_top;
   // With idle_abort_line the camera starts the picture of the command after the idle abort
   // as soon as the encoder is idle, so that the abort finds its first lines taken
   function automatic bit sent_before_idle_abort(int pic);
-    return cfg.idle_abort_line >= 0 && pic == cfg.idle_abort && accounted >= cfg.idle_abort;
+    return cfg.idle_abort_line >= 0 && pic == cfg.idle_abort && accounted >= cfg.idle_abort &&
+        pixels_released;
   endfunction
 
   // The first picture of a pixels_first case leaves as soon as reset is released
@@ -1482,7 +1483,8 @@ module tb_enc_intra_top;
         end
       end
       // A pixels_first case pushes its first command once the pixels have waited a while
-      if (cfg.pixels_first != 0 && next_push == 0 && cycle >= reset_end_cycle + 2000) begin
+      if (cfg.pixels_first != 0 && next_push == 0 && cycle >= reset_end_cycle + 2000 &&
+          !(cfg.idle_abort == 0 && !idle_abort_done)) begin
         $fdisplay(log_fd, "first push at cycle %0d, %0d pixel beats taken before it", cycle,
                   u_pix_rules.transfers);
       end
