@@ -132,7 +132,7 @@ frame encoder).
 - Pictures with many slices cannot come near the smallest CPB that an IDR command accepts, because the underflow guard also reserves the macroblocks in flight and the slice allowance.
 - `intra_width2_slow` misses the intra-only latency by 44 cycles (1,624 of 1,580), because a picture starts only once the previous one has been written and reported.
 - `intra_back_to_back_w2` and `intra_back_to_back_one_row` miss the intra-only latency with narrow pictures sent back to back (1,885 and 1,786 of 1,580), for the same reason.
-- `intra_malformed_tuser` fails, because an abort while idle does not flush the pixel input, so after a `tuser` in mid-picture the lines that followed it are coded into the next picture. The fix needs a flush input on `kul_stream_in` that does not wait for RESUME.
+- `intra_malformed_tuser` and the five `intra_idle_abort_*` cases fail, because an abort while idle does not flush the pixel input, so the beats taken before it (after a `tuser` in mid-picture, or the first lines of a picture sent before its command) are coded into the next picture. The fix needs a flush input on `kul_stream_in` that does not wait for RESUME.
 - The `intra_latency_*_sink2` cases miss the latency with a sink ready in 2% of cycles, below the specified bound, because rate control lets single pictures through at several times the average size.
 - Neither top has been timed after two attempts, because mapping the frame encoder's own logic and timing it by parts takes about two hours, so the units are timed alone.
 - The units of the intra-only build are timed at `EncCfg` only, because every unit is synthesized alone with its default configuration.
