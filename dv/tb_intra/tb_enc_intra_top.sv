@@ -1309,6 +1309,7 @@ module tb_enc_intra_top;
     if (data != 0) fail($sformatf("ERROR %h after an abort while idle", data));
     read_reg(RegIrqStatus, data);
     $fdisplay(log_fd, "IRQ_STATUS %h after the abort while idle", data);
+    if (data[4]) fail($sformatf("IRQ_STATUS %h sets ABORTED after an abort while idle", data));
     if (u_monitor.pending() != 0 || u_monitor.packet_open()) begin
       fail($sformatf(
            "%0d bytes received (packet %s) after an abort while idle",
