@@ -116,7 +116,7 @@ synthesis notes those of every unit, part, layout and netlist check.
 | Proofs | Ordering, ownership, nothing lost or duplicated and progress, proved at small sizes | 43 of 43 entries pass: 24 unbounded proofs, 2 bounded at 12 cycles, 12 covers, 4 netlist comparisons and a simulation of the DMA properties | `make formal` | 3d89912 |
 | Planted faults | 30 one-line faults, each killed or proved equivalent, at most two waived | 64 rows: 50 killed, 12 proved equivalent, 2 waived (M36, M38) | `make mutants` | 3d89912 |
 | Timing | No negative setup slack at 2,604 ps at the slow corner | Every unit and part timed meets after buffering, the thinnest being `kul_rec_xform` (+15.2 ps) and `kul_rec_nbr` (+18.7 ps), and outside `kul_rec` `kul_dbf` (+196.4 ps). Neither top is timed (known issue). | `make synth U=<unit>` | 4eccfb4, or the earlier commit of a row whose sources are unchanged there (synthesis notes) |
-| Layouts | Every net routed, no router DRC violation, no negative setup or hold slack at both corners | `kul_mb_ctrl`, `kul_stream_pass`, `kul_regs`, `kul_fetch`, `kul_rc`, `kul_nal_stream` and the parts `kul_fme_address`, `kul_rec_mvp`, `kul_ipe_decide` and `kul_ipe_satd` meet. The other units and parts have no layout (known issue). | `make pnr U=<unit>` | 37bc0e1, 074ea38, 87cdca3, b65083c, 4eccfb4, b3436cb |
+| Layouts | Every net routed, no router DRC violation, no negative setup or hold slack at both corners | `kul_mb_ctrl`, `kul_stream_pass`, `kul_regs`, `kul_fetch`, `kul_rc`, `kul_nal_stream`, `kul_dma`, `kul_ec`, the lane `kul_ime_lane` and the parts `kul_fme_address`, `kul_rec_mvp`, `kul_rec_dc`, `kul_rec_tsize`, `kul_ipe_decide` and `kul_ipe_satd` meet. `kul_rec_nbr` misses setup by 86.9 ps, and the other units and parts have no layout (known issues). | `make pnr U=<unit>` | each layout's own (synthesis notes) |
 | Netlist checks | Netlist passes one top-level test, and every control output is known after reset from X | Both builds leave reset with every control output known, and `intra_gate` and `width2_short` pass on the netlists against the model and ffmpeg | `make gate` | netlists of 669997d |
 | CI time | Half an hour, and at most 120 minutes on two cores | Eight cores: 25.9 minutes (1,551 s in the test pool, 11,360 CPU-seconds). Two cores: 94.9 minutes estimated by `scripts/ci_estimate.py` from the entry times of that run, not measured (last measured 100.0 minutes at 1451b75). | `make ci` | 3d89912, 1451b75 |
 
@@ -136,9 +136,12 @@ frame encoder).
 - Neither top has been timed after two attempts, because mapping the frame encoder's own logic and timing it by parts takes about two hours, so the units are timed alone.
 - The units of the intra-only build are timed at `EncCfg` only, because every unit is synthesized alone with its default configuration.
 - The RTL of `kul_rec`, `kul_rec_mvp`, `kul_fme_neighbours` and `kul_motion_pkg` changed after 4eccfb4 by two clean-ups (`kul_neighbour_avail` and one median in `kul_pkg`), which were shown equivalent with Yosys but not timed or laid out again.
-- The thinnest margins after buffering, `kul_rec_xform` (+15.2 ps) and `kul_rec_nbr` (+18.7 ps), may not hold in a layout.
-- Seven units (`kul_ec`, `kul_ime_lane`, `kul_dma`, `kul_stream_in`, `kul_nal`, `kul_refwin` and `kul_dbf`) and seven parts of 23,000 to 35,000 cells have no layout, because each needs one to two hours of detailed routing and 6 to 20 GB (`kul_ec` reached global routing at b3436cb with +632.7 ps setup and +3.5 ps hold, no overflow).
+- `kul_rec_nbr` misses setup in its layout by 86.9 ps at the slow corner (+18.7 ps after buffering), on a path from a register through the prediction to the output `pred8_o`, whose output delay is 30% of the cycle. `kul_rec_xform` (+15.2 ps after buffering) has no layout.
+- Four units (`kul_stream_in`, `kul_nal`, `kul_refwin` and `kul_dbf`) and the parts `kul_ipe_pred`, `kul_fme_region` and `kul_rec_issue` have no layout, because each needs up to an hour of detailed routing and 10 to 20 GB, and `kul_refwin` and `kul_dbf` must run alone. The three parts stopped at pin placement with their pins on M4 and M5 and were not run again with M6 and M7.
 - Five parts and `kul_ime` at the reduced configuration are above 60,000 cells and no parameter shrinks them, so they have no layout.
+- An abort while a finished picture waits for room in the done queue (BUSY set) gives a record of status 0 and sets ABORTED and IDR_REQUIRED but not HALTED, which the specification does not state, and in the intra-only build it does not flush the pixel input, so the first beats of the next picture are kept.
+- The specification does not state the outcome of an abort written together with PUSH, or of an abort in the cycle the encoder takes a command, so no case tests them.
+- Seven directed cases (`slice_skip_runs`, `slice_restart_rows`, `cpb_refused`, `intra_cpb_bound`, `slice_rc_cpb_limit`, `intra_rc_low` and `slice_pcm_every_mb`) name their corner only in a comment, so a change of content or model could stop them reaching it unnoticed, and `abort_when open` writes its abort after 20,000 cycles when no packet is open.
 - The netlist checks ran on netlists of 669997d, before the timing fixes of `kul_ipe_decide`, `kul_fme` and `kul_rec`, and their steps ran one by one rather than as one `make gate`.
 - The frame encoder's netlist case is `width2_short` (an I and a P picture at 32x32), because `width2` would take about 2.5 hours at 5.7 cycles a second, and its done records were checked by the testbench but not against the model.
 - `make regress` has not been run whole, so its figures come from single runs of its cases with `scripts/run_case.sh`.
