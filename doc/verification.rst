@@ -602,8 +602,8 @@ The ``*_cover*`` entries show that the assumptions leave the interesting traffic
 possible, for example a full queue behind a rollback or four bursts in flight on both
 IDs, within the depth in their name.
 
-Besides these 38 SymbiYosys entries, ``make formal`` runs the four netlist comparisons of
-planted faults (see Mutants) and ``sim_dma``, which runs the ``kul_dma`` properties as
+Besides these 38 SymbiYosys entries, ``make formal`` runs the four netlist comparisons
+and the eqy proof of planted faults (see Mutants) and ``sim_dma``, which runs the ``kul_dma`` properties as
 concurrent assertions in Verilator under random legal inputs. All 43 entries passed in
 the ``make ci`` of 8cbd41d.
 
@@ -722,7 +722,7 @@ The rows that no test kills:
      - proved equivalent, ``mutant_m29_prove``
    * - M31
      - ``kul_regs_monitor`` reset loop runs one element past the stall counters
-     - proved equivalent, ``mutant_m31_same_netlist``
+     - proved equivalent, ``mutant_m31_eqy``
    * - M34
      - ``kul_dbf_chain`` builds a fifth luma stage
      - proved equivalent, ``mutant_m34_equiv_netlist``
@@ -753,6 +753,10 @@ The rows that no test kills:
 
 M03, M31 and M47 write one element past the end of an array in an extra loop step,
 which the language ignores, and Yosys elaborates each of them to the original's netlist.
+For M31, ``mutant_m31_eqy`` also runs eqy on ``kul_regs_monitor`` and its mutant, and
+the entry passes only when eqy proves every partition equivalent. An eqy run of M03 was
+stopped after ten minutes with its partitions still being proved one by one, so M03 and
+the other rows keep the proofs named in the table.
 The M34 mutant indexes past the stage arrays with constants. Verilator only warns about
 this, while slang rejects it, so ``mutant_m34_equiv_netlist`` reads both versions with
 that error turned off. Their netlists differ in the numbering of internal nets, and a

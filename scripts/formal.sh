@@ -63,6 +63,11 @@ netlists=(
     ../rtl/dbf/kul_dbf_filter.sv"
 )
 
+# Mutants proved equivalent to the original by eqy: ID and eqy file
+eqy_proofs=(
+  "M31 kul_mutant_m31.eqy"
+)
+
 # Proofs that fail on the current design, each in the known-issues list of the README
 known=(
 )
@@ -84,16 +89,13 @@ run_proof() {
   fi
 }
 
-# A mutant whose netlist Yosys elaborates identical to the original's (same_netlist), or
-# equal to it by an induction proof over a miter of the two (equiv_netlist), cannot change
-# any output: netlist_check KIND ID TOP DEPENDENCIES...
-netlist_check() {
-  local kind=$1 id=$2 top=$3 dir=$out/${1}_$2 row file line old new
-  shift 3
-  mkdir -p "$dir"
-  row=$(awk -F'\t' -v id="$id" '$1 == id' ../dv/mutants/table.tsv)
+# Write the file of mutant ID with its row of the table applied to DEST and print the
+# file's path: mutant_copy ID DEST
+mutant_copy() {
+  local row file line old new
+  row=$(awk -F'\t' -v id="$1" '$1 == id' ../dv/mutants/table.tsv)
   IFS=$'\t' read -r _ _ file line _ old new _ <<< "$row"
-  python3 - "../$file" "$line" "$old" "$new" "$dir/mutant.sv" <<'PY'
+  python3 - "../$file" "$line" "$old" "$new" "$2" <<'PY' || return 1
 import sys
 path, line, old, new, dest = sys.argv[1:]
 lines = open(path).read().split('\n')
@@ -101,6 +103,17 @@ assert lines[int(line) - 1].strip() == old
 lines[int(line) - 1] = lines[int(line) - 1].replace(old, new, 1)
 open(dest, 'w').write('\n'.join(lines))
 PY
+  echo "$file"
+}
+
+# A mutant whose netlist Yosys elaborates identical to the original's (same_netlist), or
+# equal to it by an induction proof over a miter of the two (equiv_netlist), cannot change
+# any output: netlist_check KIND ID TOP DEPENDENCIES...
+netlist_check() {
+  local kind=$1 id=$2 top=$3 dir=$out/${1}_$2 file
+  shift 3
+  mkdir -p "$dir"
+  file=$(mutant_copy "$id" "$dir/mutant.sv")
   local version source
   for version in original mutant; do
     source="../$file"
@@ -125,6 +138,28 @@ PY
     echo "TEST formal_mutant_${id,,}_$kind PASS"
   else
     echo "TEST formal_mutant_${id,,}_$kind FAIL"
+    return 1
+  fi
+}
+
+# eqy runs in a folder that holds the mutated file as mutant.sv and links to rtl and
+# formal. Only a PASS with at least one partition proved counts, so a failed, unknown or
+# timed-out partition, a tool error or a design with nothing to compare fails the entry.
+eqy_check() {
+  local id=$1 file=$2 dir=$out/eqy_$1 name=mutant_${1,,}_eqy
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  local source
+  source=$(mutant_copy "$id" "$dir/mutant.sv") && ! cmp -s "../$source" "$dir/mutant.sv" \
+    && ln -s "$root/rtl" "$dir/rtl" && ln -s "$root/formal" "$dir/formal" \
+    && (cd "$dir" && timeout 600 eqy -j 1 -d work "$root/formal/$file") > "$dir/eqy.log" 2>&1
+  if [ $? -eq 0 ] && [ -f "$dir/work/PASS" ] \
+      && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log" \
+      && grep -q 'Successfully proved equivalence of partition' "$dir/eqy.log"; then
+    echo "TEST formal_$name PASS"
+  else
+    grep -E 'Failed to prove|ERROR|Error' "$dir/eqy.log" | head -5
+    echo "TEST formal_$name FAIL"
     return 1
   fi
 }
@@ -161,6 +196,10 @@ if [ "${1:-}" = --list ]; then
     read -r kind id _ <<< "$entry"
     echo "mutant_${id,,}_$kind"
   done
+  for entry in "${eqy_proofs[@]}"; do
+    read -r id _ <<< "$entry"
+    echo "mutant_${id,,}_eqy"
+  done
   for proof in "${proofs[@]}"; do
     name=${proof%% *}
     if [[ " ${known[*]} " == *" $name "* ]]; then
@@ -185,6 +224,13 @@ if [ -n "$only" ]; then
       exit $?
     fi
   done
+  for entry in "${eqy_proofs[@]}"; do
+    read -r id _ <<< "$entry"
+    if [ "$only" = "mutant_${id,,}_eqy" ]; then
+      eqy_check $entry
+      exit $?
+    fi
+  done
   for proof in "${proofs[@]}"; do
     if [ "${proof%% *}" = "$only" ]; then
       run_proof $proof
@@ -202,6 +248,11 @@ for entry in "${netlists[@]}"; do
   netlist_check $entry > "$out/${kind}_$id.result" &
   pids+=($!)
 done
+for entry in "${eqy_proofs[@]}"; do
+  read -r id _ <<< "$entry"
+  eqy_check $entry > "$out/eqy_$id.result" &
+  pids+=($!)
+done
 for proof in "${proofs[@]}"; do
   run_proof $proof > "$out/$(echo $proof | cut -d' ' -f1).result" &
   pids+=($!)
@@ -213,6 +264,10 @@ cat "$out/sim_dma.result"
 for entry in "${netlists[@]}"; do
   read -r kind id _ <<< "$entry"
   cat "$out/${kind}_$id.result"
+done
+for entry in "${eqy_proofs[@]}"; do
+  read -r id _ <<< "$entry"
+  cat "$out/eqy_$id.result"
 done
 for proof in "${proofs[@]}"; do
   cat "$out/$(echo $proof | cut -d' ' -f1).result"
