@@ -116,7 +116,7 @@ synthesis notes those of every unit, part, layout and netlist check.
 | Proofs | Ordering, ownership, nothing lost or duplicated and progress, proved at small sizes | 43 of 43 entries pass: 24 unbounded proofs, 2 bounded at 12 cycles, 12 covers, 4 netlist comparisons and a simulation of the DMA properties | `make formal` | 3d89912 |
 | Planted faults | 30 one-line faults, each killed or proved equivalent, at most two waived | 64 rows: 50 killed, 12 proved equivalent, 2 waived (M36, M38) | `make mutants` | 3d89912 |
 | Timing | No negative setup slack at 2,604 ps at the slow corner | Every unit and part timed meets after buffering, the thinnest being `kul_rec_xform` (+15.2 ps) and `kul_rec_nbr` (+18.7 ps), and outside `kul_rec` `kul_dbf` (+196.4 ps). Neither top is timed (known issue). | `make synth U=<unit>` | 4eccfb4, or the earlier commit of a row whose sources are unchanged there (synthesis notes) |
-| Layouts | Every net routed, no router DRC violation, no negative setup or hold slack at both corners | `kul_mb_ctrl`, `kul_stream_pass`, `kul_regs`, `kul_fetch`, `kul_rc`, `kul_nal_stream`, `kul_dma`, `kul_ec`, the lane `kul_ime_lane` and the parts `kul_fme_address`, `kul_rec_mvp`, `kul_rec_dc`, `kul_rec_tsize`, `kul_ipe_decide` and `kul_ipe_satd` meet. `kul_rec_nbr` misses setup by 86.9 ps, and the other units and parts have no layout (known issues). | `make pnr U=<unit>` | each layout's own (synthesis notes) |
+| Layouts | Every net routed, no router DRC violation, no negative setup or hold slack at both corners | `kul_mb_ctrl`, `kul_stream_pass`, `kul_regs`, `kul_fetch`, `kul_rc`, `kul_nal_stream`, `kul_dma`, `kul_ec`, the lane `kul_ime_lane` and the parts `kul_fme_address`, `kul_rec_mvp`, `kul_rec_dc`, `kul_rec_tsize`, `kul_rec_in`, `kul_ipe_decide` and `kul_ipe_satd` meet. `kul_rec_nbr` misses setup by 86.9 ps, and the other units and parts have no layout (known issues). | `make pnr U=<unit>` | each layout's own (synthesis notes) |
 | Netlist checks | Netlist passes one top-level test, and every control output is known after reset from X | Both builds leave reset with every control output known, and `intra_gate` and `width2_short` pass on the netlists against the model and ffmpeg | `make gate` | netlists of 669997d |
 | CI time | Half an hour, and at most 120 minutes on two cores | Eight cores: 25.9 minutes (1,551 s in the test pool, 11,360 CPU-seconds). Two cores: 94.9 minutes estimated by `scripts/ci_estimate.py` from the entry times of that run, not measured (last measured 100.0 minutes at 1451b75). | `make ci` | 3d89912, 1451b75 |
 
