@@ -30,7 +30,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement, used only when a unit is taken through layout
 # Parts with wide ports need more pin positions than the die at 40 % utilization has on
-# M4 and M5. They place their pins on M6 and M7 as well, and the widest also gets a
+# M4 and M5. kul_ime_lane is short of a few positions and only gets a lower utilization.
+# The four widest place their pins on M6 and M7 as well, and kul_rec_issue also gets a
 # lower utilization. A lower utilization alone would need up to five times the die area,
 # and the router then ran out of memory on kul_rec_in at 12 %.
 KUL_PIN_UTILIZATION_kul_ime_lane = 36
