@@ -18,8 +18,10 @@ set default_point 0.5
 # A part of kul_ime, kul_fme, kul_rec or kul_ipe is timed alone only as a first check,
 # because its neighbours are logic of its own unit, whose run times every path between
 # them. Its inputs arrive at 30 % and its outputs must settle by 70 %, which leaves 40 %
-# of the period to a path from an input to an output.
+# of the period to a path from an input to an output. The stream writer of kul_nal in
+# the intra-only build (kul_nal_stream) is timed the same way, and in kul_nal at IntraCfg.
 set unit_parts {
+  kul_nal_stream
   kul_ime_lane
   kul_fme_search kul_fme_region kul_fme_out kul_fme_address
   kul_rec_in kul_rec_mvp kul_rec_xform kul_rec_dc kul_rec_tsize kul_rec_issue kul_rec_nbr
