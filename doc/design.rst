@@ -349,7 +349,13 @@ address, because a single address net to all 192 macros would not close in a lay
 The copies are loaded with the address of the next read step, so a read takes no extra
 cycle. ``tready`` comes from flops and a one-beat skid register. ``kul_stream_pass``
 stands in for ``kul_fme`` on I pictures: it buffers two macroblocks and hands ``kul_rec``
-the source beats and a result without an inter candidate. ``kul_nal_stream`` cuts the
+the source beats and a result without an inter candidate. Each kept beat is registered
+first, and its RAM is written from a copy of that register taken on the falling clock
+edge. The RAM macros need about 50 ps of hold after their clock, which an input or a
+rising-edge flop could give only with a delay buffer on every data bit, while the half
+cycle gives it with room to spare. The register is also the head while the prefetch
+queue in front of the RAM is empty, so the ports see exactly the timing of a plain
+48-entry FIFO. ``kul_nal_stream`` cuts the
 byte stream into NAL units at each start code, at every slice end and at every flush,
 four bytes a beat.
 

@@ -1441,8 +1441,8 @@ open unit never leaves without ``tlast``, and a pending cut goes with an open pa
 them the proof closes by induction over three cycles.
 
 ``kul_nal_stream`` is the only writer of AXI4-Stream packets in the intra-only build.
-``kul_stream_pass`` moves source beats into ``kul_rec`` and is covered by the
-``kul_fifo`` proofs and the intra cases.
+``kul_stream_pass`` moves source beats into ``kul_rec`` and is covered by its own
+assertions on the entry count, the head and the RAM pointers and by the intra cases.
 
 ``regs_done_prove`` runs ``kul_regs`` against the real ``kul_mb_ctrl``, whose command
 input is left free because no property reads command contents. Besides the
