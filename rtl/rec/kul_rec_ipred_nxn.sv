@@ -1,6 +1,6 @@
 // Intra4x4 and Intra8x8 sample prediction of 8.3.1.2 and 8.3.2.2 for one block. The
 // caller supplies the neighbours with the upper-right samples already substituted, and
-// the 8x8 instance applies the reference filter of 8.3.2.2.1 first. The inputs come
+// for the 8x8 modes already through the reference filter of 8.3.2.2.1. The inputs come
 // from registers and the output is combinational.
 module kul_rec_ipred_nxn #(
     parameter int unsigned N = 4
@@ -11,15 +11,10 @@ module kul_rec_ipred_nxn #(
     input  logic [    7:0]      corner_i,
     input  logic                top_avail_i,
     input  logic                left_avail_i,
-    input  logic                corner_avail_i,
     output logic [N*N-1:0][7:0] pred_o
 );
 
   typedef logic [9:0] sum_t;
-
-  logic [2*N-1:0][7:0] top;
-  logic [N-1:0][7:0] left;
-  logic [7:0] corner;
 
   function automatic logic [7:0] avg2(input sum_t a, input sum_t b);
     return 8'((a + b + sum_t'(1)) >> 1);
@@ -29,59 +24,18 @@ module kul_rec_ipred_nxn #(
     return 8'((a + (b << 1) + c + sum_t'(2)) >> 2);
   endfunction
 
-  // Reference filter of the 8x8 modes
-  if (N == 8) begin : g_filter
-    always_comb begin
-      top = top_i;
-      left = left_i;
-      corner = corner_i;
-      if (top_avail_i) begin
-        top[0] = corner_avail_i ? avg3(sum_t'(corner_i), sum_t'(top_i[0]), sum_t'(top_i[1])) :
-            avg3(sum_t'(top_i[0]), sum_t'(top_i[0]), sum_t'(top_i[1]));
-        for (int x = 1; x < 2 * N - 1; x++) begin
-          top[x] = avg3(sum_t'(top_i[x-1]), sum_t'(top_i[x]), sum_t'(top_i[x+1]));
-        end
-        top[2*N-1] = avg3(sum_t'(top_i[2*N-2]), sum_t'(top_i[2*N-1]), sum_t'(top_i[2*N-1]));
-      end
-      if (corner_avail_i) begin
-        if (top_avail_i && left_avail_i) begin
-          corner = avg3(sum_t'(top_i[0]), sum_t'(corner_i), sum_t'(left_i[0]));
-        end else if (top_avail_i) begin
-          corner = avg3(sum_t'(corner_i), sum_t'(corner_i), sum_t'(top_i[0]));
-        end else if (left_avail_i) begin
-          corner = avg3(sum_t'(corner_i), sum_t'(corner_i), sum_t'(left_i[0]));
-        end
-      end
-      if (left_avail_i) begin
-        left[0] = corner_avail_i ? avg3(sum_t'(corner_i), sum_t'(left_i[0]), sum_t'(left_i[1])) :
-            avg3(sum_t'(left_i[0]), sum_t'(left_i[0]), sum_t'(left_i[1]));
-        for (int y = 1; y < N - 1; y++) begin
-          left[y] = avg3(sum_t'(left_i[y-1]), sum_t'(left_i[y]), sum_t'(left_i[y+1]));
-        end
-        left[N-1] = avg3(sum_t'(left_i[N-2]), sum_t'(left_i[N-1]), sum_t'(left_i[N-1]));
-      end
-    end
-  end else begin : g_plain
-    // The 4x4 modes take the corner sample as it is
-    logic unused_corner_avail;
-    assign unused_corner_avail = corner_avail_i;
-    assign top = top_i;
-    assign left = left_i;
-    assign corner = corner_i;
-  end
-
   // Border access with index -1 meaning the corner sample. Indices past the ends occur
   // only in branches that the mode does not select, and are clamped.
   function automatic sum_t t(input int i);
-    if (i < 0) return sum_t'(corner);
-    if (i > 2 * N - 1) return sum_t'(top[2*N-1]);
-    return sum_t'(top[i]);
+    if (i < 0) return sum_t'(corner_i);
+    if (i > 2 * N - 1) return sum_t'(top_i[2*N-1]);
+    return sum_t'(top_i[i]);
   endfunction
 
   function automatic sum_t l(input int i);
-    if (i < 0) return sum_t'(corner);
-    if (i > N - 1) return sum_t'(left[N-1]);
-    return sum_t'(left[i]);
+    if (i < 0) return sum_t'(corner_i);
+    if (i > N - 1) return sum_t'(left_i[N-1]);
+    return sum_t'(left_i[i]);
   endfunction
 
   // DC value
@@ -93,8 +47,8 @@ module kul_rec_ipred_nxn #(
     top_sum  = '0;
     left_sum = '0;
     for (int i = 0; i < N; i++) begin
-      top_sum  = top_sum + 12'(top[i]);
-      left_sum = left_sum + 12'(left[i]);
+      top_sum  = top_sum + 12'(top_i[i]);
+      left_sum = left_sum + 12'(left_i[i]);
     end
     if (top_avail_i && left_avail_i) begin
       dc = 8'((top_sum + left_sum + 12'(N)) >> $clog2(2 * N));
@@ -117,8 +71,8 @@ module kul_rec_ipred_nxn #(
         z = 0;
         p = dc;
         case (mode_i)
-          4'd0: p = top[x];
-          4'd1: p = left[y];
+          4'd0: p = top_i[x];
+          4'd1: p = left_i[y];
           4'd3: begin
             if (x == N - 1 && y == N - 1) p = avg3(t(2 * N - 2), t(2 * N - 1), t(2 * N - 1));
             else p = avg3(t(x + y), t(x + y + 1), t(x + y + 2));
@@ -126,20 +80,20 @@ module kul_rec_ipred_nxn #(
           4'd4: begin
             if (x > y) p = avg3(t(x - y - 2), t(x - y - 1), t(x - y));
             else if (x < y) p = avg3(l(y - x - 2), l(y - x - 1), l(y - x));
-            else p = avg3(t(0), sum_t'(corner), l(0));
+            else p = avg3(t(0), sum_t'(corner_i), l(0));
           end
           4'd5: begin
             z = 2 * x - y;
             if (z >= 0 && z % 2 == 0) p = avg2(t(x - (y >> 1) - 1), t(x - (y >> 1)));
             else if (z >= 0) p = avg3(t(x - (y >> 1) - 2), t(x - (y >> 1) - 1), t(x - (y >> 1)));
-            else if (z == -1) p = avg3(l(0), sum_t'(corner), t(0));
+            else if (z == -1) p = avg3(l(0), sum_t'(corner_i), t(0));
             else p = avg3(l(y - 2 * x - 1), l(y - 2 * x - 2), l(y - 2 * x - 3));
           end
           4'd6: begin
             z = 2 * y - x;
             if (z >= 0 && z % 2 == 0) p = avg2(l(y - (x >> 1) - 1), l(y - (x >> 1)));
             else if (z >= 0) p = avg3(l(y - (x >> 1) - 2), l(y - (x >> 1) - 1), l(y - (x >> 1)));
-            else if (z == -1) p = avg3(l(0), sum_t'(corner), t(0));
+            else if (z == -1) p = avg3(l(0), sum_t'(corner_i), t(0));
             else p = avg3(t(x - 2 * y - 1), t(x - 2 * y - 2), t(x - 2 * y - 3));
           end
           4'd7: begin
@@ -152,7 +106,7 @@ module kul_rec_ipred_nxn #(
             else if (z < 2 * N - 3)
               p = avg3(l(y + (x >> 1)), l(y + (x >> 1) + 1), l(y + (x >> 1) + 2));
             else if (z == 2 * N - 3) p = avg3(l(N - 2), l(N - 1), l(N - 1));
-            else p = left[N-1];
+            else p = left_i[N-1];
           end
           default: p = dc;
         endcase

@@ -1,7 +1,8 @@
 // Intra neighbours of the current block or macroblock, and the intra predictors fed from
 // them. The 4x4 and 8x8 neighbours, their availability and the block mode are selected
-// in StBlockPred and registered, and the Intra4x4 and Intra8x8 predictors work on the
-// registers in StBlockStore, where kul_rec_pix stores their outputs.
+// in StBlockPred, the 8x8 ones pass the reference filter of 8.3.2.2.1, and all are
+// registered. The Intra4x4 and Intra8x8 predictors work on the registers in
+// StBlockStore, where kul_rec_pix stores their outputs.
 module kul_rec_nbr
   import kul_pkg::*;
   import kul_rec_pkg::*;
@@ -37,11 +38,14 @@ module kul_rec_nbr
   logic [7:0][7:0] nb_left;
   logic [7:0] nb_corner;
   logic nb_top_avail, nb_left_avail, nb_corner_avail, nb_top_right_avail;
+  logic [15:0][7:0] ref_top;
+  logic [7:0][7:0] ref_left;
+  logic [7:0] ref_corner;
   logic [3:0] nb_mode_q;
   logic [15:0][7:0] nb_top_q;
   logic [7:0][7:0] nb_left_q;
   logic [7:0] nb_corner_q;
-  logic nb_top_avail_q, nb_left_avail_q, nb_corner_avail_q;
+  logic nb_top_avail_q, nb_left_avail_q;
 
   assign blk_x0   = block8_i ? {blk_i[0], 3'b000} : blk4_pos(blk_i) [3:0];
   assign blk_y0   = block8_i ? {blk_i[1], 3'b000} : blk4_pos(blk_i) [7:4];
@@ -105,41 +109,78 @@ module kul_rec_nbr
     else nb_corner = rec_luma_i[blk_y0-4'd1][blk_x0-4'd1];
   end
 
+  // Reference filter of the 8x8 modes
+  function automatic logic [7:0] avg3(input logic [7:0] a, input logic [7:0] b,
+                                      input logic [7:0] c);
+    return 8'((10'(a) + (10'(b) << 1) + 10'(c) + 10'd2) >> 2);
+  endfunction
+
+  // The filter sits in front of the register because the 8x8 predictor behind it fills
+  // the rest of the cycle with its DC sum and mode select. A 4x4 block, and any edge
+  // that is not available, keeps its samples as they are.
+  always_comb begin
+    ref_top = nb_top;
+    ref_left = nb_left;
+    ref_corner = nb_corner;
+    if (block8_i && nb_top_avail) begin
+      ref_top[0] = nb_corner_avail ? avg3(nb_corner, nb_top[0], nb_top[1]) :
+          avg3(nb_top[0], nb_top[0], nb_top[1]);
+      for (int x = 1; x < 15; x++) begin
+        ref_top[x] = avg3(nb_top[x-1], nb_top[x], nb_top[x+1]);
+      end
+      ref_top[15] = avg3(nb_top[14], nb_top[15], nb_top[15]);
+    end
+    if (block8_i && nb_corner_avail) begin
+      if (nb_top_avail && nb_left_avail) begin
+        ref_corner = avg3(nb_top[0], nb_corner, nb_left[0]);
+      end else if (nb_top_avail) begin
+        ref_corner = avg3(nb_corner, nb_corner, nb_top[0]);
+      end else if (nb_left_avail) begin
+        ref_corner = avg3(nb_corner, nb_corner, nb_left[0]);
+      end
+    end
+    if (block8_i && nb_left_avail) begin
+      ref_left[0] = nb_corner_avail ? avg3(nb_corner, nb_left[0], nb_left[1]) :
+          avg3(nb_left[0], nb_left[0], nb_left[1]);
+      for (int y = 1; y < 7; y++) begin
+        ref_left[y] = avg3(nb_left[y-1], nb_left[y], nb_left[y+1]);
+      end
+      ref_left[7] = avg3(nb_left[6], nb_left[7], nb_left[7]);
+    end
+  end
+
   // Selected neighbours
   always_ff @(posedge clk_i) begin
     nb_mode_q <= blk_mode;
-    nb_top_q <= nb_top;
-    nb_left_q <= nb_left;
-    nb_corner_q <= nb_corner;
+    nb_top_q <= ref_top;
+    nb_left_q <= ref_left;
+    nb_corner_q <= ref_corner;
     nb_top_avail_q <= nb_top_avail;
     nb_left_avail_q <= nb_left_avail;
-    nb_corner_avail_q <= nb_corner_avail;
   end
 
   kul_rec_ipred_nxn #(
       .N(4)
   ) u_ipred4 (
-      .mode_i        (nb_mode_q),
-      .top_i         (nb_top_q[7:0]),
-      .left_i        (nb_left_q[3:0]),
-      .corner_i      (nb_corner_q),
-      .top_avail_i   (nb_top_avail_q),
-      .left_avail_i  (nb_left_avail_q),
-      .corner_avail_i(nb_corner_avail_q),
-      .pred_o        (pred4_o)
+      .mode_i      (nb_mode_q),
+      .top_i       (nb_top_q[7:0]),
+      .left_i      (nb_left_q[3:0]),
+      .corner_i    (nb_corner_q),
+      .top_avail_i (nb_top_avail_q),
+      .left_avail_i(nb_left_avail_q),
+      .pred_o      (pred4_o)
   );
 
   kul_rec_ipred_nxn #(
       .N(8)
   ) u_ipred8 (
-      .mode_i        (nb_mode_q),
-      .top_i         (nb_top_q),
-      .left_i        (nb_left_q),
-      .corner_i      (nb_corner_q),
-      .top_avail_i   (nb_top_avail_q),
-      .left_avail_i  (nb_left_avail_q),
-      .corner_avail_i(nb_corner_avail_q),
-      .pred_o        (pred8_o)
+      .mode_i      (nb_mode_q),
+      .top_i       (nb_top_q),
+      .left_i      (nb_left_q),
+      .corner_i    (nb_corner_q),
+      .top_avail_i (nb_top_avail_q),
+      .left_avail_i(nb_left_avail_q),
+      .pred_o      (pred8_o)
   );
 
   // 16x16 and chroma rows
