@@ -497,13 +497,14 @@ Total, take to the next possible take                       256
 
 Every Intra4x4 and Intra8x8 block spends three cycles in front of the engine. In
 ``StBlockPred`` the upper, upper-right, left and corner samples of the block are taken
-from the reconstruction and the neighbour entries, with the upper-right substitution,
-and ``kul_rec_nbr`` registers them with their availability and the block's mode. In
-``StBlockStore`` the predictors work from that register, the 8x8 one through its
-reference filter, and ``kul_rec_pix`` stores the prediction. ``StBlockIssue`` issues the
-block. The register lies in front of the reference filter because the availability
-comes from the slice and picture edges of the macroblock, and the selection, the filter
-and the prediction together do not fit in one cycle.
+from the reconstruction and the neighbour entries, with the upper-right substitution.
+The samples of an 8x8 block then pass the reference filter, and ``kul_rec_nbr``
+registers the samples with their availability and the block's mode and position. In
+``StBlockStore`` the predictors work from that register and ``kul_rec_pix`` stores the
+prediction at the registered position. ``StBlockIssue`` issues the block. The
+selection, the filter and the prediction together do not fit in one cycle. The filter
+sits on the selection side of the register because the DC sum and the mode select of
+the 8x8 predictor take most of the next cycle, while the selection leaves room for it.
 
 The chroma DC step waits 4 cycles for the three forward stages of the last DC block to
 drain, starts the DC unit, and takes 8 cycles each to quantize and to scale the eight

@@ -500,6 +500,11 @@ module kul_rec
   one_final_per_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) final_valid_o |-> (state_q == StIdle))
   else $error("kul_rec: final record outside idle");
+  logic block_store;
+  assign block_store = (state_q == StBlockStore);
+  block_held_for_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_store |-> $stable(blk_q))
+  else $error("kul_rec: block changed between selection and store");
 `endif
 
 endmodule

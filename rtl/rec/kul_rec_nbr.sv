@@ -1,8 +1,8 @@
 // Intra neighbours of the current block or macroblock, and the intra predictors fed from
 // them. The 4x4 and 8x8 neighbours, their availability and the block mode are selected
 // in StBlockPred, the 8x8 ones pass the reference filter of 8.3.2.2.1, and all are
-// registered. The Intra4x4 and Intra8x8 predictors work on the registers in
-// StBlockStore, where kul_rec_pix stores their outputs.
+// registered with the block position. The Intra4x4 and Intra8x8 predictors work on the
+// registers in StBlockStore, where kul_rec_pix stores their outputs at that position.
 module kul_rec_nbr
   import kul_pkg::*;
   import kul_rec_pkg::*;
@@ -41,6 +41,7 @@ module kul_rec_nbr
   logic [15:0][7:0] ref_top;
   logic [7:0][7:0] ref_left;
   logic [7:0] ref_corner;
+  logic [3:0] blk_x0_q, blk_y0_q;
   logic [3:0] nb_mode_q;
   logic [15:0][7:0] nb_top_q;
   logic [7:0][7:0] nb_left_q;
@@ -50,8 +51,8 @@ module kul_rec_nbr
   assign blk_x0   = block8_i ? {blk_i[0], 3'b000} : blk4_pos(blk_i) [3:0];
   assign blk_y0   = block8_i ? {blk_i[1], 3'b000} : blk4_pos(blk_i) [7:4];
   assign blk_mode = block8_i ? modes_i.i8_modes[blk_i[1:0]] : modes_i.i4_modes[blk_i];
-  assign blk_x0_o = blk_x0;
-  assign blk_y0_o = blk_y0;
+  assign blk_x0_o = blk_x0_q;
+  assign blk_y0_o = blk_y0_q;
 
   // Neighbours of the current 4x4 or 8x8 block with the upper-right substitution
   always_comb begin
@@ -149,8 +150,12 @@ module kul_rec_nbr
     end
   end
 
-  // Selected neighbours
+  // Selected neighbours. The block position is registered too, because its select also
+  // drives the whole neighbour selection and is too slow for an output once buffered.
+  // The block number holds from StBlockPred to StBlockStore, where kul_rec_pix reads it.
   always_ff @(posedge clk_i) begin
+    blk_x0_q <= blk_x0;
+    blk_y0_q <= blk_y0;
     nb_mode_q <= blk_mode;
     nb_top_q <= ref_top;
     nb_left_q <= ref_left;
