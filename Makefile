@@ -30,9 +30,11 @@ VBASE += --coverage-line --coverage-user --coverage-per-instance dv/cover/covera
 COVER_FILES := -f dv/cover/cover.f
 endif
 
-# The code that runs once at start-up is compiled without optimization. TB_OPT=-O0 does
-# the same for the rest of a top-level testbench that runs only short cases.
-TB_OPT ?= -O2
+# The code that runs once at start-up is compiled without optimization. The rest of a
+# top-level testbench is compiled at -O1, because -O2 takes about three times as long to
+# build and simulates the cases at most 5% faster. TB_OPT=-O0 suits a testbench that runs
+# only short cases.
+TB_OPT ?= -O1
 VFLAGS := $(VBASE) -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_SLOW=-O0
 # Unit testbenches run for seconds, while optimizing their generated C++ takes many
 # minutes, so they compile without optimization. Their C++ files are not grouped, so that

@@ -7,9 +7,9 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
-# Share of the top entry's CPU taken by each of its three builds, from the Verilator reports
-# of an eight-core run. A run that records each build's own time file replaces these.
-TOP_SHARES = {"top": 0.43, "top_cov": 0.45, "top_intra": 0.12}
+# Share of the top entry's CPU taken by each of its three builds, measured on two cores at
+# -O1. A run that records each build's own time file replaces these.
+TOP_SHARES = {"top": 0.35, "top_cov": 0.47, "top_intra": 0.18}
 
 WAITS_FOR_TOP = {"case", "stages", "xinit", "xinit_small", "model"}
 
@@ -140,6 +140,9 @@ def main():
     parser.add_argument("--no-coverage", action="store_true")
     parser.add_argument("--cpu", action="append", default=[], metavar="ENTRY=SECONDS",
                         help="replace the CPU time of one entry, for example 'unit kul_rec=300'")
+    parser.add_argument("--build", action="append", default=[], metavar="BUILD=SECONDS",
+                        help="replace the CPU time of one build of the top entry (top, top_cov or "
+                             "top_intra), for example 'top_cov=600'")
     parser.add_argument("--show", type=int, default=10, help="entries listed at the end")
     args = parser.parse_args()
 
@@ -154,6 +157,12 @@ def main():
     listed = read_list(list_path, "regress" in os.path.basename(list_path))
 
     shares = top_shares(tests, not args.no_coverage)
+    builds = {}
+    for item in args.build:
+        name, seconds = item.rsplit("=", 1)
+        if name not in TOP_SHARES:
+            sys.exit(f"ci_estimate: no build {name} in the top entry")
+        builds[name] = float(seconds) * args.scale
     mutants = mutant_tests()
     entries = []
     coverage = None
@@ -167,7 +176,7 @@ def main():
         cpu *= args.scale
         if kind == "top":
             # Three builds at once, each at the pool's job count
-            parts = [[cpu * share, args.jobs] for share in shares.values()]
+            parts = [[builds.get(build, cpu * share), args.jobs] for build, share in shares.items()]
         else:
             threads = min(args.cores, max(1.0, cpu / wall if wall > 0 else 1.0))
             parts = [[cpu, threads]]
