@@ -137,6 +137,7 @@ frame encoder).
 - Neither top has been timed after two attempts, because mapping the frame encoder's own logic and timing it by parts takes about two hours, so the units are timed alone.
 - The units of the intra-only build are timed at `EncCfg` only, because every unit is synthesized alone with its default configuration, except `kul_nal`, which is also timed at `IntraCfg` so that its stream writer is timed in place.
 - Only `kul_regs`, `kul_mb_ctrl`, `kul_rc`, `kul_stream_pass`, `kul_rec_dc`, `kul_rec_tsize`, `kul_ipe_decide`, `kul_ipe_satd`, `kul_rec_mvp` and `kul_fme_address` have a layout under the present budgets. The layouts of `kul_fetch`, `kul_nal_stream`, `kul_dma`, `kul_ec`, `kul_ime_lane` and `kul_rec_in` were made under the earlier budgets (30% at every port, no port load, no recovery or removal check), and `kul_rec_in` before its repair, so they are no sign-off of the present RTL. `kul_stream_in`, `kul_nal`, `kul_refwin`, `kul_dbf` and the parts `kul_ipe_pred`, `kul_fme_region`, `kul_rec_nbr` and `kul_rec_issue` have no layout, because each needs up to an hour of detailed routing and 10 to 20 GB, and `kul_refwin` and `kul_dbf` must run alone.
+- `kul_stream_pass` has no unit testbench or proof of its own. Its queue is checked by its assertions (entry count, head, RAM pointers) and by the intra-only cases.
 - The port budgets assume that the clock reaches every unit's clock port at the same time, and they budget the wires between units only as a 10 fF load per output.
 - Five parts and `kul_ime` at the reduced configuration are above 60,000 cells and no parameter shrinks them, so they have no layout.
 - A command pushed in the last cycle of a stop, once the encoder has found the queue empty, stays queued and is coded after RESUME, although the specification says that a stop empties the queue.
@@ -150,7 +151,7 @@ frame encoder).
 - The height check against `max_height_mbs` cannot be shown by a case, because every configuration's height limit equals the general limit of 2,304 rows.
 - The specification does not state the outcome of an abort written together with PUSH, or of an abort in the cycle the encoder takes a command, so no case tests them.
 - Seven directed cases (`slice_skip_runs`, `slice_restart_rows`, `cpb_refused`, `intra_cpb_bound`, `slice_rc_cpb_limit`, `intra_rc_low` and `slice_pcm_every_mb`) name their corner only in a comment, so a change of content or model could stop them reaching it unnoticed, and `abort_when open` writes its abort after 20,000 cycles when no packet is open.
-- The netlist checks ran on netlists of 669997d, before the timing fixes of `kul_ipe_decide`, `kul_fme` and `kul_rec`, and their steps ran one by one rather than as one `make gate`.
+- The netlist checks ran on netlists of 669997d, before the timing fixes of `kul_ipe_decide`, `kul_fme`, `kul_rec`, `kul_rec_nbr` and `kul_stream_pass` and the repairs of the control units, and their steps ran one by one rather than as one `make gate`.
 - The frame encoder's netlist case is `width2_short` (an I and a P picture at 32x32), because `width2` would take about 2.5 hours at 5.7 cycles a second, and its done records were checked by the testbench but not against the model.
 - `make regress` has not been run whole, so its figures come from single runs of its cases with `scripts/run_case.sh`.
 - `make ci` misses the half-hour aim (34.7 minutes on eight cores at 84a9b9f), and its two-core time is estimated at 122.5 minutes, above the 120-minute limit, because it needs about 14,700 CPU-seconds, most of them for the planted faults and the three testbench builds. The two-core time was not measured.
