@@ -441,42 +441,77 @@ always an IDR command, and at it the sequence state is set::
 
    fb_q, fb_r = divmod(BITRATE * FPS_DEN, FPS_NUM)
    recip      = ceil(2^24 / N)
+   tq, tr     = divmod(90000 * fb_r, FPS_NUM)
+   res        = min(N, D) * 3300 + 1024 + 256 * X0
+   top        = CPB_SIZE - 1 - (BITRATE >> 16)
+   aim        = max(CPB_SIZE >> 1, min(top, s + ((s + 1) >> 1)))   with s = fb_q + res
    F          = CPB_SIZE >> 1
-   acc        = 0
+   acc, z, zr = 0, 0, 0
+   K          = 0
+
+``X0`` bounds the slices of a picture beyond the first, as in the IDR command check: 0
+with SLICE_MAX 0 in the frame encoder, ``H - 1`` in the intra build with ``H`` macroblock
+rows, and ``N >> 7`` with a nonzero SLICE_MAX. ``res`` is what the underflow guard below
+reserves at the last macroblock of a picture besides the committed bits, and ``aim`` is
+the fullness that the filler brings the CPB back to (After the picture).
 
 Every other picture, IDR or P, continues the sequence. The CPB model runs on across IDR
-pictures, so ``F``, ``acc`` and the history that the picture QP below is derived from
-are carried, in the frame encoder and the intra-only build alike. An IDR picture inside a
-sequence only resets ``frame_num`` and starts the count of ``cpb_removal_delay`` for the
-pictures after it.
+pictures, so ``F``, ``acc``, ``z``, ``zr``, ``K`` and the history that the picture QP
+below is derived from are carried, in the frame encoder and the intra-only build alike.
+An IDR picture inside a sequence only resets ``frame_num`` and starts the count of
+``cpb_removal_delay`` for the pictures after it.
 
 Before every picture except the first of the sequence, the fullness rises::
 
    F   = F + fb_q
    acc = acc + fb_r
-   if acc >= FPS_NUM: F = F + 1, acc = acc - FPS_NUM
+   z   = z + tq
+   zr  = zr + tr
+   if zr >= FPS_NUM:  z = z + 1, zr = zr - FPS_NUM
+   if acc >= FPS_NUM: F = F + 1, acc = acc - FPS_NUM, z = z - 90000
 
-Every IDR picture writes a buffering period whose delay is the time the CPB took to fill
-to the fullness that the picture's target is computed from::
+``F`` is the fullness at the picture's removal in whole bits. ``acc / FPS_NUM`` is the
+fraction of a bit that the rise has not yet counted, and ``z + zr / FPS_NUM`` is that
+fraction in 90 kHz ticks times BITRATE (``90000 * acc = FPS_NUM * z + zr`` holds after
+every step).
 
-   initial_cpb_removal_delay = min(2^24 - 1, ceil(90000 * max(F, 0) / BITRATE))
+Every IDR picture writes a buffering period::
 
-At the first picture of a sequence ``F`` is half the CPB. For example, at 1 Mbit/s with
-a CPB_SIZE of 500,000 bits the first IDR picture carries 22,500 (a quarter second), and
-a later IDR picture whose ``F`` has risen to 250,033 carries 22,503. The delay is rounded
-up so that the HRD of Annex C has received at least ``F`` bits by the first removal. Its
-real fullness is then never below the model's, and an access unit of exactly ``F`` bits
-(which the capped filler allows) does not underflow it.
+   initial_cpb_removal_delay = min(2^24 - 1,
+       ceil((90000 * max(F, 0) + K + z + (zr != 0 ? 1 : 0)) / BITRATE))
+
+and the first picture of the sequence then sets ``K = BITRATE *
+initial_cpb_removal_delay - 90000 * F``, the part of a tick times BITRATE by which the
+rounded-up first delay exceeds ``F`` (``0 <= K < BITRATE``). At the first picture ``F``
+is half the CPB and ``K``, ``z`` and ``zr`` are 0, so the delay is ``ceil(90000 * F /
+BITRATE)``: the HRD of Annex C has received at least ``F`` bits by the first removal,
+and an access unit of ``F`` bits does not underflow it. The IDR command check
+(interface specification, Commands) keeps ``90000 * CPB_SIZE`` within ``(2^24 - 1) *
+BITRATE``, so this first delay never saturates.
+
+With ``cbr_flag`` 1 the bits arrive without a gap, so the CPB of the standard holds
+``F + (K + 90000 * acc / FPS_NUM) / 90000`` bits at every removal, and the delay of a
+later buffering period is that fullness in ticks, ``dtg90(n) = 90000 * (tr,n(n) -
+taf(n - 1))`` of H.264 C.3, rounded up. The sum is exact: the rounding of the tick
+fraction up (``zr != 0``) does not change the rounded-up quotient. For example, at
+44,928 bit/s and 30 pictures a second with a CPB_SIZE of 18,352, the first IDR picture
+carries 18,382 and sets ``K = 26,496``. If it takes 1,648 bits with no filler, the second
+picture starts from ``F = 9,025`` with ``z = 54,000``, and an IDR picture there carries
+``ceil(812,330,496 / 44,928) = 18,081``, inside the range 18,080 to 18,081 of C.3. The
+fullness alone would give 18,079. The delay saturates only where ``dtg90`` is above
+``2^24 - 1``, and the floor of ``dtg90`` is then ``2^24 - 1`` itself.
 
 Picture target and QP
 ~~~~~~~~~~~~~~~~~~~~~
 
 The picture target and QP are::
 
-   T0  = fb_q + ((F - (CPB_SIZE >> 1)) >>> 2)
+   T0  = fb_q + ((F - aim) >>> 2)
    T0  = max(T0, fb_q >> 2)
-   T   = T0 << 1 for an IDR picture that starts the sequence or follows a P picture,
+   T1  = T0 << 1 for an IDR picture that starts the sequence or follows a P picture,
          otherwise T0
+   G   = floor(2 * max(F, 0) / 3) - res
+   T   = max(min(T1, G), fb_q >> 2)
    t_mb = (T * recip) >> 24
    QPpic = the command QP for the first picture of the sequence, otherwise
            clip3(QP_MIN, QP_MAX, QPpic_prev + clip3(-2, 4, (b_prev - T_prev) >>> s_prev))
@@ -490,9 +525,24 @@ the same picture. An IDR picture that follows another IDR picture gets a single
 picture's share, so a run of them, as in the intra-only build, spends the rate rather
 than twice the rate. The shift makes one QP step of the picture a miss of between a
 sixteenth and an eighth of the target, which is fine enough that the fullness settles
-close to half the CPB. QP may rise by 4 but fall only by 2 from picture to picture,
-because an overspend drains the CPB and must be repaid by later pictures, while an
-underspend is only topped up with filler.
+close to ``aim``. QP may rise by 4 but fall only by 2 from picture to picture, because an
+overspend drains the CPB and must be repaid by later pictures, while an underspend is
+only topped up with filler.
+
+``G`` is the most that the underflow guard below lets a picture commit. A picture on its
+target has committed less than ``T`` before its last ``D`` macroblocks, so with ``T <=
+G`` the guard's test at its last macroblock, ``3 * (C + res) <= 2 * F``, passes, and the
+guard forces only a picture that spends beyond its target. The cap matters at a CPB of
+less than about three pictures' bits. There, as at every CPB below ``3 * (fb_q + res)``,
+``aim`` lies above half the CPB, at the fullness where ``G`` reaches ``fb_q``, or at
+``top`` when the CPB cannot hold that much. For example, at 80x64 with 1,810,752 bit/s
+and 30 pictures a second with a CPB_SIZE of 90,528 (1.5 pictures), ``res`` is 27,424 and
+``aim`` is ``top``, 90,500. A picture that starts there has ``G = 32,909`` of the 60,358
+bits of a picture, and the rest of the rate is filler. The floor ``fb_q >> 2`` applies
+last: when the guard leaves less than a quarter picture even at ``top``, its reserve of
+macroblocks in flight decides where a picture is forced, whatever its target. With a
+nonzero SLICE_MAX the guard also counts the slices that the committed bits can close
+early, which ``res`` leaves out.
 
 The picture QP is carried, not the average of the macroblock QPs. The macroblock loop
 below lowers QP over the cheap part of a picture and raises it over the expensive part,
@@ -522,33 +572,25 @@ their start codes, without filler. Then::
 
    F = F - b                 (underflow is reported when F < 0, and F is not clamped)
    R = fb_q + (acc + fb_r >= FPS_NUM ? 1 : 0)
-   E = F + R - (CPB_SIZE >> 1)
-   if E > 0: S = 6 + max(0, ((E + 7) >> 3) - 6)
-             if 8 * S > F: S = max(F, 0) >> 3
-             if S >= 6: a filler NAL unit of S bytes is appended and F = F - 8 * S
+   E = F + R - aim
+   if E > 0: a filler NAL unit of S = 6 + max(0, ((E + 7) >> 3) - 6) bytes is appended
+             and F = F - 8 * S
    avgQP = (sum of QP(n) over the picture * recip) >> 24
 
-Filler holds the fullness at the level it starts from, half the CPB, rather than at the
-top. Content that needs fewer bits than the rate then still spends the rate in every
-window of pictures. The done record reports ``avgQP`` with rate control on or off, and
-nothing else uses it.
+Filler holds the fullness at ``aim``, so content that needs fewer
+bits than the rate still spends the rate in every window of pictures. The done
+record reports ``avgQP`` with rate control on or off, and nothing else uses it.
 
 The filler belongs to the picture's access unit and leaves the CPB with it, so it can
-take at most the fullness that the picture left. The size rule asks for more than that
-only when ``R`` is above about half the CPB, which means a CPB of less than two
-pictures' bits. The filler is then cut to ``F >> 3`` bytes, or left out when that is
-below six bytes, and the fullness ends between 0 and 47 bits. For example, at 640,000
-bit/s and 30 pictures a second with a CPB_SIZE of 16,000, an IDR picture of 135 bytes
-leaves ``F = 6,920``. The rule asks for 2,532 bytes (``E = 20,253``), the filler is cut
-to 865 bytes and ``F`` ends at 0. The next picture then starts from ``R`` plus what was
-left, above half the CPB, and the fullness stays clear of overflow only while
-``R + 47 <= CPB_SIZE``. The HRD of the standard holds less than ``BITRATE / 90000 + 1``
-bits more than ``F`` at a removal, because ``initial_cpb_removal_delay`` is rounded up,
-so we add one bit and ``BITRATE >> 16`` (never less than ``BITRATE / 90000``) to the
-47. An IDR command with rate control on is therefore refused when CPB_SIZE is below the
-largest ``R`` plus ``48 + (BITRATE >> 16)`` bits (interface specification, Commands).
-The CPB_SIZE of this example is refused, and the least accepted is 21,392 (21,334 + 48 +
-9 = 21,391, rounded up to a multiple of 16).
+take at most the fullness that the picture left, and it always fits. The rate bound of
+the IDR command check gives ``top >= R + 47``, and ``s + ((s + 1) >> 1)`` is above ``R +
+47`` too, so ``aim >= R + 47`` and ``E <= F - 47``. A filler of six bytes then needs ``F
+>= 48``, and a larger one takes at most ``E + 7`` bits. The next picture starts from at
+most ``aim``, which is not above ``top``. The HRD of the standard holds less than ``BITRATE / 90000 + 1`` bits more than
+``F`` at a removal, and ``BITRATE >> 16`` is never less than ``BITRATE / 90000``, so the
+CPB does not overflow. For example, at 640,000 bit/s and 30 pictures a second the least
+CPB_SIZE that an IDR command accepts is 21,392 (21,334 + 48 + 9 = 21,391, rounded up to a
+multiple of 16), and there ``aim`` is ``top``, 21,382.
 
 Budget forcing
 ~~~~~~~~~~~~~~

@@ -200,6 +200,7 @@ SLICE_MAX                  0, or 640 to 65535 (0 in the intra build)
 CPB_SIZE with ENABLE, IDR  3 * (16 * N + 1024 + 256 * X0) <= 2 * (CPB_SIZE >> 1) (below)
 CPB_SIZE with ENABLE, IDR  CPB_SIZE * FPS_NUM >= BITRATE * FPS_DEN + M * FPS_NUM, where
                            M = 48 + (BITRATE >> 16) (below)
+CPB_SIZE with ENABLE, IDR  90000 * CPB_SIZE <= 16,777,215 * BITRATE (below)
 WIDTH (intra build)        A multiple of 4, at least 32
 FRAME_CTRL.IDR (intra)     1 in every command
 =========================  ==================================================================
@@ -216,11 +217,16 @@ SLICE_MAX 0 in the frame encoder, the number of macroblock rows minus one in the
 build, and ``N >> 7`` with a nonzero SLICE_MAX.
 The second CPB bound makes sure that the CPB can take the bits of one picture (BITRATE *
 FPS_DEN / FPS_NUM, rounded up) on top of a margin of ``M`` bits, so a constant-rate CPB
-does not overflow. The margin covers the 47 bits that a capped filler can leave and the
-bits that the buffer of the standard's hypothetical reference decoder holds beyond the
-rate-control fullness (encoder specification, After the picture). It is evaluated on
-whole numbers without wrap, which is the same as ``(CPB_SIZE - M) * FPS_NUM >= BITRATE *
-FPS_DEN``. Both bounds are checked on IDR commands only. A P command carries the
+does not overflow. With the margin, the highest fullness that rate control aims at lies
+at least 47 bits above one picture's bits, so a filler always fits in what a picture
+leaves, and the CPB keeps room for the bits that the buffer of the standard's
+hypothetical reference decoder holds beyond the rate-control fullness (encoder
+specification, Sequence state and After the picture). It is evaluated on whole numbers without wrap, which
+is the same as ``(CPB_SIZE - M) * FPS_NUM >= BITRATE * FPS_DEN``. The third bound keeps
+the CPB within 16,777,215 ticks of 90 kHz at the rate (186.4 seconds), so that every
+``initial_cpb_removal_delay`` fits its 24 bits. For example, at 64 bit/s the CPB_SIZE
+may be at most 11,920 bits (11,930 rounded down to a multiple of 16). The three bounds
+are checked on IDR commands only. A P command carries the
 sequence registers of the IDR command before it, because a P command with a changed
 sequence register is refused with SEQ_CHANGE.
 For example, 176x144 with SLICE_MAX 0 at 64,000 bit/s and 30 pictures a second needs a
