@@ -114,33 +114,18 @@ module tb_kul_rc;
     end
   end
 
+  int errors_shown;
+
+  // The first errors of every test are shown
   function automatic void fail(input string msg);
     errors++;
-    if (errors < 30) begin
+    errors_shown++;
+    if (errors_shown <= 8) begin
       $display("ERROR @%0d: %s", cycle, msg);
     end
   endfunction
 
-  // Reference rate-control model
-  longint m_fb_q;
-  longint m_fb_r;
-  longint m_recip;
-  longint m_full;
-  longint m_acc;
-  longint m_init_delay;
-  longint m_target;
-  longint m_mb_target;
-  longint m_target_prev;
-  longint m_bits_prev;
-  int m_qp_prev;
-  longint m_target_idr;
-  longint m_bits_idr;
-  int m_qp_idr;
-  int m_qp_pic;
-  bit m_first;
-  bit m_prev_idr;
-  int m_single_idr;
-  int m_cut_fillers;
+  localparam longint DelayMax = (longint'(1) << 24) - 1;
 
   function automatic int bitlen(input longint value);
     int length;
@@ -164,6 +149,10 @@ module tb_kul_rc;
     return (a > b) ? a : b;
   endfunction
 
+  function automatic longint min2(input longint a, input longint b);
+    return (a < b) ? a : b;
+  endfunction
+
   // (a * b) >> 24 without a 64-bit overflow
   function automatic longint mul_shift24(input longint a, input longint b);
     logic [127:0] product;
@@ -171,201 +160,363 @@ module tb_kul_rc;
     return longint'(product >> 24);
   endfunction
 
-  // Rounded up, so the HRD has received at least F bits at the first removal
-  function automatic longint delay_ticks(input longint full, input longint bitrate);
-    logic [127:0] ticks;
-    ticks = (128'(90000) * 128'(max2(full, 0)) + 128'(bitrate) - 1) / 128'(bitrate);
-    return (ticks > 128'((1 << 24) - 1)) ? longint'((1 << 24) - 1) : longint'(ticks);
+  // Slices beyond the first that the underflow guard reserves for at the picture end
+  function automatic longint slices_x0(input pic_t p, input bit intra);
+    if (intra) return longint'(p.height_mbs) - 1;
+    if (p.cmd.seq.slice_max_bytes != 0) return longint'(p.num_mbs) >> 7;
+    return 0;
   endfunction
 
-  function automatic void model_pic_start(input pic_t p);
+  // The three CPB_SIZE bounds of an IDR command with rate control on
+  function automatic bit seq_accepted(input seq_params_t s, input int width_mbs,
+                                      input int height_mbs, input bit intra);
+    pic_t p;
     longint cpb;
-    longint half;
-    longint t0;
-    cpb  = longint'(p.cmd.seq.cpb_size);
-    half = cpb >> 1;
-    if (!p.p_pic && !p.cmd.seq.rc_enable) begin
-      m_recip = ((longint'(1) << 24) + longint'(p.num_mbs) - 1) / longint'(p.num_mbs);
-    end
-    if (p.cmd.frame.seq_start) begin
-      m_fb_q = (longint'(p.cmd.seq.bitrate) * longint'(p.cmd.seq.fps_den)) / longint'(p.cmd.seq.fps_num);
-      m_fb_r = (longint'(p.cmd.seq.bitrate) * longint'(p.cmd.seq.fps_den)) % longint'(p.cmd.seq.fps_num);
-      m_recip = ((longint'(1) << 24) + longint'(p.num_mbs) - 1) / longint'(p.num_mbs);
-      m_full = half;
-      m_acc = 0;
-      m_first = 1;
-    end else begin
-      m_full = m_full + m_fb_q;
-      m_acc  = m_acc + m_fb_r;
-      if (m_acc >= longint'(p.cmd.seq.fps_num)) begin
-        m_full = m_full + 1;
-        m_acc  = m_acc - longint'(p.cmd.seq.fps_num);
-      end
-      m_first = 0;
-    end
-    if (p.cmd.seq.rc_enable && !p.p_pic) begin
-      m_init_delay = delay_ticks(m_full, longint'(p.cmd.seq.bitrate));
-    end
-    m_force_full = m_full;
-    t0 = m_fb_q + ((m_full - half) >>> 2);
-    t0 = max2(t0, m_fb_q >> 2);
-    if (p.p_pic || (!m_first && m_prev_idr)) begin
-      m_target = t0;
-      if (!p.p_pic) m_single_idr++;
-    end else begin
-      m_target = t0 << 1;
-    end
-    m_mb_target = mul_shift24(m_target, m_recip);
-    if (!p.cmd.seq.rc_enable) begin
-      m_qp_pic = int'(p.cmd.frame.qp);
-    end else if (m_first) begin
-      m_qp_pic = int'(p.cmd.frame.qp);
-    end else begin
-      longint s_prev;
-      longint bits_before;
-      longint target_before;
-      int qp_before;
+    longint bitrate;
+    longint margin;
+    p = make_pic(s, width_mbs, height_mbs, 1, 0);
+    cpb = longint'(s.cpb_size);
+    bitrate = longint'(s.bitrate);
+    margin = 48 + (bitrate >> 16);
+    if (3 * (16 * longint'(p.num_mbs) + 1024 + 256 * slices_x0(p, intra)) > 2 * (cpb >> 1))
+      return 0;
+    if (cpb * longint'(s.fps_num) < bitrate * longint'(s.fps_den) + margin * longint'(s.fps_num))
+      return 0;
+    return 90000 * cpb <= DelayMax * bitrate;
+  endfunction
 
-      // An IDR picture inside the sequence follows the previous IDR picture
-      bits_before = p.p_pic ? m_bits_prev : m_bits_idr;
-      target_before = p.p_pic ? m_target_prev : m_target_idr;
-      qp_before = p.p_pic ? m_qp_prev : m_qp_idr;
-      s_prev = max2(0, bitlen(target_before) - 4);
-      m_qp_pic = int'(clip3(
-        longint'(p.cmd.seq.qp_min),
-        longint'(p.cmd.seq.qp_max),
-        qp_before + clip3(
-          -2, 4, (bits_before - target_before) >>> s_prev)
-      ));
-      if (fits_int(bits_before) && fits_int(target_before)) begin
-        c_model_checks++;
-        if (kul_rc_pic_qp(
-            qp_before,
-            int'(bits_before),
-            int'(target_before),
-            int'(p.cmd.seq.qp_min),
-            int'(p.cmd.seq.qp_max)
-          ) != m_qp_pic) begin
-          fail("picture QP differs from the C model's kul_rc_pic_qp");
+  // Rate-control model of one build
+  class rc_model;
+    bit intra;
+    longint fb_q;
+    longint fb_r;
+    longint recip;
+    longint tick_q;
+    longint tick_r;
+    longint reserve;
+    longint top;
+    longint aim;
+    longint full;
+    longint acc;
+    longint z;
+    longint zr;
+    longint k;
+    longint init_delay;
+    longint cap;
+    longint target;
+    longint mb_target;
+    longint target_prev;
+    longint bits_prev;
+    int qp_prev;
+    longint target_idr;
+    longint bits_idr;
+    int qp_idr;
+    int qp_pic;
+    bit first;
+    bit prev_idr;
+    int single_idr;
+    longint force_full;
+    bit forced_sticky;
+    bit last_budget_only;
+    int first_forced;
+    int budget_starts;
+    int forced_pictures;
+
+    function new(input bit intra_build);
+      intra = intra_build;
+      single_idr = 0;
+      budget_starts = 0;
+      forced_pictures = 0;
+      prev_idr = 0;
+    endfunction
+
+    // Rounded up, so the HRD has received at least F bits at the first removal
+    function longint delay_ticks(input longint bitrate);
+      logic [127:0] sum;
+      logic [127:0] ticks;
+      sum = 128'(90000) * 128'(max2(full, 0)) + 128'(k) + 128'(z) + 128'(zr != 0);
+      ticks = (sum + 128'(bitrate) - 1) / 128'(bitrate);
+      return (ticks > 128'(DelayMax)) ? DelayMax : longint'(ticks);
+    endfunction
+
+    function void pic_start(input pic_t p);
+      longint cpb;
+      longint fps_num;
+      longint t0;
+      longint t1;
+      longint share;
+      cpb = longint'(p.cmd.seq.cpb_size);
+      fps_num = longint'(p.cmd.seq.fps_num);
+      if (!p.p_pic && !p.cmd.seq.rc_enable) begin
+        recip = ((longint'(1) << 24) + longint'(p.num_mbs) - 1) / longint'(p.num_mbs);
+      end
+      if (p.cmd.frame.seq_start) begin
+        fb_q = (longint'(p.cmd.seq.bitrate) * longint'(p.cmd.seq.fps_den)) / fps_num;
+        fb_r = (longint'(p.cmd.seq.bitrate) * longint'(p.cmd.seq.fps_den)) % fps_num;
+        recip = ((longint'(1) << 24) + longint'(p.num_mbs) - 1) / longint'(p.num_mbs);
+        tick_q = (90000 * fb_r) / fps_num;
+        tick_r = (90000 * fb_r) % fps_num;
+        reserve = min2(longint'(p.num_mbs), Lag) * 3300 + 1024 + 256 * slices_x0(p, intra);
+        top = cpb - 1 - (longint'(p.cmd.seq.bitrate) >> 16);
+        share = fb_q + reserve;
+        aim = max2(cpb >> 1, min2(top, share + ((share + 1) >> 1)));
+        full = cpb >> 1;
+        acc = 0;
+        z = 0;
+        zr = 0;
+        k = 0;
+        first = 1;
+      end else begin
+        full = full + fb_q;
+        acc = acc + fb_r;
+        z = z + tick_q;
+        zr = zr + tick_r;
+        if (zr >= fps_num) begin
+          z = z + 1;
+          zr = zr - fps_num;
+        end
+        if (acc >= fps_num) begin
+          full = full + 1;
+          acc = acc - fps_num;
+          z = z - 90000;
+        end
+        first = 0;
+      end
+      if (90000 * acc != fps_num * z + zr)
+        fail($sformatf("tick fraction %0d + %0d / %0d apart from %0d bits / %0d", z, zr, fps_num,
+                       acc, fps_num));
+
+      if (p.cmd.seq.rc_enable && !p.p_pic) begin
+        init_delay = delay_ticks(longint'(p.cmd.seq.bitrate));
+        if (first) begin
+          k = longint'(p.cmd.seq.bitrate) * init_delay - 90000 * full;
+          if (k < 0 || k >= longint'(p.cmd.seq.bitrate))
+            fail($sformatf("first delay remainder %0d outside the rate", k));
         end
       end
-    end
-  endfunction
+      force_full = full;
 
-  function automatic int model_mb_qp(input pic_t p, input int n, input longint committed);
-    longint gap;
-    longint shift;
-    if (!p.cmd.seq.rc_enable) return int'(p.cmd.frame.qp);
-    if (n < Lag) return m_qp_pic;
-    gap   = committed - longint'(n - Lag + 1) * m_mb_target;
-    shift = max2(0, bitlen(m_target) - 4);
-    return int'(clip3(
-      longint'(p.cmd.seq.qp_min),
-      longint'(p.cmd.seq.qp_max),
-      m_qp_pic + clip3(
-        -longint'(p.cmd.seq.qp_step), longint'(p.cmd.seq.qp_step), gap >>> shift)
-    ));
-  endfunction
-
-  // Underflow prevention: need(n) against the fullness of the picture start
-  localparam int ForceLag = 8;
-  bit m_forced_sticky;
-  bit m_last_budget_only;
-  int m_budget_starts;
-  bit m_intra_sticky;
-  bit intra_forced_seen;
-  int m_first_forced;
-  longint m_force_full;
-
-  // Bits the picture can still reach with macroblock n coded and the rest forced
-  function automatic longint model_need(input pic_t p, input int n, input longint committed,
-                                        input int restarts, input bit intra);
-    longint base;
-    longint slices;
-    longint tail;
-    tail = longint'(int'(p.num_mbs) - n - 1);
-    base = committed + longint'((n + 1 < ForceLag) ? n + 1 : ForceLag) * 3300 + tail * 16;
-    if (intra) begin
-      slices = longint'(p.height_mbs) - 1;
-    end else if (p.cmd.seq.slice_max_bytes != 0) begin
-      slices = longint'(restarts) + 2 + (tail >> 7) +
-        ((9 * base) >> (bitlen(longint'(p.cmd.seq.slice_max_bytes)) + 2));
-    end else begin
-      slices = 0;
-    end
-    return base + 1024 + 256 * slices;
-  endfunction
-
-  function automatic bit model_force_cond(input pic_t p, input int n, input longint committed,
-                                          input int restarts = 0, input bit intra = 0);
-    bit guard;
-    bit budget;
-    guard = 3 * model_need(p, n, committed, restarts, intra) > 2 * m_force_full;
-    budget = p.cmd.seq.rc_enable && (n >= Lag) &&
-      (model_mb_qp(p, n, committed) == int'(p.cmd.seq.qp_max)) &&
-      (committed + Lag * m_mb_target >= m_target - 256);
-    m_last_budget_only = budget && !guard;
-    return guard || budget;
-  endfunction
-
-  // Returns the filler size, updates the buffer
-  function automatic longint model_pic_end(input pic_t p, input longint bits, input longint sum_qp,
-                                           output bit under, output int average);
-    longint rise;
-    longint excess;
-    longint size;
-    longint filler;
-    size = 0;
-    filler = 0;
-    under = 0;
-    average = int'(mul_shift24(sum_qp, m_recip));
-    m_prev_idr = !p.p_pic;
-    if (!p.cmd.seq.rc_enable) return 0;
-    m_full = m_full - bits;
-    under  = (m_full < 0);
-    rise   = m_fb_q + ((m_acc + m_fb_r >= longint'(p.cmd.seq.fps_num)) ? 1 : 0);
-    excess = m_full + rise - (longint'(p.cmd.seq.cpb_size) >>> 1);
-    if (excess > 0) begin
-      size = 6 + max2(0, ((excess + 7) >> 3) - 6);
-    end
-
-    // The filler is removed with its picture, so it never takes more than the fullness
-    filler = size;
-    if (size > 0 && 8 * size > m_full) begin
-      filler = max2(m_full, 0) >> 3;
-      if (filler < 6) filler = 0;
-      m_cut_fillers++;
-    end
-
-    // Compared with the C model only where no cut applies
-    if (filler == size && fits_int(
-        m_full
-      ) && fits_int(
-        rise
-      ) && fits_int(
-        excess
-      ) && fits_int(
-        longint'(p.cmd.seq.cpb_size)
-      )) begin
-      c_model_checks++;
-      if (longint'(kul_rc_filler_bytes(
-          int'(m_full), int'(rise), int'(p.cmd.seq.cpb_size)
-        )) != filler) begin
-        fail("filler size differs from the C model's kul_rc_filler_bytes");
+      // Target
+      t0 = fb_q + ((full - aim) >>> 2);
+      t0 = max2(t0, fb_q >> 2);
+      if (p.p_pic || (!first && prev_idr)) begin
+        t1 = t0;
+        if (!p.p_pic) single_idr++;
+      end else begin
+        t1 = t0 << 1;
       end
-    end
-    m_full = m_full - 8 * filler;
-    m_bits_prev = bits;
-    m_target_prev = m_target;
-    // The average QP is reported only. The next picture starts from this picture QP.
-    if (average != m_qp_pic) qp_apart_checks++;
-    m_qp_prev = m_qp_pic;
-    if (!p.p_pic) begin
-      m_bits_idr = bits;
-      m_target_idr = m_target;
-      m_qp_idr = m_qp_pic;
-    end
-    return filler;
+      cap = (2 * max2(full, 0)) / 3 - reserve;
+      target = max2(min2(t1, cap), fb_q >> 2);
+      mb_target = mul_shift24(target, recip);
+
+      // Picture QP
+      if (!p.cmd.seq.rc_enable || first) begin
+        qp_pic = int'(p.cmd.frame.qp);
+      end else begin
+        longint s_prev;
+        longint bits_before;
+        longint target_before;
+        int qp_before;
+
+        // An IDR picture inside the sequence follows the previous IDR picture
+        bits_before = p.p_pic ? bits_prev : bits_idr;
+        target_before = p.p_pic ? target_prev : target_idr;
+        qp_before = p.p_pic ? qp_prev : qp_idr;
+        s_prev = max2(0, bitlen(target_before) - 4);
+        qp_pic = int'(clip3(
+          longint'(p.cmd.seq.qp_min),
+          longint'(p.cmd.seq.qp_max),
+          qp_before + clip3(
+            -2, 4, (bits_before - target_before) >>> s_prev)
+        ));
+        if (fits_int(bits_before) && fits_int(target_before)) begin
+          c_model_checks++;
+          if (kul_rc_pic_qp(
+              qp_before,
+              int'(bits_before),
+              int'(target_before),
+              int'(p.cmd.seq.qp_min),
+              int'(p.cmd.seq.qp_max)
+            ) != qp_pic) begin
+            fail("picture QP differs from the C model's kul_rc_pic_qp");
+          end
+        end
+      end
+      forced_sticky = 0;
+      first_forced = -1;
+    endfunction
+
+    function int mb_qp(input pic_t p, input int n, input longint committed);
+      longint gap;
+      longint shift;
+      if (!p.cmd.seq.rc_enable) return int'(p.cmd.frame.qp);
+      if (n < Lag) return qp_pic;
+      gap   = committed - longint'(n - Lag + 1) * mb_target;
+      shift = max2(0, bitlen(target) - 4);
+      return int'(clip3(
+        longint'(p.cmd.seq.qp_min),
+        longint'(p.cmd.seq.qp_max),
+        qp_pic + clip3(
+          -longint'(p.cmd.seq.qp_step), longint'(p.cmd.seq.qp_step), gap >>> shift)
+      ));
+    endfunction
+
+    // Bits the picture can still reach with macroblock n coded and the rest forced
+    function longint need(input pic_t p, input int n, input longint committed,
+                          input int restarts);
+      longint base;
+      longint slices;
+      longint tail;
+      tail = longint'(int'(p.num_mbs) - n - 1);
+      base = committed + longint'((n + 1 < Lag) ? n + 1 : Lag) * 3300 + tail * 16;
+      if (intra) begin
+        slices = longint'(p.height_mbs) - 1;
+      end else if (p.cmd.seq.slice_max_bytes != 0) begin
+        slices = longint'(restarts) + 2 + (tail >> 7) +
+          ((9 * base) >> (bitlen(longint'(p.cmd.seq.slice_max_bytes)) + 2));
+      end else begin
+        slices = 0;
+      end
+      return base + 1024 + 256 * slices;
+    endfunction
+
+    function bit force_cond(input pic_t p, input int n, input longint committed,
+                            input int restarts = 0);
+      bit guard;
+      bit budget;
+      guard = 3 * need(p, n, committed, restarts) > 2 * force_full;
+      budget = p.cmd.seq.rc_enable && (n >= Lag) &&
+        (mb_qp(p, n, committed) == int'(p.cmd.seq.qp_max)) &&
+        (committed + Lag * mb_target >= target - 256);
+      last_budget_only = budget && !guard;
+      return guard || budget;
+    endfunction
+
+    // Forcing of macroblock n in issue order, sticky to the picture end
+    function bit forced_next(input pic_t p, input int n, input longint committed);
+      bit forced;
+      forced = p.cmd.seq.rc_enable && (forced_sticky || force_cond(p, n, committed));
+      if (forced && !forced_sticky) begin
+        first_forced = n;
+        forced_pictures++;
+        if (last_budget_only) budget_starts++;
+      end
+      forced_sticky = forced;
+      return forced;
+    endfunction
+
+    // Returns the filler size and updates the buffer
+    function longint pic_end(input pic_t p, input longint bits, input longint sum_qp,
+                             output bit under, output int average);
+      longint rise;
+      longint excess;
+      longint filler;
+      filler = 0;
+      under = 0;
+      average = int'(mul_shift24(sum_qp, recip));
+      prev_idr = !p.p_pic;
+      if (!p.cmd.seq.rc_enable) return 0;
+      full = full - bits;
+      under = (full < 0);
+      rise = fb_q + ((acc + fb_r >= longint'(p.cmd.seq.fps_num)) ? 1 : 0);
+      excess = full + rise - aim;
+      if (excess > 0) filler = 6 + max2(0, ((excess + 7) >> 3) - 6);
+
+      // The C model's filler level is half the CPB, so it is compared where aim is there
+      if (aim == (longint'(p.cmd.seq.cpb_size) >> 1) && fits_int(full) && fits_int(rise) &&
+          fits_int(longint'(p.cmd.seq.cpb_size))) begin
+        c_model_checks++;
+        if (longint'(kul_rc_filler_bytes(int'(full), int'(rise), int'(p.cmd.seq.cpb_size)))
+            != filler)
+          fail("filler size differs from the C model's kul_rc_filler_bytes");
+      end
+      full = full - 8 * filler;
+      bits_prev = bits;
+      target_prev = target;
+      // The average QP is reported only. The next picture starts from this picture QP.
+      if (average != qp_pic) qp_apart_checks++;
+      qp_prev = qp_pic;
+      if (!p.p_pic) begin
+        bits_idr = bits;
+        target_idr = target;
+        qp_idr = qp_pic;
+      end
+      return filler;
+    endfunction
+  endclass
+
+  // Buffering-period delays from the HRD timeline of H.264 C.3 with cbr_flag 1, in exact
+  // fractions over FPS_NUM * BITRATE, from what the ports showed of the sequence
+  class hrd_timeline;
+    bit valid;
+    longint first_delay;
+    longint pictures;
+    longint arrived;
+    int checks;
+
+    function new();
+      valid = 0;
+      checks = 0;
+    endfunction
+
+    function void restart(input longint delay);
+      valid = 1;
+      first_delay = delay;
+      pictures = 0;
+      arrived = 0;
+    endfunction
+
+    // Fullness of the next picture's removal in whole bits, as the rate-control model has it
+    function longint full_next(input seq_params_t s);
+      return (longint'(s.cpb_size) >> 1) +
+        (pictures * longint'(s.bitrate) * longint'(s.fps_den)) / longint'(s.fps_num) - arrived;
+    endfunction
+
+    function void add(input longint access_unit_bits);
+      pictures++;
+      arrived += access_unit_bits;
+    endfunction
+
+    // dtg90 of the next picture, as floor and ceiling; under is set below one tick
+    function void dtg90(input seq_params_t s, output longint low, output longint high,
+                        output bit under);
+      logic signed [127:0] numer;
+      logic signed [127:0] denom;
+      logic signed [127:0] quot;
+      denom = 128'(s.fps_num) * 128'(s.bitrate);
+      numer = 128'(first_delay) * denom + 128'(90000) * 128'(pictures) * 128'(s.fps_den) *
+        128'(s.bitrate) - 128'(90000) * 128'(arrived) * 128'(s.fps_num);
+      under = numer < denom;
+      quot = numer / denom;
+      if (numer < 0 && quot * denom != numer) quot = quot - 1;
+      low = longint'(quot);
+      high = (quot * denom == numer) ? low : low + 1;
+    endfunction
+
+    function void check(input seq_params_t s, input longint delay, input string build);
+      longint low;
+      longint high;
+      bit under;
+      if (!valid) return;
+      dtg90(s, low, high, under);
+      if (under) return;
+      checks++;
+      if (delay < min2(low, DelayMax) || delay > min2(high, DelayMax))
+        fail($sformatf("%s picture %0d: initial_cpb_removal_delay %0d outside dtg90 %0d to %0d",
+                       build, pictures, delay, low, high));
+    endfunction
+  endclass
+
+  rc_model frame_ref;
+  rc_model intra_ref;
+  hrd_timeline frame_hrd;
+  hrd_timeline intra_hrd;
+  hrd_timeline frame_model_hrd;
+  hrd_timeline intra_model_hrd;
+
+  function automatic void models_start(input pic_t p);
+    frame_ref.pic_start(p);
+    intra_ref.pic_start(p);
   endfunction
 
   // Stimulus state
@@ -412,7 +563,7 @@ module tb_kul_rc;
 
   function automatic longint draw_bits(input int n);
     longint base;
-    base = (m_mb_target > 0) ? m_mb_target : 1;
+    base = (frame_ref.mb_target > 0) ? frame_ref.mb_target : 1;
     unique case (bits_mode)
       0:
       return longint'($urandom_range(
@@ -427,13 +578,46 @@ module tb_kul_rc;
     endcase
   endfunction
 
+
+  // Requests every macroblock's QP while a second process commits them
   longint last_filler;
+  longint last_intra_filler;
+  int forced_seen;
+  bit intra_forced_seen;
+
+  // Picture start state of one instance against its model
+  function automatic void check_start(input pic_t p, input rc_model ref_model, input string build,
+                                      input longint target, input longint mb_target,
+                                      input longint full, input logic [23:0] delay);
+    if (target != ref_model.target)
+      fail($sformatf("%s target %0d, expected %0d", build, target, ref_model.target));
+    if (mb_target != ref_model.mb_target)
+      fail($sformatf("%s macroblock target %0d, expected %0d", build, mb_target,
+                     ref_model.mb_target));
+    if (full != ref_model.full)
+      fail($sformatf("%s fullness before picture %0d, expected %0d", build, full, ref_model.full));
+    if (!p.p_pic && longint'(delay) != ref_model.init_delay)
+      fail($sformatf("%s initial_cpb_removal_delay %0d, expected %0d", build, delay,
+                     ref_model.init_delay));
+  endfunction
+
+  // Buffering period of an IDR picture against the HRD timeline
+  function automatic void check_timeline(input pic_t p, input hrd_timeline timeline,
+                                         input logic [23:0] delay, input string build);
+    if (p.cmd.frame.seq_start) begin
+      if (p.cmd.seq.rc_enable) timeline.restart(longint'(delay));
+      else timeline.valid = 0;
+    end else if (p.cmd.seq.rc_enable && !p.p_pic) begin
+      timeline.check(p.cmd.seq, longint'(delay), build);
+    end
+  endfunction
 
   // Requests every macroblock's QP while a second process commits them
   task automatic run_pic(input pic_t p, input int header_bits);
     int n_mbs;
     int committed_count;
     longint sum_qp;
+    longint intra_sum_qp;
     longint total;
     longint exp_filler;
     bit exp_under;
@@ -444,27 +628,29 @@ module tb_kul_rc;
     pic <= p;
     pic_start <= 1'b1;
     @(negedge clk);
-    if (pic_ready) fail("pic_ready high in the start cycle");
-    if (!p.p_pic && seq_ready) fail("seq_ready high in the start cycle of an IDR picture");
+    if (pic_ready || intra_pic_ready) fail("pic_ready high in the start cycle");
+    if (!p.p_pic && (seq_ready || intra_seq_ready))
+      fail("seq_ready high in the start cycle of an IDR picture");
     @(posedge clk);
     pic_start <= 1'b0;
-    model_pic_start(p);
+    models_start(p);
     start = cycle;
     @(posedge clk);
-    while (!pic_ready) @(posedge clk);
+    while (!pic_ready || !intra_pic_ready) @(posedge clk);
     if (!p.cmd.seq.rc_enable && cycle - start > 2) fail("picture QP late with rate control off");
     if (p.cmd.seq.rc_enable) begin
-      if (longint'(u_dut.target_q) != m_target)
-        fail($sformatf("target %0d, expected %0d", u_dut.target_q, m_target));
-      if (longint'(u_dut.mb_target_q) != m_mb_target)
-        fail($sformatf("macroblock target %0d, expected %0d", u_dut.mb_target_q, m_mb_target));
-      if (longint'(u_dut.full_q) != m_full)
-        fail($sformatf("fullness before picture %0d, expected %0d", u_dut.full_q, m_full));
-      if (!seq_ready) fail("seq_ready low with the picture ready");
-      if (!p.p_pic && longint'(init_cpb_delay) != m_init_delay)
-        fail($sformatf("initial_cpb_removal_delay %0d, expected %0d", init_cpb_delay, m_init_delay
-             ));
+      check_start(p, frame_ref, "frame", longint'(u_dut.target_q), longint'(u_dut.mb_target_q),
+                  longint'(u_dut.full_q), init_cpb_delay);
+      check_start(p, intra_ref, "intra", longint'(u_intra.target_q),
+                  longint'(u_intra.mb_target_q), longint'(u_intra.full_q), intra_init_cpb_delay);
+      if (!seq_ready || !intra_seq_ready) fail("seq_ready low with the picture ready");
     end
+    check_timeline(p, frame_hrd, init_cpb_delay, "frame");
+    check_timeline(p, intra_hrd, intra_init_cpb_delay, "intra");
+
+    // The model's own delays against the timeline of its own fillers
+    check_timeline(p, frame_model_hrd, 24'(frame_ref.init_delay), "frame model");
+    check_timeline(p, intra_model_hrd, 24'(intra_ref.init_delay), "intra model");
 
     mb_bits = new[n_mbs];
     total   = header_bits;
@@ -476,9 +662,7 @@ module tb_kul_rc;
     returned = 0;
     committed_count = 0;
     sum_qp = 0;
-    m_forced_sticky = 0;
-    m_first_forced = -1;
-    m_intra_sticky = 0;
+    intra_sum_qp = 0;
     fork
       begin
         longint prefix;
@@ -487,6 +671,9 @@ module tb_kul_rc;
         prev_qp = -1;
         for (int n = 0; n < n_mbs; n++) begin
           int expected;
+          int intra_expected;
+          bit want_forced;
+          bit intra_forced;
           if (n >= Lag) prefix += mb_bits[n-Lag];
           qp_req_valid <= 1'b1;
           qp_req.addr  <= mb_addr_t'(n);
@@ -494,23 +681,24 @@ module tb_kul_rc;
           while (!qp_req_ready) @(posedge clk);
           qp_req_valid <= 1'b0;
           while (!qp_valid) @(posedge clk);
-          expected = model_mb_qp(p, n, prefix);
+          expected = frame_ref.mb_qp(p, n, prefix);
+          intra_expected = intra_ref.mb_qp(p, n, prefix);
           if (p.cmd.seq.rc_enable && fits_int(
               prefix
             ) && fits_int(
-              m_mb_target
+              frame_ref.mb_target
             ) && fits_int(
-              m_target
+              frame_ref.target
             ) && fits_int(
-              longint'(n) * m_mb_target
+              longint'(n) * frame_ref.mb_target
             )) begin
             c_model_checks++;
             if (kul_rc_mb_qp(
-                m_qp_pic,
+                frame_ref.qp_pic,
                 int'(prefix),
                 n,
-                int'(m_mb_target),
-                int'(m_target),
+                int'(frame_ref.mb_target),
+                int'(frame_ref.target),
                 int'(p.cmd.seq.qp_min),
                 int'(p.cmd.seq.qp_max),
                 int'(p.cmd.seq.qp_step)
@@ -519,31 +707,23 @@ module tb_kul_rc;
             end
           end
           if (int'(qp) != expected) fail($sformatf("MB %0d QP %0d, expected %0d", n, qp, expected));
-          begin
-            bit want_forced;
-            want_forced = p.cmd.seq.rc_enable &&
-              (m_forced_sticky || model_force_cond(p, n, prefix));
-            if (want_forced && !m_forced_sticky) begin
-              m_first_forced = n;
-              if (m_last_budget_only) m_budget_starts++;
-            end
-            m_forced_sticky = want_forced;
-            if (qp_forced !== want_forced)
-              fail($sformatf("MB %0d forced %0d, expected %0d", n, qp_forced, want_forced));
-            want_forced = p.cmd.seq.rc_enable &&
-              (m_intra_sticky || model_force_cond(p, n, prefix, 0, 1));
-            m_intra_sticky = want_forced;
-            if (!intra_qp_valid || intra_qp !== qp || intra_qp_forced !== want_forced)
-              fail($sformatf(
-                   "intra build MB %0d valid %0d QP %0d forced %0d, expected forced %0d",
-                   n,
-                   intra_qp_valid,
-                   intra_qp,
-                   intra_qp_forced,
-                   want_forced
-                   ));
-            intra_forced_seen |= want_forced && !qp_forced;
-          end
+          want_forced = frame_ref.forced_next(p, n, prefix);
+          if (qp_forced !== want_forced)
+            fail($sformatf("MB %0d forced %0d, expected %0d", n, qp_forced, want_forced));
+          intra_forced = intra_ref.forced_next(p, n, prefix);
+          if (!intra_qp_valid || int'(intra_qp) != intra_expected ||
+              intra_qp_forced !== intra_forced)
+            fail($sformatf(
+                 "intra build MB %0d valid %0d QP %0d forced %0d, expected QP %0d forced %0d",
+                 n,
+                 intra_qp_valid,
+                 intra_qp,
+                 intra_qp_forced,
+                 intra_expected,
+                 intra_forced
+                 ));
+          intra_forced_seen |= intra_forced && !want_forced;
+          if (qp_forced || intra_qp_forced) forced_seen++;
           if (n >= Lag && committed_count < n - Lag + 1)
             fail($sformatf("MB %0d QP before commit of %0d", n, n - Lag));
           if (prev_qp >= 0 && (int'(qp) - prev_qp > max_jump || prev_qp - int'(qp) > max_jump)) begin
@@ -552,6 +732,7 @@ module tb_kul_rc;
           prev_qp = int'(qp);
           qp_trace.push_back(int'(qp));
           sum_qp += longint'(qp);
+          intra_sum_qp += longint'(intra_qp);
           returned = n + 1;
         end
       end
@@ -576,24 +757,43 @@ module tb_kul_rc;
     pic_bits <= 32'(total);
     @(posedge clk);
     pic_bits_valid <= 1'b0;
-    while (!filler_valid) @(posedge clk);
-    exp_filler = model_pic_end(p, total, sum_qp, exp_under, exp_avg);
+    while (!filler_valid || !intra_filler_valid) @(posedge clk);
+    exp_filler = frame_ref.pic_end(p, total, sum_qp, exp_under, exp_avg);
+    frame_model_hrd.add(total + 8 * exp_filler);
     last_filler = longint'(filler_bytes);
     if (longint'(filler_bytes) != exp_filler)
       fail($sformatf("filler %0d bytes, expected %0d", filler_bytes, exp_filler));
     if (underflow != exp_under)
       fail($sformatf("underflow %0d, expected %0d", underflow, exp_under));
     if (int'(avg_qp) != exp_avg) fail($sformatf("average QP %0d, expected %0d", avg_qp, exp_avg));
-    if (intra_filler_bytes != filler_bytes || intra_avg_qp != avg_qp || intra_underflow != underflow
-        || intra_init_cpb_delay != init_cpb_delay)
-      fail("intra build instance differs after the picture");
-    if (p.cmd.seq.rc_enable && longint'(u_dut.full_q) != m_full)
-      fail($sformatf("fullness after picture %0d, expected %0d", u_dut.full_q, m_full));
+    if (p.cmd.seq.rc_enable && longint'(u_dut.full_q) != frame_ref.full)
+      fail($sformatf("fullness after picture %0d, expected %0d", u_dut.full_q, frame_ref.full));
+
+    exp_filler = intra_ref.pic_end(p, total, intra_sum_qp, exp_under, exp_avg);
+    intra_model_hrd.add(total + 8 * exp_filler);
+    last_intra_filler = longint'(intra_filler_bytes);
+    if (longint'(intra_filler_bytes) != exp_filler || intra_underflow != exp_under ||
+        int'(intra_avg_qp) != exp_avg)
+      fail($sformatf(
+           "intra build filler %0d underflow %0d average QP %0d, expected %0d %0d %0d",
+           intra_filler_bytes,
+           intra_underflow,
+           intra_avg_qp,
+           exp_filler,
+           exp_under,
+           exp_avg
+           ));
+    if (p.cmd.seq.rc_enable && longint'(u_intra.full_q) != intra_ref.full)
+      fail($sformatf("intra build fullness after picture %0d, expected %0d", u_intra.full_q,
+                     intra_ref.full));
+    frame_hrd.add(total + 8 * longint'(filler_bytes));
+    intra_hrd.add(total + 8 * longint'(intra_filler_bytes));
     @(posedge clk);
   endtask
 
   task automatic report(input string name, input int unsigned errors_before);
     $display("TEST %s %s", name, (errors == errors_before) ? "PASS" : "FAIL");
+    errors_shown = 0;
   endtask
 
   // 1 Mbit/s at 30 fps: 33,333 bits a frame and one more on every third picture
@@ -605,7 +805,7 @@ module tb_kul_rc;
     s = make_seq(1, 1_000_000, 1_000_000, 30, 1, 10, 51, 4);
     bits_mode = 1;
     run_pic(make_pic(s, 11, 9, 1, 30), 800);
-    if (m_fb_q != 33333 || m_fb_r != 10) fail("frame bits of 1 Mbit/s at 30 fps");
+    if (frame_ref.fb_q != 33333 || frame_ref.fb_r != 10) fail("frame bits of 1 Mbit/s at 30 fps");
     for (int i = 0; i < 44; i++) begin
       run_pic(make_pic(s, 11, 9, 0, 30), 300);
     end
@@ -646,9 +846,7 @@ module tb_kul_rc;
         64 * $urandom_range(
           1_500_000, 1000
         ),
-        16 * $urandom_range(
-          6_000_000, 2000
-        ),
+        0,
         fps_num,
         fps_den,
         qp_min,
@@ -660,6 +858,10 @@ module tb_kul_rc;
       );
       w = $urandom_range(12, 1);
       h = $urandom_range(9, 1);
+
+      // Only sequences that the IDR command check accepts, half of them close to the least CPB
+      s.cpb_size = 32'(draw_cpb(s, w, h, seq % 2));
+      if (s.cpb_size == 0) fail("no CPB_SIZE accepted");
       for (int i = 0; i < 8; i++) begin
         bits_mode = $urandom_range(4);
         run_pic(make_pic(s, w, h, i == 0, $urandom_range(51)), $urandom_range(4000));
@@ -758,62 +960,49 @@ module tb_kul_rc;
     report("rc_restart", errors_before);
   endtask
 
-  // A picture stopped once its QP is out, so that a buffering period can be read where
-  // the rest of the picture would leave the range of the filler size
-  task automatic start_and_stop(input pic_t p);
-    pic <= p;
-    pic_start <= 1'b1;
-    @(posedge clk);
-    pic_start <= 1'b0;
-    model_pic_start(p);
-    @(posedge clk);
-    while (!pic_ready) @(posedge clk);
-    if (longint'(init_cpb_delay) != m_init_delay)
-      fail($sformatf("initial_cpb_removal_delay %0d, expected %0d", init_cpb_delay, m_init_delay));
-    stop <= 1'b1;
-    repeat (3) @(posedge clk);
-    stop <= 1'b0;
-    @(posedge clk);
-  endtask
-
-  // Register extremes: frame bits near the 2^35 that a 32-bit filler size allows, a zero
-  // target and a clipped initial delay
+  // Register extremes inside the CPB bounds: the largest rate whose picture fits a 32-bit
+  // CPB, and 64 bit/s at 65535 pictures a second, where a picture adds no whole bit and
+  // the target is 0
   task automatic test_extreme_rates();
     int unsigned errors_before;
     seq_params_t s;
     pic_t p;
     errors_before = errors;
-    s = make_seq(1, 32'hFFFF_FFC0, 32'hFFFF_FFF0, 1, 7, 0, 51, 15);
+    s = make_seq(1, 32'hFFFE_0000, 32'hFFFF_FFF0, 1, 1, 0, 51, 15);
+    if (!seq_accepted(s, 4, 3, 0) || !seq_accepted(s, 4, 3, 1))
+      fail("largest rate refused by the CPB bounds");
     bits_mode = 4;
     run_pic(make_pic(s, 4, 3, 1, 40), 1000);
     run_pic(make_pic(s, 4, 3, 0, 40), 1000);
+    if (frame_ref.target != frame_ref.cap || frame_ref.cap >= frame_ref.fb_q)
+      fail($sformatf("P picture target %0d not capped below %0d", frame_ref.target,
+                     frame_ref.fb_q));
     run_pic(make_pic(s, 4, 3, 0, 40), 1000);
 
-    // An IDR picture inside the sequence starts from about 3 x 10^10 bits, so 90,000 times
-    // its fullness needs 52 bits, and the delay is about seven seconds
+    // An IDR picture inside the sequence starts from about 2^32 bits, so 90,000 times its
+    // fullness needs 49 bits
     p = make_pic(s, 4, 3, 1, 40);
     p.cmd.frame.seq_start = 1'b0;
     run_pic(p, 1000);
-    if (m_init_delay < 600_000 || m_init_delay > 660_000)
-      fail($sformatf("IDR picture inside the sequence expected %0d ticks", m_init_delay));
+    if (frame_ref.init_delay < 90_000 || frame_ref.init_delay > 90_010)
+      fail($sformatf("IDR picture inside the sequence expected %0d ticks", frame_ref.init_delay));
 
-    // At 2^48 bits a picture the product passes 2^56, which must still saturate the delay
-    s = make_seq(1, 32'hFFFF_FFC0, 32'hFFFF_FFF0, 1, 65535, 0, 51, 15);
-    run_pic(make_pic(s, 4, 3, 1, 40), 1000);
-    p = make_pic(s, 4, 3, 1, 40);
-    p.cmd.frame.seq_start = 1'b0;
-    start_and_stop(p);
-    if (m_init_delay != (1 << 24) - 1 || m_full <= (longint'(1) << 56) / 90000)
-      fail("saturation beyond a 56-bit product not reached");
-
-    s = make_seq(1, 64, 16, 65535, 1, 10, 40, 2);
+    // 11,920 bits is the largest CPB that 64 bit/s accepts
+    s = make_seq(1, 64, 11_920, 65535, 1, 10, 40, 2);
+    if (!seq_accepted(s, 3, 5, 0) || !seq_accepted(s, 3, 5, 1))
+      fail("64 bit/s with a CPB of 11,920 refused");
+    s.cpb_size = 11_936;
+    if (seq_accepted(s, 3, 5, 0)) fail("64 bit/s with a CPB of 11,936 accepted");
+    s.cpb_size = 11_920;
     bits_mode = 1;
     run_pic(make_pic(s, 3, 5, 1, 22), 100);
+    if (init_cpb_delay != 24'd8_381_250) fail("first delay at 64 bit/s");
     run_pic(make_pic(s, 3, 5, 0, 22), 100);
+    if (frame_ref.target != 0) fail($sformatf("target %0d at 64 bit/s", frame_ref.target));
     run_pic(make_pic(s, 3, 5, 0, 22), 0);
-    s = make_seq(1, 64, 32'hFFFF_FFF0, 65535, 1, 10, 40, 2);
-    run_pic(make_pic(s, 3, 5, 1, 22), 0);
-    if (m_init_delay != (1 << 24) - 1) fail("initial delay not clipped");
+    p = make_pic(s, 3, 5, 1, 22);
+    p.cmd.frame.seq_start = 1'b0;
+    run_pic(p, 0);
     run_pic(make_pic(s, 3, 5, 0, 22), 0);
     report("rc_extreme_rates", errors_before);
   endtask
@@ -879,14 +1068,14 @@ module tb_kul_rc;
       bits_mode = 5;
       force_bits = 2000;
       run_pic(make_pic(s, 6, 5, 1, 30), 500);
-      $display("tb_kul_rc: CPB %0d, forced from macroblock %0d", cpb_sizes[i], m_first_forced);
-      if (m_first_forced == 0) saw_zero = 1;
-      else if (m_first_forced < 0) saw_none = 1;
+      $display("tb_kul_rc: CPB %0d, forced from macroblock %0d", cpb_sizes[i], frame_ref.first_forced);
+      if (frame_ref.first_forced == 0) saw_zero = 1;
+      else if (frame_ref.first_forced < 0) saw_none = 1;
       else begin
         bit known;
         known = 0;
-        foreach (starts[k]) if (starts[k] == m_first_forced) known = 1;
-        if (!known) starts.push_back(m_first_forced);
+        foreach (starts[k]) if (starts[k] == frame_ref.first_forced) known = 1;
+        if (!known) starts.push_back(frame_ref.first_forced);
       end
     end
 
@@ -896,8 +1085,8 @@ module tb_kul_rc;
     bits_mode = 6;
     force_bits = 20000;
     run_pic(make_pic(s, 6, 5, 1, 30), 500);
-    $display("tb_kul_rc: falling load, forced from macroblock %0d", m_first_forced);
-    if (m_first_forced > 0 && !model_force_cond(make_pic(s, 6, 5, 1, 30), 29, 80000)) begin
+    $display("tb_kul_rc: falling load, forced from macroblock %0d", frame_ref.first_forced);
+    if (frame_ref.first_forced > 0 && !frame_ref.force_cond(make_pic(s, 6, 5, 1, 30), 29, 80000)) begin
       saw_sticky = 1;
     end
     if (!saw_zero || !saw_none || starts.size() < 3 || !saw_sticky) begin
@@ -938,6 +1127,8 @@ module tb_kul_rc;
     longint exp_filler;
     bit exp_under;
     int exp_avg;
+    bit intra_under;
+    int intra_avg;
     errors_before = errors;
 
     // 8x5 macroblocks of 1,000 bits, with the CPB chosen for the bound to be passed at
@@ -950,7 +1141,7 @@ module tb_kul_rc;
     pic_start <= 1'b1;
     @(posedge clk);
     pic_start <= 1'b0;
-    model_pic_start(p);
+    models_start(p);
     @(posedge clk);
     while (!pic_ready) @(posedge clk);
 
@@ -969,7 +1160,7 @@ module tb_kul_rc;
     end
     first_cond = -1;
     for (int i = n_mbs - 1; i >= 0; i--) begin
-      if (model_force_cond(p, i, prefix_of[i])) first_cond = i;
+      if (frame_ref.force_cond(p, i, prefix_of[i])) first_cond = i;
     end
     if (first_cond != expected_first)
       fail($sformatf("restart case set up wrong, bound passed at %0d", first_cond));
@@ -995,14 +1186,14 @@ module tb_kul_rc;
           while (!qp_req_ready) @(posedge clk);
           qp_req_valid <= 1'b0;
           while (!qp_valid) @(posedge clk);
-          cond_at[n]  = model_force_cond(p, n, prefix_of[n], (n > restart_at) ? restarts : 0);
+          cond_at[n]  = frame_ref.force_cond(p, n, prefix_of[n], (n > restart_at) ? restarts : 0);
           want_forced = 0;
           for (int j = 0; j <= n; j++) want_forced |= cond_at[j];
           if (qp_forced !== want_forced)
             fail($sformatf("restart: MB %0d forced %0d, expected %0d", n, qp_forced, want_forced));
-          if (int'(qp) != model_mb_qp(p, n, prefix_of[n]))
+          if (int'(qp) != frame_ref.mb_qp(p, n, prefix_of[n]))
             fail($sformatf(
-                 "restart: MB %0d QP %0d, expected %0d", n, qp, model_mb_qp(p, n, prefix_of[n])));
+                 "restart: MB %0d QP %0d, expected %0d", n, qp, frame_ref.mb_qp(p, n, prefix_of[n])));
           if (n == first_cond - 1) forced_before_pass[restarts] = qp_forced;
           qp_of[n] = int'(qp);
           sum_issue += longint'(qp);
@@ -1052,10 +1243,15 @@ module tb_kul_rc;
     @(posedge clk);
     pic_bits_valid <= 1'b0;
     while (!filler_valid) @(posedge clk);
-    exp_filler = model_pic_end(p, total, sum_commit, exp_under, exp_avg);
+    exp_filler = frame_ref.pic_end(p, total, sum_commit, exp_under, exp_avg);
+    void'(intra_ref.pic_end(p, total, sum_commit, intra_under, intra_avg));
+    frame_hrd.valid = 0;
+    intra_hrd.valid = 0;
+    frame_model_hrd.valid = 0;
+    intra_model_hrd.valid = 0;
     if (int'(avg_qp) != exp_avg)
       fail($sformatf("restart: average QP %0d, expected %0d", avg_qp, exp_avg));
-    if (mul_shift24(sum_issue, m_recip) == longint'(exp_avg))
+    if (mul_shift24(sum_issue, frame_ref.recip) == longint'(exp_avg))
       fail("restart case cannot tell the sum at commit from the sum at issue");
     if (longint'(filler_bytes) != exp_filler) fail("restart: filler size");
     @(posedge clk);
@@ -1081,7 +1277,7 @@ module tb_kul_rc;
       bits_mode = (round == 1) ? 1 : 0;
       run_pic(p, 1000);
       if (round > 0) begin
-        if (m_full + longint'(filler_bytes) * 8 + m_bits_prev == half)
+        if (frame_ref.full + longint'(filler_bytes) * 8 + frame_ref.bits_prev == half)
           fail("IDR picture inside the sequence started from half the CPB");
         if (longint'(init_cpb_delay) == (90000 * half) / 1_000_000)
           fail("IDR picture inside the sequence carries the delay of a sequence start");
@@ -1095,27 +1291,27 @@ module tb_kul_rc;
       qp_from_p = int'(clip3(
         10,
         45,
-        m_qp_prev + clip3(
-          -2, 4, (m_bits_prev - m_target_prev) >>> max2(0, bitlen(m_target_prev) - 4))
+        frame_ref.qp_prev + clip3(
+          -2, 4, (frame_ref.bits_prev - frame_ref.target_prev) >>> max2(0, bitlen(frame_ref.target_prev) - 4))
       ));
       if (round > 0 && qp_from_p == int'(clip3(
           10,
           45,
-          m_qp_idr + clip3(
-            -2, 4, (m_bits_idr - m_target_idr) >>> max2(0, bitlen(m_target_idr) - 4))
+          frame_ref.qp_idr + clip3(
+            -2, 4, (frame_ref.bits_idr - frame_ref.target_idr) >>> max2(0, bitlen(frame_ref.target_idr) - 4))
         )))
         fail("IDR and P histories give the same QP, the case cannot tell them apart");
     end
 
     // Back-to-back IDR pictures get a single picture's target
-    single_before = m_single_idr;
+    single_before = frame_ref.single_idr;
     for (int i = 0; i < 3; i++) begin
       p = make_pic(s, 11, 9, 1, 30);
       p.cmd.frame.seq_start = 1'b0;
       bits_mode = 0;
       run_pic(p, 1000);
     end
-    if (m_single_idr - single_before != 2) fail("back-to-back IDR pictures with a double target");
+    if (frame_ref.single_idr - single_before != 2) fail("back-to-back IDR pictures with a double target");
 
     // A new sequence starts over
     p = make_pic(s, 11, 9, 1, 33);
@@ -1144,12 +1340,12 @@ module tb_kul_rc;
         bits_mode = 5;
         force_bits = 2500;
         run_pic(make_pic(s, 12, 9, 1, 30), 500);
-        first_plain = m_first_forced;
+        first_plain = frame_ref.first_forced;
         s.slice_max_bytes = 16'(slice_limits[i]);
         run_pic(make_pic(s, 12, 9, 1, 30), 500);
         $display("tb_kul_rc: SLICE_MAX %0d, CPB %0d, forced from %0d (%0d without a limit)",
-                 slice_limits[i], cpb_sizes[j], m_first_forced, first_plain);
-        if (m_first_forced != first_plain) moved++;
+                 slice_limits[i], cpb_sizes[j], frame_ref.first_forced, first_plain);
+        if (frame_ref.first_forced != first_plain) moved++;
       end
     end
     if (moved < 4) fail($sformatf("slice bound moved the forcing point in only %0d runs", moved));
@@ -1164,20 +1360,20 @@ module tb_kul_rc;
     seq_params_t s;
     int starts_before;
     errors_before = errors;
-    starts_before = m_budget_starts;
+    starts_before = frame_ref.budget_starts;
     s = make_seq(1, 256_000, 4_000_000, 30, 1, 20, 36, 4);
     bits_mode = 2;
     run_pic(make_pic(s, 12, 9, 1, 30), 800);
     for (int i = 0; i < 6; i++) run_pic(make_pic(s, 12, 9, 0, 30), 300);
-    if (m_budget_starts - starts_before < 3)
-      fail($sformatf("budget forcing started only %0d pictures", m_budget_starts - starts_before));
+    if (frame_ref.budget_starts - starts_before < 3)
+      fail($sformatf("budget forcing started only %0d pictures", frame_ref.budget_starts - starts_before));
 
     // The same load below QP_MAX never forces
-    starts_before = m_budget_starts;
+    starts_before = frame_ref.budget_starts;
     s = make_seq(1, 256_000, 4_000_000, 30, 1, 0, 51, 4);
     bits_mode = 0;
     for (int i = 0; i < 4; i++) run_pic(make_pic(s, 12, 9, i == 0, 30), 300);
-    if (m_budget_starts != starts_before) fail("budget forcing below QP_MAX");
+    if (frame_ref.budget_starts != starts_before) fail("budget forcing below QP_MAX");
     report("rc_budget_forcing", errors_before);
   endtask
 
@@ -1196,7 +1392,7 @@ module tb_kul_rc;
     bits_mode = 5;
     force_bits = 1200;
     foreach (excess[i]) begin
-      start_full = (i == 0) ? 100_000 : m_full + 10_000;
+      start_full = (i == 0) ? 100_000 : frame_ref.full + 10_000;
       run_pic(make_pic(s, 4, 2, i == 0, 30),
               int'(start_full + 10_000 - 100_000 - excess[i] - 8 * 1200));
       if (last_filler != ((excess[i] > 48) ? 7 : 6))
@@ -1209,59 +1405,66 @@ module tb_kul_rc;
     bits_mode = 2;
     run_pic(make_pic(s, 5, 4, 1, 20), 50_000);
     run_pic(make_pic(s, 5, 4, 0, 20), 400_000);
-    if (m_full + 20_000 >= 0) fail("buffer not below empty before the IDR picture");
+    if (frame_ref.full + 20_000 >= 0) fail("buffer not below empty before the IDR picture");
     p = make_pic(s, 5, 4, 1, 20);
     p.cmd.frame.seq_start = 1'b0;
     bits_mode = 1;
     run_pic(p, 1000);
-    if (m_init_delay != 0) fail("IDR picture after an underflow with a delay");
+    if (frame_ref.init_delay != 0) fail("IDR picture after an underflow with a delay");
     report("rc_small_filler", errors_before);
   endtask
 
   // Fullness at the start of the next picture of the sequence
   function automatic longint next_full(input seq_params_t s);
-    return m_full + m_fb_q + ((m_acc + m_fb_r >= longint'(s.fps_num)) ? 1 : 0);
+    return frame_ref.full + frame_ref.fb_q + ((frame_ref.acc + frame_ref.fb_r >= longint'(s.fps_num)) ? 1 : 0);
   endfunction
 
-  // A CPB under two pictures. At 640,000 bit/s and 30 pictures a second a picture adds
-  // 21,333 bits against a half CPB of 8,000, so the size rule asks for more than the
-  // fullness. At 245,760 bit/s with 13,968 bits a picture adds 8,192 against 6,984.
-  task automatic test_filler_cut();
+  // A CPB under two pictures, where aim is top. At 640,000 bit/s and 30 pictures a second
+  // the least CPB_SIZE accepted is 21,392, a picture adds 21,333 bits and aim is 21,382.
+  // The filler must fit in what the picture leaves, and 40 bits left take none.
+  task automatic test_filler_fit();
     int unsigned errors_before;
     seq_params_t s;
     pic_t p;
-    int cuts_before;
     longint start_full;
+    longint left;
+    int fillers;
     errors_before = errors;
-    cuts_before = m_cut_fillers;
-    s = make_seq(1, 640_000, 16_000, 30, 1, 0, 51, 4);
+    fillers = 0;
+    s = make_seq(1, 640_000, 21_392, 30, 1, 0, 51, 4);
+    if (!seq_accepted(s, 2, 2, 0) || !seq_accepted(s, 2, 2, 1)) fail("21,392 bits refused");
+    s.cpb_size = 21_376;
+    if (seq_accepted(s, 2, 2, 0)) fail("21,376 bits accepted");
+    s.cpb_size = 21_392;
     bits_mode = 5;
     force_bits = 200;
 
-    // 135 bytes leave 6,920 bits, and the 2,532 bytes asked for are cut to 865
+    // 135 bytes leave 9,616 bits, and a filler of 1,196 bytes brings the fullness to 48
     run_pic(make_pic(s, 2, 2, 1, 30), 1080 - 4 * 200);
-    if (last_filler != 865 || m_full != 0 || underflow)
-      fail($sformatf("135-byte picture: filler %0d, fullness %0d", last_filler, m_full));
+    if (frame_ref.aim != 21_382 || last_filler != 1196 || frame_ref.full != 48 || underflow)
+      fail($sformatf("135-byte picture: aim %0d, filler %0d, fullness %0d", frame_ref.aim,
+                     last_filler, frame_ref.full));
 
-    // 40 bits left allow no filler of six bytes
+    // 40 bits left allow no filler of six bytes, and none is asked for
     start_full = next_full(s);
     run_pic(make_pic(s, 2, 2, 0, 30), int'(start_full - 40) - 4 * 200);
-    if (last_filler != 0 || m_full != 40 || underflow)
-      fail($sformatf("40 bits left: filler %0d, fullness %0d", last_filler, m_full));
+    if (last_filler != 0 || frame_ref.full != 40 || underflow)
+      fail($sformatf("40 bits left: filler %0d, fullness %0d", last_filler, frame_ref.full));
 
-    // An IDR picture inside the sequence starts its buffering period from one picture's
-    // bits, above half the CPB, and an underflow gets no filler
+    // An IDR picture inside the sequence, and an underflow gets no filler
     start_full = next_full(s);
     p = make_pic(s, 2, 2, 1, 30);
     p.cmd.frame.seq_start = 1'b0;
     run_pic(p, int'(start_full + 100) - 4 * 200);
-    if (last_filler != 0 || m_full != -100 || !underflow)
-      fail($sformatf("underflow: filler %0d, fullness %0d, underflow %0d", last_filler, m_full,
-                     underflow));
+    if (last_filler != 0 || frame_ref.full != -100 || !underflow)
+      fail($sformatf("underflow: filler %0d, fullness %0d, underflow %0d", last_filler,
+                     frame_ref.full, underflow));
 
-    // A run of IDR pictures in the smallest CPB that 176x144 accepts in the intra build
+    // A run of IDR pictures in the smallest CPB that 176x144 accepts in the intra build.
+    // Every filler must leave the fullness between 0 and aim minus a picture's bits.
     s = make_seq(1, 245_760, 13_968, 30, 1, 0, 51, 4);
-    force_bits = 50;
+    if (!seq_accepted(s, 11, 9, 1)) fail("13,968 bits refused in the intra build");
+    force_bits = 20;
     for (int i = 0; i < 6; i++) begin
       p = make_pic(s, 11, 9, 1, 30);
       p.cmd.frame.seq_start = (i == 0);
@@ -1270,12 +1473,20 @@ module tb_kul_rc;
       // 90,000 x 6,984 / 245,760 is 2,557.6 ticks
       if (i == 0 && init_cpb_delay != 24'd2558)
         fail($sformatf("sequence start delay %0d, expected 2558", init_cpb_delay));
-      if (m_full < 0 || m_full + 8192 > 13_968)
-        fail($sformatf("IDR picture %0d leaves %0d bits", i, m_full));
+      left = frame_ref.full + 8 * last_filler;
+      if (frame_ref.aim != 13_964 || left < 8 * last_filler || frame_ref.full < 0 ||
+          frame_ref.full + 8192 > frame_ref.aim)
+        fail($sformatf("IDR picture %0d leaves %0d bits, filler %0d", i, frame_ref.full,
+                       last_filler));
+      left = intra_ref.full + 8 * last_intra_filler;
+      if (left < 8 * last_intra_filler || intra_ref.full < 0 ||
+          intra_ref.full + 8192 > intra_ref.aim)
+        fail($sformatf("intra build IDR picture %0d leaves %0d bits, filler %0d", i,
+                       intra_ref.full, last_intra_filler));
+      if (last_filler > 0) fillers++;
     end
-    if (m_cut_fillers - cuts_before < 8)
-      fail($sformatf("only %0d fillers cut", m_cut_fillers - cuts_before));
-    report("rc_filler_cut", errors_before);
+    if (fillers < 4) fail($sformatf("only %0d IDR pictures with filler", fillers));
+    report("rc_filler_fit", errors_before);
   endtask
 
   // Outputs that a stopped picture must leave as they are until the next start
@@ -1340,11 +1551,230 @@ module tb_kul_rc;
     report("rc_stop_in_setup", errors_before);
   endtask
 
+  // A CPB of 1.5 pictures at 80x64: 1,810,752 bit/s and 30 pictures a second with a
+  // CPB_SIZE of 90,528 gives aim = top = 90,500, where the guard leaves 32,909 bits of the
+  // 60,358 of a picture. Pictures of 28,300 bits must run on the capped target, the filler
+  // must hold the fullness at aim, and no macroblock may be forced.
+  task automatic test_low_delay_cpb();
+    int unsigned errors_before;
+    int forced_before;
+    seq_params_t s;
+    longint full;
+    errors_before = errors;
+    forced_before = forced_seen;
+    s = make_seq(1, 1_810_752, 90_528, 30, 1, 0, 51, 4);
+    if (!seq_accepted(s, 5, 4, 0) || !seq_accepted(s, 5, 4, 1)) fail("low-delay CPB refused");
+    bits_mode = 5;
+    for (int i = 0; i < 24; i++) begin
+      force_bits = (i == 0) ? 100 : 1400;
+      full = frame_hrd.full_next(s);
+      run_pic(make_pic(s, 5, 4, i == 0, 30), (i == 0) ? 800 : 300);
+      if (i == 0) begin
+        if (longint'(u_dut.target_q) != 15_089)
+          fail($sformatf("first picture target %0d, expected 15,089", u_dut.target_q));
+      end else begin
+        if (full < 90_493 || full > 90_500)
+          fail($sformatf("picture %0d starts from %0d bits, not at 90,500", i, full));
+        if (longint'(u_dut.target_q) != (2 * full) / 3 - 27_424 ||
+            longint'(u_intra.target_q) != (2 * full) / 3 - 28_192)
+          fail($sformatf("picture %0d target %0d and %0d in the intra build, not capped", i,
+                         u_dut.target_q, u_intra.target_q));
+        if (full == 90_500 && longint'(u_dut.target_q) != 32_909)
+          fail($sformatf("target %0d at aim, expected 32,909", u_dut.target_q));
+      end
+      if (last_filler == 0 || last_intra_filler == 0 || underflow || intra_underflow)
+        fail($sformatf("picture %0d filler %0d and %0d, underflow %0d and %0d", i, last_filler,
+                       last_intra_filler, underflow, intra_underflow));
+    end
+    if (frame_hrd.full_next(s) < 90_493 || intra_hrd.full_next(s) < 90_493)
+      fail("fullness after the last picture below aim");
+    if (forced_seen != forced_before)
+      fail($sformatf("%0d macroblocks forced", forced_seen - forced_before));
+    report("rc_low_delay_cpb", errors_before);
+  endtask
+
+  // Later buffering periods from the HRD timeline: at 44,928 bit/s and 30 pictures a second
+  // with a CPB_SIZE of 18,352 the first delay is 18,382 with 26,496 left over, and after a
+  // first picture of 1,648 bits an IDR picture carries 18,081, where the fullness alone
+  // gives 18,079
+  task automatic test_delay_remainder();
+    int unsigned errors_before;
+    int checks_before;
+    seq_params_t s;
+    pic_t p;
+    errors_before = errors;
+    checks_before = frame_hrd.checks;
+    s = make_seq(1, 44_928, 18_352, 30, 1, 0, 51, 4);
+    if (!seq_accepted(s, 4, 2, 0) || !seq_accepted(s, 4, 2, 1)) fail("sequence refused");
+    bits_mode = 5;
+    force_bits = 100;
+    run_pic(make_pic(s, 4, 2, 1, 30), 1648 - 8 * 100);
+    if (init_cpb_delay != 24'd18_382 || intra_init_cpb_delay != 24'd18_382)
+      fail($sformatf("first delay %0d and %0d, expected 18,382", init_cpb_delay,
+                     intra_init_cpb_delay));
+    if (frame_ref.k != 26_496 || intra_ref.k != 26_496) fail("first delay remainder");
+    if (last_filler != 0 || last_intra_filler != 0) fail("filler after the first picture");
+
+    p = make_pic(s, 4, 2, 1, 30);
+    p.cmd.frame.seq_start = 1'b0;
+    run_pic(p, 1000);
+    if (frame_ref.z != 54_000 || frame_ref.full + 8 * last_filler + 1000 + 800 != 9025)
+      fail("second picture not from 9,025 bits with 54,000 tick fractions");
+    if (init_cpb_delay != 24'd18_081 || intra_init_cpb_delay != 24'd18_081)
+      fail($sformatf("second delay %0d and %0d, expected 18,081", init_cpb_delay,
+                     intra_init_cpb_delay));
+
+    // Pictures of odd sizes and IDR pictures at 29.97 pictures a second
+    s = make_seq(1, 44_928, 18_352, 30_000, 1_001, 0, 51, 4);
+    for (int i = 0; i < 16; i++) begin
+      p = make_pic(s, 4, 2, (i % 3) == 0, 30);
+      p.cmd.frame.seq_start = (i == 0);
+      force_bits = 10 + i;
+      run_pic(p, 331 + 37 * i);
+    end
+    if (frame_hrd.checks - checks_before < 6)
+      fail($sformatf("only %0d delays checked on the timeline", frame_hrd.checks - checks_before));
+    report("rc_delay_remainder", errors_before);
+  endtask
+
+  // A CPB_SIZE drawn from what the three bounds of both builds accept, or 0 when they
+  // leave none. A low-delay draw stays within 64,000 bits of the least.
+  function automatic longint draw_cpb(input seq_params_t s, input int width_mbs,
+                                      input int height_mbs, input bit low_delay);
+    pic_t p;
+    longint picture;
+    longint low;
+    longint high;
+    longint cpb;
+    seq_params_t t;
+    p = make_pic(s, width_mbs, height_mbs, 1, 0);
+    picture = (longint'(s.bitrate) * longint'(s.fps_den) + longint'(s.fps_num) - 1) /
+      longint'(s.fps_num);
+    low = max2(3 * (16 * longint'(p.num_mbs) + 1024 + 256 * slices_x0(p, 1)),
+               picture + 48 + (longint'(s.bitrate) >> 16));
+    low = (low + 15) / 16;
+    high = min2(DelayMax * longint'(s.bitrate) / 90000, 32'hFFFF_FFF0) / 16;
+    if (low > high) return 0;
+    cpb = low + longint'($urandom_range(int'(min2(high - low, low_delay ? 4000 : 6_000_000))));
+    t = s;
+    t.cpb_size = 32'(16 * cpb);
+    if (!seq_accepted(t, width_mbs, height_mbs, 0) || !seq_accepted(t, width_mbs, height_mbs, 1))
+      fail($sformatf("drawn CPB_SIZE %0d refused", 16 * cpb));
+    t.cpb_size = 32'(16 * (low - 1));
+    if (seq_accepted(t, width_mbs, height_mbs, 1))
+      fail($sformatf("CPB_SIZE %0d below the least accepted", 16 * (low - 1)));
+    return 16 * cpb;
+  endfunction
+
+  // Random accepted sequences with IDR pictures inside them: every later buffering period
+  // must lie between the floor and the ceiling of dtg90
+  task automatic test_hrd_delays();
+    int unsigned errors_before;
+    int checks_before;
+    int retries;
+    errors_before = errors;
+    checks_before = frame_hrd.checks + intra_hrd.checks;
+    retries = 0;
+    for (int seq = 0; seq < 16; seq++) begin
+      seq_params_t s;
+      longint cpb;
+      int fps_num;
+      int fps_den;
+      int w;
+      int h;
+      pic_t p;
+      unique case (seq % 4)
+        0: begin
+          fps_num = 30000;
+          fps_den = 1001;
+        end
+        1: begin
+          fps_num = 25;
+          fps_den = 1;
+        end
+        2: begin
+          fps_num = 60000;
+          fps_den = 1001;
+        end
+        default: begin
+          fps_num = $urandom_range(65535, 1);
+          fps_den = $urandom_range(100, 1);
+        end
+      endcase
+      w = $urandom_range(12, 1);
+      h = $urandom_range(9, 1);
+      s = make_seq(1, 64 * $urandom_range(400_000, 100), 0, fps_num, fps_den, 0, 51, 4);
+      cpb = draw_cpb(s, w, h, seq % 2);
+      if (cpb == 0) begin
+        seq--;
+        retries++;
+        if (retries > 100) break;
+        continue;
+      end
+      s.cpb_size = 32'(cpb);
+      for (int i = 0; i < 12; i++) begin
+        p = make_pic(s, w, h, i == 0 || $urandom_range(2) == 0, $urandom_range(51));
+        p.cmd.frame.seq_start = (i == 0);
+        bits_mode = $urandom_range(1);
+        run_pic(p, $urandom_range(2000));
+      end
+    end
+    if (frame_hrd.checks + intra_hrd.checks - checks_before < 60)
+      fail($sformatf("only %0d delays checked on the timeline",
+                     frame_hrd.checks + intra_hrd.checks - checks_before));
+    report("rc_hrd_delays", errors_before);
+  endtask
+
+  // aim on each branch: half the CPB, one picture's share and half again, and top. Small
+  // pictures leave the filler to set the fullness that every later picture starts from.
+  task automatic run_aim(input seq_params_t s, input int width_mbs, input int height_mbs,
+                         input longint frame_aim, input longint intra_aim, input string branch);
+    longint full;
+    bits_mode = 5;
+    force_bits = 20;
+    for (int i = 0; i < 6; i++) begin
+      full = frame_hrd.full_next(s);
+      run_pic(make_pic(s, width_mbs, height_mbs, i == 0, 30), 300);
+      if (i >= 2 && (full < frame_aim - 7 || full > frame_aim))
+        fail($sformatf("%s: picture %0d starts from %0d, aim %0d", branch, i, full, frame_aim));
+      full = intra_hrd.full_next(s);
+      if (i >= 2 && (full < intra_aim - 7 || full > intra_aim))
+        fail($sformatf("%s: intra build picture %0d starts from %0d, aim %0d", branch, i, full,
+                       intra_aim));
+    end
+  endtask
+
+  task automatic test_aim_branches();
+    int unsigned errors_before;
+    seq_params_t s;
+    errors_before = errors;
+
+    // 1 Mbit/s with a CPB of 1,000,000 bits: 1.5 x (33,333 + 27,424) is 91,136
+    s = make_seq(1, 1_000_000, 1_000_000, 30, 1, 0, 51, 4);
+    run_aim(s, 11, 9, 500_000, 500_000, "half the CPB");
+
+    // 960,000 bit/s at 80x64 with 120,000 bits: 59,424 + 29,712 in the frame encoder and
+    // 60,192 + 30,096 with the three row slices of the intra build, below top at 119,985
+    s = make_seq(1, 960_000, 120_000, 30, 1, 0, 51, 4);
+    run_aim(s, 5, 4, 89_136, 90_288, "share");
+
+    // 640,000 bit/s at 32x32 with 21,392 bits: top is 21,382
+    s = make_seq(1, 640_000, 21_392, 30, 1, 0, 51, 4);
+    run_aim(s, 2, 2, 21_382, 21_382, "top");
+    report("rc_aim_branches", errors_before);
+  endtask
+
   initial begin
     errors = 0;
-    m_budget_starts = 0;
-    m_cut_fillers = 0;
+    errors_shown = 0;
+    frame_ref = new(0);
+    intra_ref = new(1);
+    frame_hrd = new();
+    intra_hrd = new();
+    frame_model_hrd = new();
+    intra_model_hrd = new();
     intra_forced_seen = 0;
+    forced_seen = 0;
     c_model_checks = 0;
     qp_apart_checks = 0;
     cycle = 0;
@@ -1386,10 +1816,17 @@ module tb_kul_rc;
     commit_pct = 20;
     test_random_sequences();
     test_small_filler();
-    test_filler_cut();
+    test_filler_fit();
     test_stop_in_setup();
+    test_low_delay_cpb();
+    test_delay_remainder();
+    test_aim_branches();
+    test_hrd_delays();
 
     $display("%0d values cross-checked against the C model", c_model_checks);
+    $display("%0d model delays checked on the HRD timeline",
+             frame_model_hrd.checks + intra_model_hrd.checks);
+    if (frame_model_hrd.checks == 0) fail("no model delay checked on the HRD timeline");
     if (c_model_checks == 0) fail("no cross-check against the C model ran");
     $display("%0d pictures with an average QP apart from the picture QP", qp_apart_checks);
     if (qp_apart_checks == 0) fail("no picture had an average QP apart from its picture QP");
