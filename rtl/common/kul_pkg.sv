@@ -33,6 +33,12 @@ package kul_pkg;
   localparam int unsigned SearchBeats = 28;
   localparam int unsigned MaxMbBits = 3200;
 
+  // Underflow guard of rate control
+  localparam int unsigned RcForceInFlightBits = 3300;
+  localparam int unsigned RcForceOverheadBits = 1024;
+  localparam int unsigned RcSliceHeaderShift = 8;
+  localparam int unsigned RcForcedSliceShift = 7;
+
   // One configuration struct for both builds
   typedef struct packed {
     int unsigned max_width_mbs;

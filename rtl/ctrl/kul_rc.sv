@@ -1,7 +1,9 @@
 // Rate control with the CPB model of a CBR hypothetical reference decoder. A picture
 // state machine sets the sequence state at the command that starts a sequence and carries
 // it across later IDR pictures, derives the target, QP and buffering delay of each
-// picture, and afterwards takes its bits, sizes the filler and averages the QP.
+// picture, and afterwards takes its bits, sizes the filler and averages the QP. The
+// filler holds the fullness at an aim level from which a picture's share of the rate
+// passes the underflow guard, and the target is capped at what the guard allows.
 // The macroblock QPs and the forcing rule come from kul_rc_mb. Wide products and
 // quotients share one sequential multiplier and one shift-subtract divider.
 module kul_rc
@@ -44,6 +46,9 @@ module kul_rc
   localparam int unsigned RecipShift = 24;
   localparam int unsigned MaxDelay = (1 << 24) - 1;
   localparam int unsigned DelayClock = 90000;
+  localparam int unsigned ReserveWidth = 18;
+  // ceil(2^33 / 3): the high word of F times this is floor(2F / 3) for F below 2^32
+  localparam logic [31:0] TwoThirds = 32'hAAAA_AAAB;
 
   typedef logic signed [FullWidth-1:0] full_t;
   typedef logic [FrameBitsWidth-1:0] frame_bits_t;
@@ -56,6 +61,13 @@ module kul_rc
     RcMulRate,
     RcDivFrame,
     RcDivRecip,
+    RcMulTick,
+    RcDivTick,
+    RcReserve,
+    RcAimSum,
+    RcAimRaw,
+    RcAimTop,
+    RcAimHalf,
     RcMulDelay,
     RcDivDelay,
     RcWrap,
@@ -63,6 +75,9 @@ module kul_rc
     RcOffset,
     RcTarget,
     RcClamp,
+    RcMulGuard,
+    RcCap,
+    RcFloor,
     RcMulTarget,
     RcPicQp,
     RcRun,
@@ -111,6 +126,11 @@ module kul_rc
   frame_bits_t frame_bits_q;
   logic [15:0] frame_rem_q;
   recip_t recip_q;
+  logic [16:0] tick_q;
+  logic [15:0] tick_rem_q;
+  logic [ReserveWidth-1:0] reserve_q;
+  full_t top_q;
+  full_t aim_q;
   logic [55:0] delay_num_q;
   logic [23:0] init_delay_q;
 
@@ -118,6 +138,12 @@ module kul_rc
   full_t full_q;
   logic [15:0] acc_q;
   logic wrap_q;
+  logic [16:0] tick_acc_q;
+  logic [15:0] tick_frac_q;
+  logic tick_carry_q;
+  logic [31:0] hrd_offset_q;
+  logic [32:0] delay_extra_q;
+  full_t guard_q;
   full_t offset_q;
   full_t t0_q;
   target_t target_q;
@@ -181,10 +207,10 @@ module kul_rc
   logic op_done;
   logic op_wait;
 
-  assign op_wait = state_q inside {RcMulRate, RcDivFrame, RcDivRecip, RcMulDelay, RcDivDelay,
-      RcMulTarget, RcMulAvg};
-  assign op_done = op_started_q && ((state_q inside {RcMulRate, RcMulDelay, RcMulTarget, RcMulAvg})
-      ? mul_done : div_done);
+  assign op_wait = state_q inside {RcMulRate, RcDivFrame, RcDivRecip, RcMulTick, RcDivTick,
+      RcMulDelay, RcDivDelay, RcMulGuard, RcMulTarget, RcMulAvg};
+  assign op_done = op_started_q && ((state_q inside {RcMulRate, RcMulTick, RcMulDelay, RcMulGuard,
+      RcMulTarget, RcMulAvg}) ? mul_done : div_done);
 
   always_comb begin
     mul_start = 1'b0;
@@ -209,10 +235,25 @@ module kul_rc
         div_dividend = 56'(1) << RecipShift;
         div_divisor = 32'(pic_i.num_mbs);
       end
+      RcMulTick: begin
+        mul_start = !op_started_q;
+        mul_a = 64'(frame_rem_q);
+        mul_b = DelayClock;
+      end
+      RcDivTick: begin
+        div_start = !op_started_q;
+        div_dividend = delay_num_q;
+        div_divisor = 32'(pic_i.cmd.seq.fps_num);
+      end
       RcMulDelay: begin
         mul_start = !op_started_q;
         mul_a = (full_q > 0) ? 64'(full_q) : '0;
         mul_b = DelayClock;
+      end
+      RcMulGuard: begin
+        mul_start = !op_started_q;
+        mul_a = (full_q > 0) ? 64'(full_q) : '0;
+        mul_b = TwoThirds;
       end
       RcDivDelay: begin
         div_start = !op_started_q;
@@ -229,7 +270,8 @@ module kul_rc
         mul_a = 64'(sum_qp);
         mul_b = 32'(recip_q);
       end
-      RcIdle, RcWrap, RcRise, RcOffset, RcTarget, RcClamp, RcPicQp, RcRun: ;
+      RcIdle, RcWrap, RcRise, RcOffset, RcTarget, RcClamp, RcCap, RcFloor, RcPicQp, RcRun: ;
+      RcReserve, RcAimSum, RcAimRaw, RcAimTop, RcAimHalf: ;
       RcDrain, RcExcess, RcLimit, RcFiller, RcUpdate, RcReport: ;
       default: ;
     endcase
@@ -240,6 +282,10 @@ module kul_rc
   logic frame_wrap;
   logic double_target;
   logic [16:0] acc_sum;
+  logic [16:0] tick_frac_sum;
+  logic tick_wrap;
+  logic [8:0] extra_slices;
+  logic [3:0] lag_mbs;
   full_t t0_floor;
   full_t bits_shifted;
   full_t excess_bytes;
@@ -250,6 +296,22 @@ module kul_rc
   assign double_target = !pic_i.p_pic && (first_pic_q || !prev_idr_q);
   assign acc_sum = 17'(acc_q) + 17'(frame_rem_q);
   assign frame_wrap = (acc_sum >= 17'(pic_i.cmd.seq.fps_num));
+  assign tick_frac_sum = 17'(tick_frac_q) + 17'(tick_rem_q);
+  assign tick_wrap = (tick_frac_sum >= 17'(pic_i.cmd.seq.fps_num));
+
+  // Guard reserve at the last macroblock: the macroblocks in flight, the picture's syntax
+  // and the slices of the IDR command check
+  always_comb begin
+    if (Cfg.intra_only != 0) begin
+      extra_slices = pic_i.height_mbs - 9'd1;
+    end else if (pic_i.cmd.seq.slice_max_bytes != '0) begin
+      extra_slices = 9'(pic_i.num_mbs >> RcForcedSliceShift);
+    end else begin
+      extra_slices = '0;
+    end
+  end
+
+  assign lag_mbs = (32'(pic_i.num_mbs) < Cfg.rc_lag) ? 4'(pic_i.num_mbs) : 4'(Cfg.rc_lag);
   assign t0_floor = full_t'(frame_bits_q[FrameBitsWidth-1:2]);
   assign excess_bytes = (excess_q + 7) >>> 3;
   assign bits_shifted = bits_over_q >>> ((target_len_q > 6'd4) ? target_len_q - 6'd4 : 6'd0);
@@ -269,11 +331,22 @@ module kul_rc
       frame_bits_q <= '0;
       frame_rem_q <= '0;
       recip_q <= '0;
+      tick_q <= '0;
+      tick_rem_q <= '0;
+      reserve_q <= '0;
+      top_q <= '0;
+      aim_q <= '0;
       delay_num_q <= '0;
       init_delay_q <= '0;
       full_q <= '0;
       acc_q <= '0;
       wrap_q <= 1'b0;
+      tick_acc_q <= '0;
+      tick_frac_q <= '0;
+      tick_carry_q <= 1'b0;
+      hrd_offset_q <= '0;
+      delay_extra_q <= '0;
+      guard_q <= '0;
       offset_q <= '0;
       t0_q <= '0;
       target_q <= '0;
@@ -352,29 +425,75 @@ module kul_rc
             if (op_done) begin
               recip_q <= recip_t'(div_quotient) + recip_t'(div_remainder != '0);
               if (rc_on) begin
-                full_q  <= half_cpb;
-                acc_q   <= '0;
-                state_q <= RcMulDelay;
+                full_q <= half_cpb;
+                acc_q <= '0;
+                tick_acc_q <= '0;
+                tick_frac_q <= '0;
+                hrd_offset_q <= '0;
+                state_q <= RcMulTick;
               end else begin
                 seq_ready_q <= 1'b1;
                 state_q <= RcRun;
               end
             end
           end
-          RcMulDelay: begin
+          // Ticks of the fraction of a bit that the rise leaves in acc
+          RcMulTick: begin
             if (op_done) begin
-              // A product wider than the 56-bit dividend is held at all ones, which still
-              // divides to more than 2^24 - 1 at any 32-bit bit rate
-              delay_num_q <= (mul_product[95:56] != '0) ? '1 : mul_product[55:0];
+              delay_num_q <= mul_product[55:0];
+              state_q <= RcDivTick;
+            end
+          end
+          RcDivTick: begin
+            if (op_done) begin
+              tick_q <= div_quotient[16:0];
+              tick_rem_q <= div_remainder[15:0];
+              state_q <= RcReserve;
+            end
+          end
+
+          // Aim level of the filler
+          RcReserve: begin
+            reserve_q <= ReserveWidth'(lag_mbs * RcForceInFlightBits) + ReserveWidth'(RcForceOverheadBits)
+                + (ReserveWidth'(extra_slices) << RcSliceHeaderShift);
+            top_q <= full_t'(pic_i.cmd.seq.cpb_size) + ~full_t'(pic_i.cmd.seq.bitrate[31:16]);
+            state_q <= RcAimSum;
+          end
+          RcAimSum: begin
+            offset_q <= full_t'(frame_bits_q) + full_t'(reserve_q);
+            t0_q <= full_t'(frame_bits_q) + full_t'(reserve_q) + 1;
+            state_q <= RcAimRaw;
+          end
+          RcAimRaw: begin
+            t0_q <= offset_q + (t0_q >>> 1);
+            state_q <= RcAimTop;
+          end
+          RcAimTop: begin
+            aim_q <= (t0_q < top_q) ? t0_q : top_q;
+            state_q <= RcAimHalf;
+          end
+          RcAimHalf: begin
+            aim_q <= (aim_q > half_cpb) ? aim_q : half_cpb;
+            state_q <= RcMulDelay;
+          end
+
+          // Buffering delay from the HRD timeline. The sum of the offset and the tick
+          // fraction is registered while the product is formed.
+          RcMulDelay: begin
+            delay_extra_q <= 33'(hrd_offset_q) + 33'(tick_acc_q) + 33'(tick_frac_q != '0);
+            if (op_done) begin
+              delay_num_q <= mul_product[55:0] + 56'(delay_extra_q);
               state_q <= RcDivDelay;
             end
           end
           RcDivDelay: begin
             if (op_done) begin
-              // Rounded up, so the HRD has received at least the model's fullness by the
-              // first removal
               init_delay_q <= (div_quotient >= 56'(MaxDelay)) ? 24'(MaxDelay)
                   : div_quotient[23:0] + 24'(div_remainder != '0);
+              // The first delay is rounded up, and the HRD keeps the excess for the sequence
+              if (first_pic_q) begin
+                hrd_offset_q <= (div_remainder != '0) ? pic_i.cmd.seq.bitrate - div_remainder : '0;
+              end
               seq_ready_q <= 1'b1;
               state_q <= RcOffset;
             end
@@ -383,18 +502,23 @@ module kul_rc
           // Fullness rise before every later picture. The remainder carry is
           // registered first to keep it off the wide add.
           RcWrap: begin
-            wrap_q  <= frame_wrap;
-            acc_q   <= frame_wrap ? 16'(acc_sum - 17'(pic_i.cmd.seq.fps_num)) : 16'(acc_sum);
+            wrap_q <= frame_wrap;
+            acc_q <= frame_wrap ? 16'(acc_sum - 17'(pic_i.cmd.seq.fps_num)) : 16'(acc_sum);
+            tick_carry_q <= tick_wrap;
+            tick_frac_q <= tick_wrap ? 16'(tick_frac_sum - 17'(pic_i.cmd.seq.fps_num))
+                : 16'(tick_frac_sum);
             state_q <= RcRise;
           end
           RcRise: begin
-            full_q  <= full_q + full_t'(frame_bits_q) + full_t'(wrap_q);
+            full_q <= full_q + full_t'(frame_bits_q) + full_t'(wrap_q);
+            tick_acc_q <= 17'(18'(tick_acc_q) + 18'(tick_q) + 18'(tick_carry_q)
+                - (wrap_q ? 18'(DelayClock) : 18'd0));
             state_q <= pic_i.p_pic ? RcOffset : RcMulDelay;
           end
 
           // Picture target
           RcOffset: begin
-            offset_q <= full_q - half_cpb;
+            offset_q <= full_q - aim_q;
             state_q  <= RcTarget;
           end
           RcTarget: begin
@@ -402,7 +526,23 @@ module kul_rc
             state_q <= RcClamp;
           end
           RcClamp: begin
-            target_q <= target_t'(((t0_q > t0_floor) ? t0_q : t0_floor) << double_target);
+            t0_q <= ((t0_q > t0_floor) ? t0_q : t0_floor) <<< double_target;
+            state_q <= RcMulGuard;
+          end
+
+          // Cap at the guard's allowance, floor last
+          RcMulGuard: begin
+            if (op_done) begin
+              guard_q <= full_t'(mul_product[63:32]) - full_t'(reserve_q);
+              state_q <= RcCap;
+            end
+          end
+          RcCap: begin
+            t0_q <= (t0_q < guard_q) ? t0_q : guard_q;
+            state_q <= RcFloor;
+          end
+          RcFloor: begin
+            target_q <= target_t'((t0_q > t0_floor) ? t0_q : t0_floor);
             state_q  <= RcMulTarget;
           end
           RcMulTarget: begin
@@ -464,16 +604,12 @@ module kul_rc
             state_q <= RcLimit;
           end
           RcLimit: begin
-            excess_q <= excess_q - half_cpb;
+            excess_q <= excess_q - aim_q;
             state_q  <= RcFiller;
           end
           RcFiller: begin
-            // A size beyond 32 bits saturates. It is above the fullness whenever the frame
-            // bits are in range, so RcUpdate cuts it as it would the exact size.
             if (excess_q <= 0) begin
               filler_q <= '0;
-            end else if ((excess_bytes >>> 32) != 0) begin
-              filler_q <= '1;
             end else if (excess_bytes > 6) begin
               filler_q <= unsigned'(excess_bytes[31:0]);
             end else begin
@@ -481,17 +617,8 @@ module kul_rc
             end
             state_q <= RcUpdate;
           end
-          // The filler leaves the CPB with its picture, so it is cut to the fullness, and
-          // left out when that is below the smallest filler
           RcUpdate: begin
-            if (full_t'({filler_q, 3'b000}) <= full_q) begin
-              full_q <= full_q - full_t'({filler_q, 3'b000});
-            end else if ((full_q >>> 3) >= 6) begin
-              filler_q <= full_q[34:3];
-              full_q <= full_t'(full_q[2:0]);
-            end else begin
-              filler_q <= '0;
-            end
+            full_q  <= full_q - full_t'({filler_q, 3'b000});
             state_q <= RcMulAvg;
           end
           RcMulAvg: begin
@@ -575,13 +702,35 @@ module kul_rc
   else $error("kul_rc: average QP overflow");
   target_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == RcClamp |-> (((t0_q > t0_floor) ? t0_q : t0_floor) >>> (TargetWidth - 1)) == 0)
+      state_q == RcFloor |-> (((t0_q > t0_floor) ? t0_q : t0_floor) >>> (TargetWidth - 1)) == 0)
   else $error("kul_rc: picture target too wide");
   filler_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == RcFiller) && (excess_q > 0) |->
-      (excess_bytes >>> 32) == 0 || full_q < full_t'({32'hFFFF_FFFF, 3'b000}))
-  else $error("kul_rc: filler size beyond 32 bits, frame bits out of range");
+      (state_q == RcFiller) && (excess_q > 0) |-> (excess_bytes >>> 32) == 0)
+  else $error("kul_rc: filler size beyond 32 bits");
+  aim_below_top :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == RcMulDelay && first_pic_q |-> aim_q <= top_q && aim_q >= half_cpb)
+  else $error("kul_rc: aim level outside half the CPB to the top");
+  reserve_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == RcAimSum |-> 32'(reserve_q) == 32'(lag_mbs) * RcForceInFlightBits
+      + RcForceOverheadBits + (32'(extra_slices) << RcSliceHeaderShift))
+  else $error("kul_rc: guard reserve too wide");
+  // The IDR command check keeps 90000 * CPB_SIZE within 2^24 - 1 ticks at the rate, and the
+  // fullness never rises above the aim level, so the delay product and the guard product
+  // stay within their operand widths
+  fullness_within_aim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == RcOffset |-> full_q <= aim_q)
+  else $error("kul_rc: fullness above the aim level");
+  delay_product_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == RcMulDelay) && op_done |-> mul_product[95:56] == '0)
+  else $error("kul_rc: delay product beyond 56 bits");
+  guard_operand_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == RcMulGuard |-> (full_q >>> 32) == 0 || full_q < 0)
+  else $error("kul_rc: fullness beyond 32 bits at the guard allowance");
   sequence_starts_at_idr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pic_start_i && pic_i.cmd.frame.seq_start |-> !pic_i.p_pic)
@@ -590,12 +739,6 @@ module kul_rc
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pic_start_i && rc_on |-> pic_i.cmd.frame.seq_start || seq_valid_q)
   else $error("kul_rc: picture without a started sequence");
-  // A cut filler can leave 47 bits, so with a CPB under two pictures an IDR picture inside
-  // the sequence starts from up to one picture's bits and 48, above half the CPB
-  fullness_at_buffering_period :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == RcMulDelay |-> full_q <= half_cpb || full_q <= full_t'(frame_bits_q) + 48)
-  else $error("kul_rc: fullness above half the CPB and above one picture at a buffering period");
   filler_within_fullness :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == RcUpdate && !stop_i |=> filler_q == '0 || (filler_q >= 32'd6 && full_q >= 0))

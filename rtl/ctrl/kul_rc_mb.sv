@@ -50,11 +50,7 @@ module kul_rc_mb
   localparam int unsigned ForceNeedWidth = 48;
   localparam int unsigned ForceBaseWidth = 34;
   localparam int unsigned ForceLimitWidth = ForceNeedWidth + 3;
-  localparam int unsigned ForceInFlightBits = 3300;
   localparam int unsigned ForceTailShift = 4;
-  localparam int unsigned ForceOverheadBits = 1024;
-  localparam int unsigned SliceHeaderShift = 8;
-  localparam int unsigned ForcedSliceShift = 7;
   localparam int unsigned SliceSpare = 2;
   localparam int unsigned BudgetHeaderBits = 256;
   localparam int unsigned BudgetWidth = TargetWidth + 4;
@@ -178,7 +174,7 @@ module kul_rc_mb
   need3_t need3_q;
   mb_addr_t restarts_q;
   mb_addr_t req_restarts_q;
-  logic [MbAddrWidth-ForcedSliceShift-1:0] tail_slices_q;
+  logic [MbAddrWidth-RcForcedSliceShift-1:0] tail_slices_q;
   full_t gap_q;
   logic signed [4:0] step_adjust_q;
   qp_t mb_qp_q;
@@ -268,8 +264,8 @@ module kul_rc_mb
             lag_addr_q <= qp_req_i.addr - mb_addr_t'(Lag);
             early_q <= (32'(qp_req_i.addr) < Lag);
             tail_q <= 20'(tail_mbs) << ForceTailShift;
-            tail_slices_q <= tail_mbs[MbAddrWidth-1:ForcedSliceShift];
-            in_flight_q <= 20'(in_flight_mbs * ForceInFlightBits);
+            tail_slices_q <= tail_mbs[MbAddrWidth-1:RcForcedSliceShift];
+            in_flight_q <= 20'(in_flight_mbs * RcForceInFlightBits);
 
             // A request below the next address follows a slice restart there
             req_restarts_q <= restarts_q;
@@ -331,7 +327,7 @@ module kul_rc_mb
           mb_state_q <= MbNeed;
         end
         MbNeed: begin
-          need_q <= need_t'(base_q) + need_t'(ForceOverheadBits) + (slices_q << SliceHeaderShift);
+          need_q <= need_t'(base_q) + need_t'(RcForceOverheadBits) + (slices_q << RcSliceHeaderShift);
           mb_state_q <= MbTriple;
         end
         MbTriple: begin
