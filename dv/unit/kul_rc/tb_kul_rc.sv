@@ -477,7 +477,7 @@ module tb_kul_rc;
       arrived += access_unit_bits;
     endfunction
 
-    // dtg90 of the next picture, as floor and ceiling; under is set below one tick
+    // dtg90 of the next picture as floor and ceiling, with under set below one tick
     function void dtg90(input seq_params_t s, output longint low, output longint high,
                         output bit under);
       logic signed [127:0] numer;
@@ -1637,6 +1637,78 @@ module tb_kul_rc;
     report("rc_delay_remainder", errors_before);
   endtask
 
+  // The tick fraction rounded up: at 448 bit/s and 19 pictures a second zr is never 0 from
+  // the second picture on, and K = 256. The bits of the picture before an IDR picture are
+  // chosen so that 90,000 * F + K + z is a multiple of the rate there, where only the
+  // (zr != 0) term lifts the delay to the ceiling of dtg90. Its floor is also inside C.3.
+  task automatic test_delay_tick_round();
+    int unsigned errors_before;
+    seq_params_t s;
+    pic_t p;
+    longint acc;
+    longint z;
+    longint zr;
+    longint carry;
+    longint full;
+    longint rise;
+    longint goal;
+    longint sum;
+    bit found;
+    errors_before = errors;
+    s = make_seq(1, 448, 8000, 19, 1, 0, 51, 4);
+    if (!seq_accepted(s, 1, 1, 0) || !seq_accepted(s, 1, 1, 1)) fail("sequence refused");
+    bits_mode = 5;
+    force_bits = 0;
+    run_pic(make_pic(s, 1, 1, 1, 30), 200);
+    if (frame_ref.k != 256) fail($sformatf("first delay remainder %0d, expected 256", frame_ref.k));
+    found = 0;
+    for (int i = 1; i < 40 && !found; i++) begin
+      // Fractions at the start of this picture and of the next
+      acc = frame_ref.acc + frame_ref.fb_r;
+      carry = (acc >= 19) ? 1 : 0;
+      full = frame_ref.full + frame_ref.fb_q + carry;
+      acc = acc - 19 * carry;
+      rise = frame_ref.fb_q + ((acc + frame_ref.fb_r >= 19) ? 1 : 0);
+      z = frame_ref.z;
+      zr = frame_ref.zr;
+      for (int step = 0; step < 2; step++) begin
+        z = z + frame_ref.tick_q;
+        zr = zr + frame_ref.tick_r;
+        if (zr >= 19) begin
+          z = z + 1;
+          zr = zr - 19;
+        end
+      end
+      z = z - 90000 * ((frame_ref.acc + 2 * frame_ref.fb_r) / 19);
+      goal = -1;
+      if (zr != 0) begin
+        for (longint f = full + rise - 1000; f < full + rise - 1000 + 448 && goal < 0; f++) begin
+          if ((90000 * f + frame_ref.k + z) % 448 == 0) goal = f;
+        end
+      end
+      if (goal < 0) begin
+        run_pic(make_pic(s, 1, 1, 0, 30), 40);
+        continue;
+      end
+
+      // This picture leaves goal - rise, below the fullness it started from, so it takes no
+      // filler
+      run_pic(make_pic(s, 1, 1, 0, 30), int'(full + rise - goal));
+      if (last_filler != 0 || frame_ref.full + rise != goal) fail("picture before the IDR picture");
+      p = make_pic(s, 1, 1, 1, 30);
+      p.cmd.frame.seq_start = 1'b0;
+      sum = 90000 * goal + frame_ref.k + z;
+      run_pic(p, 200);
+      if (frame_ref.z != z || frame_ref.zr != zr) fail("tick fraction predicted wrong");
+      if (longint'(init_cpb_delay) != sum / 448 + 1 || longint'(intra_init_cpb_delay) != sum / 448 + 1)
+        fail($sformatf("delay %0d and %0d with the tick fraction %0d / 19, expected %0d",
+                       init_cpb_delay, intra_init_cpb_delay, zr, sum / 448 + 1));
+      found = 1;
+    end
+    if (!found) fail("no picture where the tick fraction decides the delay");
+    report("rc_delay_tick_round", errors_before);
+  endtask
+
   // A CPB_SIZE drawn from what the three bounds of both builds accept, or 0 when they
   // leave none. A low-delay draw stays within 64,000 bits of the least.
   function automatic longint draw_cpb(input seq_params_t s, input int width_mbs,
@@ -1733,6 +1805,8 @@ module tb_kul_rc;
     bits_mode = 5;
     force_bits = 20;
     for (int i = 0; i < 6; i++) begin
+      if (i == 1 && (frame_ref.aim != frame_aim || intra_ref.aim != intra_aim))
+        fail($sformatf("%s: aim %0d and %0d in the model", branch, frame_ref.aim, intra_ref.aim));
       full = frame_hrd.full_next(s);
       run_pic(make_pic(s, width_mbs, height_mbs, i == 0, 30), 300);
       if (i >= 2 && (full < frame_aim - 7 || full > frame_aim))
@@ -1820,10 +1894,13 @@ module tb_kul_rc;
     test_stop_in_setup();
     test_low_delay_cpb();
     test_delay_remainder();
+    test_delay_tick_round();
     test_aim_branches();
     test_hrd_delays();
 
     $display("%0d values cross-checked against the C model", c_model_checks);
+    $display("%0d delays of the instances checked on the HRD timeline",
+             frame_hrd.checks + intra_hrd.checks);
     $display("%0d model delays checked on the HRD timeline",
              frame_model_hrd.checks + intra_model_hrd.checks);
     if (frame_model_hrd.checks == 0) fail("no model delay checked on the HRD timeline");
