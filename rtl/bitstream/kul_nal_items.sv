@@ -135,7 +135,7 @@ module kul_nal_items
           5'd2: if (idr) item = fixed_item({7'd0, 1'b1, init_cpb_delay_i}, 25);
           5'd3: if (idr) item = fixed_item(32'h40, 31);
           5'd4: item = fixed_item(32'h0106, 16);
-          5'd5: item = fixed_item(32'({7'd0, pic_i.pics_since_idr, 1'b0}), 24);
+          5'd5: item = fixed_item(32'({pic_i.pics_since_idr, 1'b0}), 24);
           5'd6: item = fixed_item('0, 24);
           default: begin
             item = trailing;

@@ -331,7 +331,8 @@ package kul_pkg;
     logic p_pic;
     logic [3:0] frame_num;
     logic [15:0] idr_pic_id;
-    logic [15:0] pics_since_idr;
+    // Twice this count is the 24-bit cpb_removal_delay
+    logic [22:0] pics_since_idr;
   } pic_t;
 
   // Macroblock token carried through every stage

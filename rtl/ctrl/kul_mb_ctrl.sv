@@ -323,9 +323,9 @@ module kul_mb_ctrl
         if (cmd_i.frame.seq_start) begin
           pic_q.pics_since_idr <= '0;
         end else if (pic_q.p_pic) begin
-          pic_q.pics_since_idr <= pic_q.pics_since_idr + 16'd1;
+          pic_q.pics_since_idr <= pic_q.pics_since_idr + 23'd1;
         end else begin
-          pic_q.pics_since_idr <= 16'd1;
+          pic_q.pics_since_idr <= 23'd1;
         end
       end
       if (state_q == StSetup) begin

@@ -10,10 +10,13 @@ module tb_mb_ctrl_bench
   output int unsigned errors_o
 );
 
-  localparam int unsigned Watchdog = 4_000_000;
   localparam int unsigned MaxInFlight = 6;
   localparam int Lag = int'(Cfg.rc_lag);
   localparam bit IntraOnly = (Cfg.intra_only != 0);
+
+  // The frame encoder runs about 4.7 million more cycles in its long P sequence. A bench
+  // that has finished keeps counting while the other one runs, so its watchdog is off.
+  localparam int unsigned Watchdog = IntraOnly ? 4_000_000 : 10_000_000;
 
   // Set at its declaration, because a random start of 1 and a later write of 0 would give a
   // falling edge at time 0 and an extra $urandom draw that shifts the stimulus
@@ -112,7 +115,7 @@ module tb_mb_ctrl_bench
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > Watchdog) begin
+    if (cycle > Watchdog && !finished_o) begin
       $display("TEST %s_watchdog FAIL", Name);
       $fatal(1, "tb_kul_mb_ctrl %s: watchdog expired at cycle %0d", Name, cycle);
     end
@@ -238,8 +241,13 @@ module tb_mb_ctrl_bench
         fail($sformatf("frame_num %0d, expected %0d", pic.frame_num, exp_frame_num));
       if (int'(pic.idr_pic_id) != exp_idr_pic_id)
         fail($sformatf("idr_pic_id %0d, expected %0d", pic.idr_pic_id, exp_idr_pic_id));
-      if (int'(pic.pics_since_idr) != exp_since_idr)
-        fail($sformatf("pics_since_idr %0d, expected %0d", pic.pics_since_idr, exp_since_idr));
+      if (24'({pic.pics_since_idr, 1'b0}) != 24'(2 * exp_since_idr))
+        fail($sformatf(
+             "cpb_removal_delay %0d at %0d pictures since the IDR picture, expected %0d",
+             24'({pic.pics_since_idr, 1'b0}),
+             exp_since_idr,
+             24'(2 * exp_since_idr)
+             ));
       if (!busy) fail("busy low at picture start");
     end
   end
@@ -854,6 +862,38 @@ module tb_mb_ctrl_bench
     report("abort_idle", errors_before);
   endtask
 
+  // One IDR picture and then P pictures of one macroblock until cpb_removal_delay is past
+  // 2^17, with the pipeline models at their fastest. Every picture start checks the count.
+  task automatic test_removal_delay_long();
+    localparam int PPictures = 65_540;
+    int unsigned errors_before;
+    int unsigned start;
+    errors_before = errors;
+    records.delete();
+    rec_latency_max = 2;
+    issue_ready_pct = 100;
+    commit_latency_max = 2;
+    start = cycle;
+    push_cmd(make_cmd(16, 16, 1'b1));
+    for (int i = 0; i < PPictures; i++) push_cmd(make_cmd(16, 16, 1'b0));
+    wait_records(PPictures + 1);
+    foreach (records[i]) begin
+      if (records[i].status != DoneOk)
+        fail($sformatf("record %0d status %0d", i, records[i].status));
+    end
+    wait_idle();
+    if (exp_since_idr != PPictures)
+      fail($sformatf("%0d pictures since the IDR picture, expected %0d", exp_since_idr, PPictures));
+    if (24'({pic.pics_since_idr, 1'b0}) != 24'(2 * PPictures))
+      fail($sformatf("last cpb_removal_delay %0d", 24'({pic.pics_since_idr, 1'b0})));
+    $display("%s removal_delay_long: %0d pictures in %0d cycles", Name, PPictures + 1,
+             cycle - start);
+    rec_latency_max = 40;
+    issue_ready_pct = 80;
+    commit_latency_max = 30;
+    report("removal_delay_long", errors_before);
+  endtask
+
   task automatic test_done_full();
     int unsigned errors_before;
     errors_before = errors;
@@ -958,6 +998,7 @@ module tb_mb_ctrl_bench
       test_abort_coded("abort_held_record", 3, 1'b1);
       test_abort_idle();
       test_reset_mid_picture();
+      test_removal_delay_long();
     end
 
     errors_before = errors;

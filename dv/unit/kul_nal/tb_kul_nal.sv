@@ -243,6 +243,9 @@ module tb_kul_nal;
   int slice_first_mb[$];
   int slice_qp[$];
 
+  // Pictures since the IDR picture, counted here without a wrap
+  int since_idr;
+
   function automatic string bits_of(longint value, int length);
     string s;
     s = "";
@@ -548,8 +551,9 @@ module tb_kul_nal;
     pic.p_pic = p;
     pic.cmd.seq.rc_enable = rc;
     pic.num_mbs = 16'(mbs);
-    if (idr) pic.pics_since_idr = 0;
-    else pic.pics_since_idr = pic.pics_since_idr + 1;
+    if (idr) since_idr = 0;
+    else since_idr++;
+    pic.pics_since_idr = since_idr;
     if (idr) pic.frame_num = 0;
     else pic.frame_num = pic.frame_num + 1;
     pic_start = 1'b1;
@@ -571,7 +575,7 @@ module tb_kul_nal;
       case (nal_types[k])
         7: check_sps(pic.cmd.seq.width, pic.cmd.seq.height, rc);
         8: check_pps();
-        6: check_sei(idr, pic.pics_since_idr);
+        6: check_sei(idr, since_idr);
         5, 1: begin
           expect_value("slice nal type", nal_types[k], idr ? 5 : 1);
           expect_value("slice nal_ref_idc", (nal[0] >> 5) & 3, 3);
@@ -1062,8 +1066,9 @@ module tb_kul_nal;
     pic.p_pic = !idr;
     pic.cmd.seq.rc_enable = idr;
     pic.num_mbs = 16'd1;
-    if (idr) pic.pics_since_idr = 0;
-    else pic.pics_since_idr = pic.pics_since_idr + 1;
+    if (idr) since_idr = 0;
+    else since_idr++;
+    pic.pics_since_idr = since_idr;
     if (idr) pic.frame_num = 0;
     else pic.frame_num = pic.frame_num + 1;
     pic_start = 1'b1;
@@ -1118,7 +1123,8 @@ module tb_kul_nal;
     pic.p_pic = 1'b1;
     pic.cmd.seq.rc_enable = 1'b1;
     pic.num_mbs = 16'd6;
-    pic.pics_since_idr = pic.pics_since_idr + 1;
+    since_idr++;
+    pic.pics_since_idr = since_idr;
     pic.frame_num = pic.frame_num + 1;
     pic_start = 1'b1;
     start = stream.size();
@@ -1151,7 +1157,7 @@ module tb_kul_nal;
     foreach (payloads[k]) begin
       nal = payloads[k];
       case (nal_types[k])
-        6: check_sei(1'b0, pic.pics_since_idr);
+        6: check_sei(1'b0, since_idr);
         1: begin
           check_slice(slice_index, 1'b0);
           slice_index++;
@@ -1197,6 +1203,7 @@ module tb_kul_nal;
     overwrite_errors = 0;
     rst_n = 1'b0;
     pic = '0;
+    since_idr = 0;
     pic_start = 1'b0;
     in_valid = 1'b0;
     in_field = '0;
@@ -1364,6 +1371,21 @@ module tb_kul_nal;
     // The next picture has a filler of its own, which must start from an empty body
     run_picture(1'b0, 1'b1, 1'b1, 4, 1, 1'b0, 37, pass);
     report("filler_after_stops", pass);
+
+    // cpb_removal_delay past 2^17 and at its largest value
+    begin
+      bit all_pass;
+      all_pass = 1'b1;
+      since_idr = 65_535;
+      run_picture(1'b0, 1'b1, 1'b1, 4, 1, 1'b0, 0, pass);
+      all_pass &= pass;
+      run_picture(1'b0, 1'b1, 1'b1, 4, 1, 1'b0, 0, pass);
+      all_pass &= pass;
+      since_idr = (1 << 23) - 2;
+      run_picture(1'b0, 1'b1, 1'b1, 4, 1, 1'b0, 0, pass);
+      all_pass &= pass;
+      report("removal_delay_24_bits", all_pass);
+    end
 
     if (failures != 0) $fatal(1, "tb_kul_nal: %0d tests failed", failures);
     $display("tb_kul_nal: end at %0t", $time);

@@ -142,7 +142,6 @@ frame encoder).
 - Five parts and `kul_ime` at the reduced configuration are above 60,000 cells and no parameter shrinks them, so they have no layout.
 - A command pushed in the last cycle of a stop, once the encoder has found the queue empty, stays queued and is coded after RESUME, although the specification says that a stop empties the queue.
 - An IDR command pushed between the stopped picture's record and the halt clears IDR_REQUIRED and is then discarded with status 3, so IDR_REQUIRED can read clear after ABORTED.
-- `cpb_removal_delay` comes from a 16-bit picture count, so after 65,536 pictures without an IDR picture it wraps at 2^17 rather than at 2^24 as specified.
 - A later buffering period's `initial_cpb_removal_delay` comes from the rate-control fullness, which drops the arrival remainder, so it can fall one tick below the range that H.264 C.3 allows with `cbr_flag` 1 (18,889 against 18,890 to 18,891 at picture 2 of `intra_rc_removal_delay`). The stream checker does not test that rule.
 - With a CPB of less than about three pictures, the picture target after a capped filler can exceed what the underflow guard allows, so the guard forces pictures and the picture QP drifts down. No case measures it.
 - The registers accept a picture's bits (BITRATE * FPS_DEN / FPS_NUM) above 2^35, where the 32-bit filler size saturates and the `filler_fits` assertion of `kul_rc` fires, and no valid range in the specification excludes it. The model's delay arithmetic overflows 64 bits above about 10^14 bits of fullness.
