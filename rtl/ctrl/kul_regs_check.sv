@@ -1,8 +1,9 @@
 // Validity checks of a command on the sequence and picture registers. The result is
 // registered, because a push never follows a register write in fewer than two cycles, so
 // the registers have held their new values for a whole cycle when the push reads it. The
-// CPB rate bound takes two 32x16 products and a 17x16 one, which we register first and
-// compare in the access phase of the push.
+// CPB rate bound takes two 32x16 products and a 17x16 one, and the CPB delay bound a 32x17
+// and a 32x24 one. We register the products first and compare them in the access phase of
+// the push.
 module kul_regs_check
   import kul_pkg::*;
 #(
@@ -28,6 +29,9 @@ module kul_regs_check
   localparam int unsigned CpbRateMargin = 48;
   localparam int unsigned MarginWidth = 17;
   localparam int unsigned ProductWidth = 49;
+  localparam int unsigned TicksPerSecond = 90_000;
+  localparam int unsigned MaxCpbTicks = 32'hFF_FFFF;
+  localparam int unsigned DelayProductWidth = 56;
 
   localparam bit IntraBuild = (Cfg.intra_only != 0);
 
@@ -124,11 +128,21 @@ module kul_regs_check
   assign need_bits = ProductWidth'(seq_i.bitrate) * ProductWidth'(seq_i.fps_den)
       + ProductWidth'(seq_i.fps_num) * ProductWidth'(margin_bits);
 
+  // CPB delay bound, 90000 * CPB_SIZE <= (2^24 - 1) * BITRATE, so that the first
+  // initial_cpb_removal_delay fits its 24 bits. Both sides are in ticks times BITRATE.
+  logic [DelayProductWidth-1:0] cpb_ticks;
+  logic [DelayProductWidth-1:0] max_ticks;
+
+  assign cpb_ticks = DelayProductWidth'(seq_i.cpb_size) * DelayProductWidth'(TicksPerSecond);
+  assign max_ticks = DelayProductWidth'(seq_i.bitrate) * DelayProductWidth'(MaxCpbTicks);
+
   // Registered checks
   logic fields_ok_q;
   logic rate_bound_on_q;
   logic [ProductWidth-1:0] cpb_bits_q;
   logic [ProductWidth-1:0] need_bits_q;
+  logic [DelayProductWidth-1:0] cpb_ticks_q;
+  logic [DelayProductWidth-1:0] max_ticks_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,25 +150,32 @@ module kul_regs_check
       rate_bound_on_q <= 1'b0;
       cpb_bits_q <= '0;
       need_bits_q <= '0;
+      cpb_ticks_q <= '0;
+      max_ticks_q <= '0;
     end else begin
       fields_ok_q <= fields_ok;
       rate_bound_on_q <= seq_i.rc_enable && frame_i.idr;
       cpb_bits_q <= cpb_bits;
       need_bits_q <= need_bits;
+      cpb_ticks_q <= cpb_ticks;
+      max_ticks_q <= max_ticks;
     end
   end
 
-  assign invalid_o = !fields_ok_q || (rate_bound_on_q && (cpb_bits_q < need_bits_q));
+  assign invalid_o = !fields_ok_q
+      || (rate_bound_on_q && ((cpb_bits_q < need_bits_q) || (cpb_ticks_q > max_ticks_q)));
 
 `ifndef SYNTHESIS
-  // Rate bound in 64-bit arithmetic on the current registers
+  // Rate and delay bounds in 64-bit arithmetic on the current registers
   logic expected_invalid;
 
   always_comb begin
     expected_invalid = !fields_ok || (seq_i.rc_enable && frame_i.idr
-        && ((longint'(seq_i.cpb_size) - longint'(CpbRateMargin)
+        && (((longint'(seq_i.cpb_size) - longint'(CpbRateMargin)
         - (longint'(seq_i.bitrate) >>> 16)) * longint'(seq_i.fps_num)
-        < longint'(seq_i.bitrate) * longint'(seq_i.fps_den)));
+        < longint'(seq_i.bitrate) * longint'(seq_i.fps_den))
+        || (longint'(TicksPerSecond) * longint'(seq_i.cpb_size)
+        > longint'(MaxCpbTicks) * longint'(seq_i.bitrate))));
   end
 
   settled_result_current :

@@ -809,6 +809,17 @@ module tb_kul_regs;
         < longint'(bitrate) * longint'(fps_den);
   endfunction
 
+  // The CPB must drain within 2^24 - 1 ticks of 90 kHz, 90000 * CPB_SIZE <= (2^24 - 1) *
+  // BITRATE, or the first initial_cpb_removal_delay does not fit its 24 bits
+  function automatic bit cpb_beyond_delay(logic [31:0] cpb_size, logic [31:0] bitrate);
+    return 90_000 * longint'(cpb_size) > 64'd16_777_215 * longint'(bitrate);
+  endfunction
+
+  // Largest CPB_SIZE of the 16-bit granule that the delay bound accepts
+  function automatic longint most_delay_cpb(logic [31:0] bitrate);
+    return 64'd16_777_215 * longint'(bitrate) / 90_000 / 16 * 16;
+  endfunction
+
   // Smallest CPB_SIZE of the 16-bit granule that the rate bound accepts
   function automatic longint least_rate_cpb(logic [31:0] bitrate, logic [15:0] fps_num,
                                             logic [15:0] fps_den);
@@ -833,7 +844,8 @@ module tb_kul_regs;
     bit refuse;
     int unsigned count;
     refuse = idr && rc_on && (cpb_too_small(width, height, cpb_size, slice_max) ||
-                              cpb_below_rate(cpb_size, bitrate, fps_num, fps_den));
+                              cpb_below_rate(cpb_size, bitrate, fps_num, fps_den) ||
+                              cpb_beyond_delay(cpb_size, bitrate));
     write_reg(RegBitrate, bitrate);
     write_reg(RegFrameRate, {fps_den, fps_num});
     write_reg(RegSliceMax, 32'(slice_max));
@@ -978,7 +990,8 @@ module tb_kul_regs;
       RegBitrate: bitrate = value;
       default: {fps_den, fps_num} = value;
     endcase
-    refuse = cpb_below_rate(cpb_size, bitrate, fps_num, fps_den);
+    refuse = cpb_below_rate(cpb_size, bitrate, fps_num, fps_den) ||
+        cpb_beyond_delay(cpb_size, bitrate);
     expect_true(refuse == want_refuse, {what, ": setting on the intended side of the bound"});
     clear_flags();
     u_apb.write_pair(addr, value, RegCtrl, 32'(1) << CtrlPush, write_slverr, push_slverr);
@@ -1089,6 +1102,89 @@ module tb_kul_regs;
                     1'b0, "FRAME_RATE 30/1 then push");
     clear_flags();
     end_case("regs_cpb_rate");
+  endtask
+
+  // Settings where the delay bound alone decides
+  task automatic try_delay(int width, int height, logic [31:0] cpb_size, logic [31:0] bitrate,
+                           logic [15:0] fps_num, logic [15:0] fps_den, string what);
+    expect_true(!cpb_too_small(width, height, cpb_size) &&
+                    !cpb_below_rate(cpb_size, bitrate, fps_num, fps_den),
+                $sformatf("CPB %0d bitrate %0d: only the delay bound applies", cpb_size, bitrate));
+    expect_true(cpb_beyond_delay(cpb_size, bitrate) == (what == "refused"), $sformatf(
+                "CPB %0d bitrate %0d is %s by the delay bound", cpb_size, bitrate, what));
+    try_cpb(width, height, cpb_size, 1'b1, 1'b1, 0, bitrate, fps_num, fps_den);
+  endtask
+
+  task automatic test_cpb_delay();
+    logic [31:0] bitrates[5] = '{32'd64, 32'd640, 32'd64_000, 32'd1_000_000, 32'd23_039_936};
+    begin_case();
+    apply_reset();
+    program_valid(1'b1);
+    write_reg(RegSrcPitch, {16'd64, 16'd64});
+
+    // 90000 * CPB_SIZE = 16,777,215 * BITRATE first holds on the granules at 32,000 bit/s
+    // and 5,965,232 bits, and at 720 times both (4,294,967,040 bits, the largest CPB_SIZE
+    // of the granule that equality allows)
+    try_delay(16, 16, 32'd5_965_232, 32'd32_000, 16'd30, 16'd1, "accepted");
+    try_delay(16, 16, 32'd5_965_248, 32'd32_000, 16'd30, 16'd1, "refused");
+    try_delay(16, 16, 32'd5_965_216, 32'd32_000, 16'd30, 16'd1, "accepted");
+    try_delay(16, 16, 32'd5_965_232, 32'd31_936, 16'd30, 16'd1, "refused");
+    try_delay(16, 16, 32'd4_294_967_040, 32'd23_040_000, 16'd30, 16'd1, "accepted");
+    try_delay(16, 16, 32'd4_294_967_056, 32'd23_040_000, 16'd30, 16'd1, "refused");
+    try_delay(16, 16, 32'd4_294_967_024, 32'd23_040_000, 16'd30, 16'd1, "accepted");
+    try_delay(16, 16, 32'd4_294_967_040, 32'd23_039_936, 16'd30, 16'd1, "refused");
+
+    // At 64 bit/s the CPB may hold 11,930 bits, so 11,920 is the largest CPB_SIZE
+    try_delay(16, 16, 32'd11_920, 32'd64, 16'd30, 16'd1, "accepted");
+    try_delay(16, 16, 32'd11_936, 32'd64, 16'd30, 16'd1, "refused");
+    try_delay(48, 32, 32'd3_200_000, 32'd64, 16'd1, 16'd2, "refused");
+
+    // Largest accepted CPB_SIZE and the next one up
+    foreach (bitrates[b]) begin
+      longint most;
+      most = most_delay_cpb(bitrates[b]);
+      try_delay(16, 16, 32'(most), bitrates[b], 16'd1, 16'd1, "accepted");
+      try_delay(16, 16, 32'(most + 16), bitrates[b], 16'd1, 16'd1, "refused");
+    end
+
+    // The largest CPB_SIZE at the largest BITRATE, where the products are widest
+    try_delay(16, 16, 32'hFFFF_FFF0, 32'hFFFF_FFC0, 16'd30, 16'd1, "accepted");
+
+    // P commands of the accepted sequence are not checked
+    try_cpb(16, 16, 32'd11_920, 1'b1, 1'b1, 0, 32'd64);
+    try_cpb(16, 16, 32'd11_920, 1'b0, 1'b1, 0, 32'd64);
+
+    // Rate control off is not checked
+    try_cpb(16, 16, 32'd3_200_000, 1'b1, 1'b0, 0, 32'd64);
+
+    // CPB_SIZE and BITRATE written with the push right behind, either way across the bound
+    write_reg(RegRcCtrl, {4'h0, 4'd4, 2'h0, 6'd51, 2'h0, 6'd0, 7'h0, 1'b1});
+    write_reg(RegCpbSize, 32'd11_920);
+    write_reg(RegBitrate, 32'd64);
+    write_reg(RegFrameRate, {16'd1, 16'd30});
+    write_reg(RegFrameCtrl, {12'h0, 4'd0, 2'b00, 6'd26, 7'h0, 1'b1});
+    write_then_push(RegCpbSize, 32'd11_936, 32'd11_920, 32'd64, 16'd30, 16'd1, 1'b1,
+                    "CPB_SIZE 11,936 at 64 bit/s then push");
+    write_then_push(RegCpbSize, 32'd11_920, 32'd11_936, 32'd64, 16'd30, 16'd1, 1'b0,
+                    "CPB_SIZE 11,920 at 64 bit/s then push");
+    write_reg(RegCpbSize, 32'd5_965_232);
+    write_reg(RegBitrate, 32'd32_000);
+    write_then_push(RegBitrate, 32'd31_936, 32'd5_965_232, 32'd32_000, 16'd30, 16'd1, 1'b1,
+                    "BITRATE 31,936 then push");
+    write_then_push(RegBitrate, 32'd32_000, 32'd5_965_232, 32'd31_936, 16'd30, 16'd1, 1'b0,
+                    "BITRATE 32,000 then push");
+
+    // Random bitrates at and above the largest accepted CPB_SIZE
+    for (int i = 0; i < 40; i++) begin
+      logic [31:0] bitrate;
+      longint most;
+      bitrate = 32'($urandom_range(360_000, 1)) * 32'd64;
+      most = most_delay_cpb(bitrate);
+      try_delay(16, 16, 32'(most), bitrate, 16'd1, 16'd1, "accepted");
+      try_delay(16, 16, 32'(most + 16), bitrate, 16'd1, 16'd1, "refused");
+    end
+    clear_flags();
+    end_case("regs_cpb_delay");
   endtask
 
   task automatic test_idr_rules();
@@ -2644,6 +2740,7 @@ module tb_kul_regs;
     test_refusal_order();
     test_new_regs_reset();
     test_reset_mid_traffic();
+    test_cpb_delay();
     begin_case();
     expect_true(u_apb_checker.errors == 0 && u_apb.errors == 0 && u_apb_intra.errors == 0,
                 "APB protocol");
