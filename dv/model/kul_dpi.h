@@ -62,8 +62,11 @@ void kul_deblock_mb(const int area_in[600], const int rec_cur[12], const int rec
 int kul_rc_pic_qp(int qp_pic_prev, int bits_prev, int target_prev, int qp_min, int qp_max);
 int kul_rc_mb_qp(int qp_pic, int committed_bits, int mb, int t_mb, int target, int qp_min,
                  int qp_max, int qp_step);
-int kul_rc_filler_bytes(int fullness, int rise, int cpb_size);
-long long kul_rc_filler_cap(long long bytes, long long fullness);
+int kul_rc_filler_bytes(int fullness, int rise, int aim);
+long long kul_rc_reserve(int mbs, long long extra_slices);
+long long kul_rc_aim(long long cpb_size, long long bitrate, long long fb_q, long long reserve);
+long long kul_rc_target(long long share_target, long long fullness, long long reserve,
+                        long long fb_q);
 long long kul_rc_extra_slices(int row_slices, int mb_rows, int slice_max, int restarts, int mb,
                               int mbs, long long reach);
 int kul_rc_force(long long committed, int mb, int mbs, int mb_rows, int row_slices,

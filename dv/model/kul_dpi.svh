@@ -94,7 +94,13 @@ import "DPI-C" function int kul_rc_mb_qp(input int qp_pic, input int committed_b
                                          input int qp_min, input int qp_max,
                                          input int qp_step);
 import "DPI-C" function int kul_rc_filler_bytes(input int fullness, input int rise,
-                                                input int cpb_size);
+                                                input int aim);
+import "DPI-C" function longint kul_rc_reserve(input int mbs, input longint extra_slices);
+import "DPI-C" function longint kul_rc_aim(input longint cpb_size, input longint bitrate,
+                                           input longint fb_q, input longint reserve);
+import "DPI-C" function longint kul_rc_target(input longint share_target,
+                                              input longint fullness, input longint reserve,
+                                              input longint fb_q);
 import "DPI-C" function longint kul_rc_extra_slices(input int row_slices, input int mb_rows,
                                                     input int slice_max, input int restarts,
                                                     input int mb, input int mbs,

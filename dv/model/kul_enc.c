@@ -155,6 +155,8 @@ static void write_sei(kul_bits_t *bw, int idr, long initial_delay, long removal_
 
 // Encoder run
 
+static int idr_cpb_slices(const kul_enc_t *enc);
+
 // Macroblock types, intra modes and neighbour configurations of one picture
 typedef struct {
   int types[9];
@@ -188,8 +190,15 @@ typedef struct {
   long long fb_q;
   long long fb_r;
   long long recip;
+  long long tick_q;
+  long long tick_r;
+  long long reserve;
+  long long aim;
   long long fullness;
   long long acc;
+  long long ticks;
+  long long ticks_r;
+  long long first_excess;
   long long initial_delay;
   long long prev_bits;
   long long prev_target;
@@ -199,6 +208,7 @@ typedef struct {
   int idr_qp_pic;
   int seq_start;
   int prev_was_idr;
+  int filler_misfit;
   // Current slice
   kul_bits_t slice;
   int slice_first;
@@ -449,26 +459,46 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
       run->fb_q = cfg->bitrate * cfg->fps_den / cfg->fps_num;
       run->fb_r = cfg->bitrate * cfg->fps_den % cfg->fps_num;
       run->recip = ((1LL << 24) + n_mbs - 1) / n_mbs;
+      run->tick_q = 90000 * run->fb_r / cfg->fps_num;
+      run->tick_r = 90000 * run->fb_r % cfg->fps_num;
+      run->reserve = kul_rc_reserve(n_mbs, idr_cpb_slices(enc));
+      run->aim = kul_rc_aim(cfg->cpb_size, cfg->bitrate, run->fb_q, run->reserve);
       run->fullness = cfg->cpb_size >> 1;
       run->acc = 0;
+      run->ticks = 0;
+      run->ticks_r = 0;
+      run->first_excess = 0;
     } else {
       run->fullness += run->fb_q;
       run->acc += run->fb_r;
+      run->ticks += run->tick_q;
+      run->ticks_r += run->tick_r;
+      if (run->ticks_r >= cfg->fps_num) {
+        run->ticks += 1;
+        run->ticks_r -= cfg->fps_num;
+      }
       if (run->acc >= cfg->fps_num) {
         run->fullness += 1;
         run->acc -= cfg->fps_num;
+        run->ticks -= 90000;
       }
     }
-    // The delay is rounded up, because a delay rounded down removes the first picture before
-    // the HRD has received the F bits that its target assumes
+
+    // Buffering period. The delay is rounded up, because a delay rounded down removes the
+    // picture before the HRD has received the bits that its target assumes.
     if (idr) {
-      long long filled = 90000LL * (run->fullness > 0 ? run->fullness : 0);
+      long long filled = 90000LL * (run->fullness > 0 ? run->fullness : 0) + run->first_excess +
+                         run->ticks + (run->ticks_r != 0);
       long long delay = (filled + cfg->bitrate - 1) / cfg->bitrate;
       run->initial_delay = delay > 0xffffff ? 0xffffff : delay;
+      if (run->seq_start)
+        run->first_excess = cfg->bitrate * run->initial_delay - 90000LL * run->fullness;
     }
-    long long t0 = run->fb_q + ((run->fullness - (cfg->cpb_size >> 1)) >> 2);
+
+    long long t0 = run->fb_q + ((run->fullness - run->aim) >> 2);
     if (t0 < (run->fb_q >> 2)) t0 = run->fb_q >> 2;
-    target = idr && (run->seq_start || !run->prev_was_idr) ? t0 << 1 : t0;
+    long long share = idr && (run->seq_start || !run->prev_was_idr) ? t0 << 1 : t0;
+    target = kul_rc_target(share, run->fullness, run->reserve, run->fb_q);
     t_mb = (target * run->recip) >> 24;
 
     // An IDR picture inside the sequence starts from the last IDR picture's outcome
@@ -627,10 +657,15 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     run->fullness -= bits;
     underflow = run->fullness < 0;
     long long rise = run->fb_q + (run->acc + run->fb_r >= cfg->fps_num ? 1 : 0);
-    long long excess = run->fullness + rise - (cfg->cpb_size >> 1);
-    if (excess > 0)
-      filler = kul_rc_filler_cap(6 + (((excess + 7) >> 3) - 6 > 0 ? ((excess + 7) >> 3) - 6 : 0),
-                                 run->fullness);
+    long long excess = run->fullness + rise - run->aim;
+    if (excess > 0) filler = 6 + kul_max(0, (int)(((excess + 7) >> 3) - 6));
+
+    // The aim stays 47 bits above the rise, so the filler always fits what the picture left
+    if (8 * filler > run->fullness) {
+      fprintf(stderr, "kul_model: picture %d filler of %lld bytes exceeds the fullness %lld\n",
+              pic, filler, run->fullness);
+      run->filler_misfit = 1;
+    }
     if (filler > 0) {
       run->fullness -= 8 * filler;
       uint8_t *nal = (uint8_t *)malloc((size_t)filler);
@@ -821,8 +856,8 @@ static int idr_cpb_refused(const kul_enc_t *enc, long long cpb_size) {
                             enc->cfg.slice_max);
 }
 
-// The CPB must hold one picture's bits, the 47 bits that the capped filler can leave and
-// the 1 + BITRATE / 90000 bits by which the HRD can run ahead of the fullness. The register
+// The CPB must hold one picture's bits, the 47 bits that keep the aim above them and the
+// 1 + BITRATE / 90000 bits by which the HRD can run ahead of the fullness. The register
 // check takes BITRATE >> 16 for the last term, which needs no divide and is never smaller.
 static long long idr_rate_margin(const kul_case_t *cfg) {
   return 48 + (cfg->bitrate >> 16);
@@ -830,6 +865,12 @@ static long long idr_rate_margin(const kul_case_t *cfg) {
 
 static int idr_rate_refused(const kul_case_t *cfg, long long cpb_size) {
   return (cpb_size - idr_rate_margin(cfg)) * cfg->fps_num < cfg->bitrate * cfg->fps_den;
+}
+
+// A CPB beyond 2^24 - 1 ticks of 90 kHz at the rate cannot be filled within the 24 bits of
+// initial_cpb_removal_delay
+static int idr_delay_refused(const kul_case_t *cfg, long long cpb_size) {
+  return 90000 * cpb_size > 16777215LL * cfg->bitrate;
 }
 
 // Slices beyond the first of a picture forced from its first macroblock
@@ -863,11 +904,17 @@ static int check_commands(kul_run_t *run) {
              cfg->fps_den);
     refusal(run, text);
   }
+  if (cfg->rc && idr_delay_refused(cfg, cfg->cpb_size)) {
+    snprintf(text, sizeof(text), "INVALID_CMD: IDR with CPB_SIZE %lld, 90000 * %lld > 16777215 * %lld",
+             cfg->cpb_size, cfg->cpb_size, cfg->bitrate);
+    refusal(run, text);
+  }
 
   // The extra IDR command that the testbench pushes to see it refused
   if (cfg->refuse_cpb_size > 0) {
     if (!cfg->rc || !(idr_cpb_refused(&run->enc, cfg->refuse_cpb_size) ||
-                      idr_rate_refused(cfg, cfg->refuse_cpb_size))) {
+                      idr_rate_refused(cfg, cfg->refuse_cpb_size) ||
+                      idr_delay_refused(cfg, cfg->refuse_cpb_size))) {
       fprintf(stderr, "kul_model: refuse_cpb_size %lld would be accepted\n",
               cfg->refuse_cpb_size);
       return -1;
@@ -878,10 +925,13 @@ static int check_commands(kul_run_t *run) {
               "3 * (16 * %d + 1024 + 256 * %d) > 2 * %lld\n",
               cfg->refuse_cpb_size, run->enc.mbs, idr_cpb_slices(&run->enc),
               cfg->refuse_cpb_size >> 1);
-    else
+    else if (idr_rate_refused(cfg, cfg->refuse_cpb_size))
       fprintf(stderr, "kul_model: extra IDR with CPB_SIZE %lld is refused, (%lld - %lld) * %d < %lld * %d\n",
               cfg->refuse_cpb_size, cfg->refuse_cpb_size, idr_rate_margin(cfg), cfg->fps_num,
               cfg->bitrate, cfg->fps_den);
+    else
+      fprintf(stderr, "kul_model: extra IDR with CPB_SIZE %lld is refused, 90000 * %lld > 16777215 * %lld\n",
+              cfg->refuse_cpb_size, cfg->refuse_cpb_size, cfg->bitrate);
   }
   return 0;
 }
@@ -1034,6 +1084,7 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
     }
   }
 
+  if (run->filler_misfit) status = 1;
   fclose(in);
   fclose(stream);
   fclose(recon);

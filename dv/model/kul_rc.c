@@ -18,16 +18,32 @@ int kul_rc_mb_qp(int qp_pic, int committed_bits, int mb, int t_mb, int target, i
   return kul_clip3(qp_min, qp_max, qp_pic + (int)diff);
 }
 
-int kul_rc_filler_bytes(int fullness, int rise, int cpb_size) {
-  long long excess = (long long)fullness + rise - (cpb_size >> 1);
+int kul_rc_filler_bytes(int fullness, int rise, int aim) {
+  long long excess = (long long)fullness + rise - aim;
   if (excess <= 0) return 0;
   return 6 + (int)kul_max(0, (int)(((excess + 7) >> 3) - 6));
 }
 
-// Filler bytes after the cap by the fullness, 0 when fewer than a filler NAL unit remain
-long long kul_rc_filler_cap(long long bytes, long long fullness) {
-  if (8 * bytes > fullness) bytes = (fullness > 0 ? fullness : 0) >> 3;
-  return bytes >= 6 ? bytes : 0;
+// Bits that the underflow guard reserves at the last macroblock besides the committed ones
+long long kul_rc_reserve(int mbs, long long extra_slices) {
+  return 3300LL * kul_min(mbs, KUL_RC_LAG) + 1024 + 256 * extra_slices;
+}
+
+// Fullness that the filler brings the CPB back to
+long long kul_rc_aim(long long cpb_size, long long bitrate, long long fb_q, long long reserve) {
+  long long top = cpb_size - 1 - (bitrate >> 16);
+  long long share = fb_q + reserve;
+  long long aim = share + ((share + 1) >> 1);
+  if (aim > top) aim = top;
+  return aim > (cpb_size >> 1) ? aim : cpb_size >> 1;
+}
+
+// Picture target from its share T1, capped by what the underflow guard lets it commit
+long long kul_rc_target(long long share_target, long long fullness, long long reserve,
+                        long long fb_q) {
+  long long allowed = 2 * (fullness > 0 ? fullness : 0) / 3 - reserve;
+  long long target = share_target < allowed ? share_target : allowed;
+  return target > (fb_q >> 2) ? target : fb_q >> 2;
 }
 
 // Slices of a picture beyond the first that the underflow guard allows headers for
