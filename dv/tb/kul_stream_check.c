@@ -15,6 +15,7 @@ typedef struct {
 // HRD figures of an SPS
 typedef struct {
   long long bit_rate, cpb_size, units_in_tick, time_scale;
+  int cbr;
 } hrd_t;
 
 typedef struct {
@@ -281,6 +282,7 @@ static void check_sps(const nal_t *nal, const case_t *c, long long cpb_size, hrd
     long long rate_bps = rate << (6 + rate_scale), size_bits = size << (4 + size_scale);
     hrd->bit_rate = rate_bps;
     hrd->cpb_size = size_bits;
+    hrd->cbr = cbr;
     if (rate_bps != c->bitrate || size_bits != cpb_size)
       fail("sps", "HRD bit rate %lld, CPB size %lld", rate_bps, size_bits);
     if (!cbr) fail("sps", "cbr_flag is 0");
@@ -357,7 +359,7 @@ int main(int argc, char **argv) {
   long long *pic_delay = calloc((size_t)count + 1, sizeof(long long));
   long long *pic_removal = calloc((size_t)count + 1, sizeof(long long));
   hrd_t *pic_hrd = calloc((size_t)count + 1, sizeof(hrd_t));
-  hrd_t hrd = {c.bitrate, c.cpb_size, c.fps_den, 2 * c.fps_num};
+  hrd_t hrd = {c.bitrate, c.cpb_size, c.fps_den, 2 * c.fps_num, 1};
   int pics = -1, last_vcl = 1, sps_seen = 0, slices_max = 0, slices_min = 1 << 30;
   int *pic_slices = calloc((size_t)count + 1, sizeof(int));
   slices_t slice_state = {0, 0};
@@ -436,9 +438,10 @@ int main(int argc, char **argv) {
           acc -= c.fps_num;
         }
       }
-      if (pic_idr[p]) {
-        long long delay = (90000 * (fullness > 0 ? fullness : 0) + c.bitrate - 1) / c.bitrate;
-        if (delay > 0xffffff) delay = 0xffffff;
+      // The first buffering period of a sequence covers half the CPB, rounded up. Later
+      // ones are checked against the HRD timeline below.
+      if (p == 0 || p == c.restart_picture) {
+        long long delay = (90000 * (cpb_size >> 1) + c.bitrate - 1) / c.bitrate;
         if (pic_delay[p] != delay)
           fail("sei", "picture %d has initial_cpb_removal_delay %lld, expected %lld", p,
                pic_delay[p], delay);
@@ -507,6 +510,7 @@ int main(int argc, char **argv) {
         fail("hrd", "picture %d has no bit rate or clock tick to run the HRD with", p);
         break;
       }
+      if (pic_idr[p] && pic_delay[p] < 0) fail("sei", "IDR picture %d has no buffering period", p);
       if (sequence_start) {
         sequence_bits = 0;
         for (int q = p; q < pics && (q == p || q != c.restart_picture); q++)
@@ -524,6 +528,21 @@ int main(int argc, char **argv) {
         if (pic_idr[p]) period_removal = removal;
       }
       previous_removal = removal;
+
+      // A later buffering period with cbr_flag 1 carries dtg90(n) = 90000 * (tr,n(n) -
+      // taf(n - 1)) within its floor and ceiling (H.264 C.3), with both times in exact units
+      if (!sequence_start && pic_delay[p] >= 0 && h->cbr) {
+        wide_t span = removal - arrived * per_bit;
+        wide_t unit = (wide_t)h->time_scale * h->bit_rate;
+        wide_t low = span >= 0 ? span / unit : -((-span + unit - 1) / unit);
+        wide_t high = span >= 0 ? (span + unit - 1) / unit : -(-span / unit);
+        if (pic_delay[p] < low || pic_delay[p] > high)
+          fail("sei", "picture %d has initial_cpb_removal_delay %lld, dtg90 lies in %lld to %lld",
+               p, pic_delay[p], (long long)low, (long long)high);
+        else
+          printf("hrd: picture %d initial_cpb_removal_delay %lld, dtg90 in %lld to %lld\n", p,
+                 pic_delay[p], (long long)low, (long long)high);
+      }
 
       // Fullness just before the removal, the highest that the buffer reaches
       wide_t in_buffer = removal / per_bit;
