@@ -1728,7 +1728,7 @@ module tb_enc_top;
               pic, cfg.tag_hold);
   endtask
 
-  // An IDR push with rate control and a CPB below the underflow limit
+  // An IDR push with rate control and a CPB outside the limits of the IDR command check
   task automatic push_refused_cpb(longint cpb);
     logic [31:0] data;
     logic slverr;
@@ -2012,15 +2012,18 @@ module tb_enc_top;
   endtask
 
   // For an even CPB_SIZE the forced-picture rule reduces to CPB_SIZE >= 3 * (16 * N + 1024).
-  // The rate rule asks for (CPB_SIZE - 48 - BITRATE / 65536) * FPS_NUM >= BITRATE * FPS_DEN.
-  // The limit is the larger bound rounded up to the 16-bit granule of the register.
+  // The rate rule asks for (CPB_SIZE - 48 - BITRATE / 65536) * FPS_NUM >= BITRATE * FPS_DEN,
+  // and the delay rule for 90000 * CPB_SIZE <= (2^24 - 1) * BITRATE. The lower limit is the
+  // larger of the first two bounds rounded up to the 16-bit granule of the register, and the
+  // upper limit the delay bound rounded down to it.
   function automatic longint rate_margin();
     return 48 + cfg.bitrate / 65536;
   endfunction
 
   function automatic bit cpb_refused(longint cpb);
     return 3 * (16 * longint'(num_mbs) + 1024) > 2 * (cpb >> 1)
-        || (cpb - rate_margin()) * cfg.fps_num < cfg.bitrate * cfg.fps_den;
+        || (cpb - rate_margin()) * cfg.fps_num < cfg.bitrate * cfg.fps_den
+        || 90000 * cpb > longint'(16_777_215) * cfg.bitrate;
   endfunction
 
   task automatic check_cpb_limit();
@@ -2028,15 +2031,28 @@ module tb_enc_top;
     longint rate_bound = (cfg.bitrate * cfg.fps_den + cfg.fps_num - 1) / cfg.fps_num
         + rate_margin();
     longint limit = ((bound > rate_bound ? bound : rate_bound) + 15) / 16 * 16;
+    longint upper = longint'(16_777_215) * cfg.bitrate / 90000 / 16 * 16;
     if (!cpb_refused(cfg.refuse_cpb_size)) begin
-      fail($sformatf("refuse_cpb_size %0d is not below the limit %0d", cfg.refuse_cpb_size, limit));
+      fail($sformatf("refuse_cpb_size %0d is not outside the limits %0d and %0d",
+                     cfg.refuse_cpb_size, limit, upper));
       return;
     end
     push_refused_cpb(cfg.refuse_cpb_size);
-    if (limit - 16 != cfg.refuse_cpb_size) push_refused_cpb(limit - 16);
-    $fdisplay(log_fd, "CPB_SIZE %0d and %0d refused, limit %0d, case CPB_SIZE %0d%s",
-              cfg.refuse_cpb_size, limit - 16, limit, cfg.cpb_size,
-              cfg.cpb_size == limit ? " (the limit, accepted with picture 0)" : "");
+
+    // A size above the delay bound is checked with the least refused size above it, the
+    // others with the largest refused size below the lower limit
+    if (cfg.refuse_cpb_size > upper) begin
+      if (upper + 16 != cfg.refuse_cpb_size && upper + 16 <= longint'(32'hFFFF_FFF0))
+        push_refused_cpb(upper + 16);
+      $fdisplay(log_fd, "CPB_SIZE %0d and %0d refused, upper limit %0d, case CPB_SIZE %0d%s",
+                cfg.refuse_cpb_size, upper + 16, upper, cfg.cpb_size,
+                cfg.cpb_size == upper ? " (the upper limit, accepted with picture 0)" : "");
+    end else begin
+      if (limit - 16 != cfg.refuse_cpb_size) push_refused_cpb(limit - 16);
+      $fdisplay(log_fd, "CPB_SIZE %0d and %0d refused, limit %0d, case CPB_SIZE %0d%s",
+                cfg.refuse_cpb_size, limit - 16, limit, cfg.cpb_size,
+                cfg.cpb_size == limit ? " (the limit, accepted with picture 0)" : "");
+    end
   endtask
 
   // Source rows raised a few at a time, with the rows written just before they count

@@ -621,6 +621,7 @@ module tb_enc_intra_top;
     longint bound;
     longint rate_bound;
     longint least;
+    longint most;
     write_sequence(cfg.width);
     write_reg(RegFrameCtrl, {12'h0, 4'h0, 2'b00, 6'(cfg.qp), 7'h0, 1'b1});
     if (cfg.command_checks != 0) begin
@@ -632,15 +633,21 @@ module tb_enc_intra_top;
     end
 
     // The smallest CPB that holds a forced picture of one slice a row, and one picture's
-    // bits with a margin of 48 + BITRATE / 65536 for capped filler and the HRD
+    // bits with a margin of 48 + BITRATE / 65536 for the filler and the HRD. The largest
+    // keeps 90000 * CPB_SIZE within (2^24 - 1) * BITRATE.
     if (cfg.cpb_check != 0) begin
       bound = 3 * (16 * mbs + 1024 + 256 * (height_mbs - 1));
       rate_bound = (cfg.bitrate * cfg.fps_den + cfg.fps_num - 1) / cfg.fps_num + 48
           + cfg.bitrate / 65536;
       least = ((bound > rate_bound ? bound : rate_bound) + 15) / 16 * 16;
-      $fdisplay(log_fd, "smallest CPB_SIZE %0d bits", least);
+      most = longint'(16_777_215) * cfg.bitrate / 90000 / 16 * 16;
+      $fdisplay(log_fd, "smallest CPB_SIZE %0d bits, largest %0d", least, most);
       write_reg(RegCpbSize, 32'(least - 16));
       expect_refused_exactly($sformatf("CPB_SIZE %0d", least - 16), ErrInvalidCmd);
+      if (most + 16 <= longint'(32'hFFFF_FFF0)) begin
+        write_reg(RegCpbSize, 32'(most + 16));
+        expect_refused_exactly($sformatf("CPB_SIZE %0d", most + 16), ErrInvalidCmd);
+      end
       write_reg(RegCpbSize, 32'(cfg.cpb_size));
     end
   endtask
