@@ -40,9 +40,9 @@ encoder settings, and ``scripts/run_case.sh`` runs it:
    record (status 3) are checked by the testbench.
 
 The stream checker's CPB model runs on across IDR pictures and starts again only at the
-first picture and after a stop, as the encoder's does, and it recomputes the
-``initial_cpb_removal_delay`` of every buffering period from its own fullness. A filler
-that takes that fullness below zero fails.
+first picture and after a stop, as the encoder's does. A filler that takes its fullness
+below zero fails. The first buffering period of a sequence must carry ``ceil(90000 *
+(CPB_SIZE >> 1) / BITRATE)``, and later ones are checked on the HRD timeline below.
 
 The checker also runs the HRD of H.264 Annex C on every rate-controlled stream, from the
 bit rate, CPB size and clock tick of its SPS and the delays of its SEI. With ``cbr_flag``
@@ -55,6 +55,12 @@ CPB_SIZE bits. Times are compared exactly in integers. Because the initial delay
 rounded up, the HRD can hold more than the CPB model at a removal, by less than
 BITRATE / 90,000 bits plus the fraction of a bit that the model keeps in ``acc``. This is
 not an error. In ``intra_cpb_bound`` the HRD peaks at 8,193 bits and the model at 8,192.
+Every later buffering period, at an access unit ``n > 0`` of the sequence, must carry an
+``initial_cpb_removal_delay`` between the floor and the ceiling of ``dtg90(n) = 90000 *
+(tr,n(n) - taf(n - 1))`` of H.264 C.3. ``tr,n(n)`` comes from the first delay and the
+``cpb_removal_delay`` values, and ``taf(n - 1)`` from the bits of the stream so far at the
+HRD bit rate, both in the same exact integers, so the checker does not repeat the
+encoder's running sums. In ``intra_rc_bp_delay`` picture 1 must carry 17,263 or 17,264.
 ``cpb_removal_delay`` itself must be 0 at the first picture of a sequence and otherwise
 twice the pictures since the last IDR picture, so the second IDR picture of IDR, P, IDR
 carries 4. A case with ``perf_target`` holds the target for every P picture, and
@@ -394,10 +400,15 @@ The frame encoder's testbench reads these keys as well:
        whole picture and a filler closed with 0x80 (see above)
    * - ``refuse_cpb_size``
      - Before the first picture, an IDR push with rate control and this CPB_SIZE must be
-       refused with INVALID_CMD and CMD_ERROR and leave the queue empty, and so must one at
-       the limit minus 16. The limit is 3 x (16 x N + 1024) bits for N macroblocks,
-       rounded up to a multiple of 16. The write-one-to-clear of ERROR and IRQ_STATUS is
-       checked after each.
+       refused with INVALID_CMD and CMD_ERROR and leave the queue empty. A size below the
+       lower limit is followed by a push at that limit minus 16, where the limit is the
+       larger of 3 x (16 x N + 1024) bits for N macroblocks and the rate bound, rounded up
+       to a multiple of 16. A size above the upper limit, the largest multiple of 16 with
+       90,000 x CPB_SIZE <= 16,777,215 x BITRATE, is followed by a push at that limit plus
+       16 instead. The write-one-to-clear of ERROR and IRQ_STATUS is checked after each.
+   * - ``no_forced_from``
+     - No macroblock of the model's trace from this picture on may be forced. The stream
+       equals the model's, so the RTL forced none either.
    * - ``ring_rebase``
      - Before this picture is pushed, a RING_SIZE write while the previous picture is
        coded must be refused with RING_BUSY. Once the encoder is idle the ring moves to a
@@ -499,10 +510,12 @@ The intra-only testbench reads these keys as well:
        INVALID_CMD, CMD_ERROR set and CMD_COUNT not raised. After the first push, a push
        with IDR clear must be refused in the same way.
    * - ``cpb_check``
-     - After reset, a push with a CPB_SIZE 16 bits below the smallest one that holds a
-       forced picture of one slice a row must be refused with exactly INVALID_CMD. That
-       size is 3 x (16 x N + 1024 + 256 x (R - 1)) bits for N macroblocks in R rows,
-       rounded up to a multiple of 16.
+     - After reset, a push with a CPB_SIZE 16 bits below the smallest accepted one must be
+       refused with exactly INVALID_CMD, and so must one 16 bits above the largest. The
+       smallest is the larger of 3 x (16 x N + 1024 + 256 x (R - 1)) bits for N
+       macroblocks in R rows and the rate bound, rounded up to a multiple of 16, and the
+       largest the delay bound, 16,777,215 x BITRATE / 90,000 rounded down to a multiple
+       of 16.
    * - ``register_checks``
      - The register checks of the intra-only build, after reset and after the last
        picture (described below)
@@ -645,6 +658,14 @@ macroblocks in P pictures (``p_intra_*``) are given in their own section below.
    * - ``cpb_refused``
      - ``refuse_cpb_size`` 7,808 at 176x144, then four pictures at 64,000 bit/s with the
        smallest accepted CPB, 7,824 bits
+   * - ``rc_cpb_delay_bound``
+     - ``refuse_cpb_size`` 3,200,000 at 48x32, 64 bit/s and one picture in two seconds,
+       which only the delay bound refuses, then two pictures at the largest accepted CPB,
+       11,920 bits
+   * - ``rc_aim_low_delay``
+     - A zooming fractal at 80x64 and 1,810,752 bit/s with a CPB of 90,528 bits, one and
+       a half pictures. The filler holds the fullness at ``aim`` (90,500), and
+       ``no_forced_from 1`` asks that no macroblock after picture 0 be forced.
    * - ``rc_forced_after_pcm``
      - Noise at 64x48 with QP_MIN and QP_MAX 6 and a CPB of 60,000 bits at 768,000 bit/s.
        In the first P picture macroblock 4 falls back to I_PCM after an inter decision and
@@ -805,6 +826,9 @@ macroblocks in P pictures (``p_intra_*``) are given in their own section below.
        that the fullness carries a remainder and the limits clip
    * - ``intra_cpb_bound``
      - ``cpb_check``, then three pictures at the smallest CPB, 13,968 bits
+   * - ``intra_rc_bp_delay``, ``intra_rc_bp_delay_long``
+     - Two and twelve pictures of a pan at 64x48, 44,928 bit/s and a CPB of 18,352 bits,
+       whose later buffering periods the stream checker holds to ``dtg90`` of C.3
    * - ``intra_cpb_underflow``
      - The smallest CPB at 19,200 bit/s, less than a forced picture costs, with
        ``underflow_expected``

@@ -489,6 +489,23 @@ while read -r pic least; do
   [ "$slices" -ge "$least" ] || problem "picture $pic has $slices slices, fewer than $least"
 done < <(sed -e 's/#.*//' "$case_file" | awk '$1 == "expect_slices" { print $2, $3 }')
 
+# No macroblock of the model's trace may be forced from the picture that no_forced_from names
+quiet_from=$(value no_forced_from)
+if [ -n "$quiet_from" ]; then
+  if [ ! -s "$dir/model/trace.txt" ]; then
+    problem "no trace to check no_forced_from against"
+  else
+    forced=$(awk -v from="$quiet_from" '{ pic = substr($1, 5) + 0 }
+      pic >= from && / forced=1( |$)/ && !seen[pic]++ { split($2, mb, "="); printf " %d (from %d)", pic, mb[2] }' \
+      "$dir/model/trace.txt")
+    if [ -n "$forced" ]; then
+      problem "macroblocks forced from picture $quiet_from on, in pictures$forced"
+    else
+      echo "  $name: no macroblock forced from picture $quiet_from on"
+    fi
+  fi
+fi
+
 if [ -n "$error_picture" ]; then
   # Pictures before the error match the model; the IDR sequence after it matches a
   # second model run on the remaining pictures, in reconstruction only because
