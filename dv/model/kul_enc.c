@@ -661,7 +661,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     if (excess > 0) filler = 6 + kul_max(0, (int)(((excess + 7) >> 3) - 6));
 
     // The aim stays 47 bits above the rise, so the filler always fits what the picture left
-    if (8 * filler > run->fullness) {
+    if (filler > 0 && 8 * filler > run->fullness) {
       fprintf(stderr, "kul_model: picture %d filler of %lld bytes exceeds the fullness %lld\n",
               pic, filler, run->fullness);
       run->filler_misfit = 1;

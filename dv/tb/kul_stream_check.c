@@ -498,7 +498,7 @@ int main(int argc, char **argv) {
     wide_t removal = 0, previous_removal = 0, period_removal = 0, arrived = 0;
     wide_t sequence_bits = 0, removed_bits = 0;
     double worst_margin = 1e30, most_full = 0;
-    int worst_picture = -1, full_picture = -1;
+    int worst_picture = -1, full_picture = -1, underflowed = 0;
     for (int p = 0; p < pics; p++) {
       const hrd_t *h = &pic_hrd[p];
       wide_t per_bit = (wide_t)90000 * h->time_scale;
@@ -517,6 +517,7 @@ int main(int argc, char **argv) {
           sequence_bits += 8 * (pic_bytes[q] + filler_bytes[q]);
         removed_bits = 0;
         arrived = 0;
+        underflowed = 0;
         removal = (wide_t)(pic_delay[p] < 0 ? 0 : pic_delay[p]) * h->time_scale * h->bit_rate;
         period_removal = removal;
       } else {
@@ -536,7 +537,12 @@ int main(int argc, char **argv) {
         wide_t unit = (wide_t)h->time_scale * h->bit_rate;
         wide_t low = span >= 0 ? span / unit : -((-span + unit - 1) / unit);
         wide_t high = span >= 0 ? (span + unit - 1) / unit : -(-span / unit);
-        if (pic_delay[p] < low || pic_delay[p] > high)
+        // After an expected underflow the last bits can arrive past the next removal, and no
+        // delay fits the negative dtg90
+        if (underflowed && low < 0)
+          printf("hrd: picture %d initial_cpb_removal_delay %lld after an underflow, dtg90 in "
+                 "%lld to %lld\n", p, pic_delay[p], (long long)low, (long long)high);
+        else if (pic_delay[p] < low || pic_delay[p] > high)
           fail("sei", "picture %d has initial_cpb_removal_delay %lld, dtg90 lies in %lld to %lld",
                p, pic_delay[p], (long long)low, (long long)high);
         else
@@ -568,6 +574,7 @@ int main(int argc, char **argv) {
       }
       if (last_bit > removal) {
         double late = -margin;
+        underflowed = 1;
         if (c.underflow_expected && model_underflow[p])
           printf("hrd: underflow at picture %d, last bit %.3f ms after its removal\n", p, late);
         else
