@@ -667,7 +667,7 @@ macroblocks in P pictures (``p_intra_*``) are given in their own section below.
        a half pictures. The filler holds the fullness at ``aim`` (90,500), and
        ``no_forced_from 1`` asks that no macroblock after picture 0 be forced.
    * - ``rc_forced_after_pcm``
-     - Noise at 64x48 with QP_MIN and QP_MAX 6 and a CPB of 60,000 bits at 768,000 bit/s.
+     - Noise at 64x48 with QP_MIN and QP_MAX 6 and a CPB of 60,000 bits at 320,000 bit/s.
        In the first P picture macroblock 4 falls back to I_PCM after an inter decision and
        the guard forces the picture from macroblock 5, which is coded as Intra16x16. Its
        intra notice lets macroblock 6 be coded as P_Skip.
@@ -750,7 +750,7 @@ macroblocks in P pictures (``p_intra_*``) are given in their own section below.
      - ``aborted_read`` on an abort of picture 1 of four at 32x32, waiting with 16 of
        its rows, with pictures 2 and 3 queued
    * - ``forced_notice_intra``
-     - Noise at 64x48 with rate control at QP 6, 768,000 bit/s and a CPB of 60,000 bits.
+     - Noise at 64x48 with rate control at QP 6, 480,000 bit/s and a CPB of 60,000 bits.
        In P picture 1 macroblocks 0 to 4 are I_PCM and the guard forces the rest, so
        forced macroblock 5 is Intra16x16 and forced macroblock 6 must be P_Skip
        (``expect_mb``).
