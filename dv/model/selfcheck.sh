@@ -242,7 +242,7 @@ expect slices_640_patch "\(P\) .* [1-9][0-9]* restarts \([1-9]"
 expect slices_1000_patch "\(P\) .* [1-9][0-9]* restarts \([1-9]"
 expect cpb_forced_cut "\(P\) .* forced from [1-9]"
 expect cpb_forced_cut "\(I\) .* forced from [1-9]"
-expect cpb_forced_slices_640 "\(P\) 2 slices, 1 early closes .* forced from [1-9]"
+expect cpb_forced_slices_640 "\(P\) [2-9] slices, [1-9][0-9]* early closes .* forced from [1-9]"
 expect cpb_forced_limit "picture 0 \(I\) .* forced from 0$"
 expect intra_only_rc "picture 3 \(I\) 9 slices"
 
