@@ -444,7 +444,9 @@ always an IDR command, and at it the sequence state is set::
    tq, tr     = divmod(90000 * fb_r, FPS_NUM)
    res        = min(N, D) * 3300 + 1024 + 256 * X0
    top        = CPB_SIZE - 1 - (BITRATE >> 16)
-   aim        = max(CPB_SIZE >> 1, min(top, s + ((s + 1) >> 1)))   with s = fb_q + res
+   s          = fb_q + res
+   want       = min(s + ((s + 1) >> 1), (CPB_SIZE >> 1) + (fb_q >> 1))
+   aim        = max(CPB_SIZE >> 1, min(top, max(fb_q + 48, want)))
    F          = CPB_SIZE >> 1
    acc, z, zr = 0, 0, 0
    K          = 0
@@ -533,16 +535,19 @@ only topped up with filler.
 target has committed less than ``T`` before its last ``D`` macroblocks, so with ``T <=
 G`` the guard's test at its last macroblock, ``3 * (C + res) <= 2 * F``, passes, and the
 guard forces only a picture that spends beyond its target. The cap matters at a CPB of
-less than about three pictures' bits. There, as at every CPB below ``3 * (fb_q + res)``,
-``aim`` lies above half the CPB, at the fullness where ``G`` reaches ``fb_q``, or at
-``top`` when the CPB cannot hold that much. For example, at 80x64 with 1,810,752 bit/s
-and 30 pictures a second with a CPB_SIZE of 90,528 (1.5 pictures), ``res`` is 27,424 and
-``aim`` is ``top``, 90,500. A picture that starts there has ``G = 32,909`` of the 60,358
-bits of a picture, and the rest of the rate is filler. The floor ``fb_q >> 2`` applies
-last: when the guard leaves less than a quarter picture even at ``top``, its reserve of
-macroblocks in flight decides where a picture is forced, whatever its target. With a
-nonzero SLICE_MAX the guard also counts the slices that the committed bits can close
-early, which ``res`` leaves out.
+less than about three pictures' bits, and there ``aim`` lies above half the CPB, toward
+the fullness where ``G`` reaches ``fb_q``. The fullness climbs to ``aim`` from half the
+CPB by spending less than the rate, so ``aim`` is at most about half a picture's bits
+above half the CPB, and the first window of 30 pictures then misses the rate by about a
+sixtieth at most. It is never below ``fb_q + 48`` either, so that a filler always fits (After
+the picture), nor above ``top``. For example, at 80x64 with 1,810,752 bit/s and 30
+pictures a second with a CPB_SIZE of 90,528 (1.5 pictures), ``res`` is 27,424 and
+``aim`` is half the CPB and half a picture, 75,443. A picture that starts there has ``G
+= 22,871`` of the 60,358 bits of a picture, and the rest of the rate is filler. The floor
+``fb_q >> 2`` applies last: when the guard leaves less than a quarter picture at
+``aim``, its reserve of macroblocks in flight decides where a picture is forced,
+whatever its target. With a nonzero SLICE_MAX the guard also counts the slices that the
+committed bits can close early, which ``res`` leaves out.
 
 The picture QP is carried, not the average of the macroblock QPs. The macroblock loop
 below lowers QP over the cheap part of a picture and raises it over the expensive part,
@@ -583,14 +588,14 @@ record reports ``avgQP`` with rate control on or off, and nothing else uses it.
 
 The filler belongs to the picture's access unit and leaves the CPB with it, so it can
 take at most the fullness that the picture left, and it always fits. The rate bound of
-the IDR command check gives ``top >= R + 47``, and ``s + ((s + 1) >> 1)`` is above ``R +
-47`` too, so ``aim >= R + 47`` and ``E <= F - 47``. A filler of six bytes then needs ``F
+the IDR command check gives ``top >= R + 47``, and ``fb_q + 48`` is at least ``R + 47``,
+so ``aim >= R + 47`` and ``E <= F - 47``. A filler of six bytes then needs ``F
 >= 48``, and a larger one takes at most ``E + 7`` bits. The next picture starts from at
 most ``aim``, which is not above ``top``. The HRD of the standard holds less than ``BITRATE / 90000 + 1`` bits more than
 ``F`` at a removal, and ``BITRATE >> 16`` is never less than ``BITRATE / 90000``, so the
 CPB does not overflow. For example, at 640,000 bit/s and 30 pictures a second the least
 CPB_SIZE that an IDR command accepts is 21,392 (21,334 + 48 + 9 = 21,391, rounded up to a
-multiple of 16), and there ``aim`` is ``top``, 21,382.
+multiple of 16), and there ``aim`` is ``fb_q + 48``, 21,381.
 
 Budget forcing
 ~~~~~~~~~~~~~~

@@ -664,7 +664,7 @@ macroblocks in P pictures (``p_intra_*``) are given in their own section below.
        11,920 bits
    * - ``rc_aim_low_delay``
      - A zooming fractal at 80x64 and 1,810,752 bit/s with a CPB of 90,528 bits, one and
-       a half pictures. The filler holds the fullness at ``aim`` (90,500), and
+       a half pictures. The filler holds the fullness at ``aim`` (75,443), and
        ``no_forced_from 1`` asks that no macroblock after picture 0 be forced.
    * - ``rc_forced_after_pcm``
      - Noise at 64x48 with QP_MIN and QP_MAX 6 and a CPB of 60,000 bits at 320,000 bit/s.

@@ -33,9 +33,12 @@ long long kul_rc_reserve(int mbs, long long extra_slices) {
 long long kul_rc_aim(long long cpb_size, long long bitrate, long long fb_q, long long reserve) {
   long long top = cpb_size - 1 - (bitrate >> 16);
   long long share = fb_q + reserve;
-  long long aim = share + ((share + 1) >> 1);
-  if (aim > top) aim = top;
-  return aim > (cpb_size >> 1) ? aim : cpb_size >> 1;
+  long long want = share + ((share + 1) >> 1);
+  long long climb = (cpb_size >> 1) + (fb_q >> 1);
+  if (want > climb) want = climb;
+  if (want < fb_q + 48) want = fb_q + 48;
+  if (want > top) want = top;
+  return want > (cpb_size >> 1) ? want : cpb_size >> 1;
 }
 
 // Picture target from its share T1, capped by what the underflow guard lets it commit

@@ -56,7 +56,7 @@ module kul_rc
   typedef logic [RecipWidth-1:0] recip_t;
   typedef logic [5:0] bitlen_t;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     RcIdle,
     RcMulRate,
     RcDivFrame,
@@ -66,6 +66,8 @@ module kul_rc
     RcReserve,
     RcAimSum,
     RcAimRaw,
+    RcAimClimb,
+    RcAimLow,
     RcAimTop,
     RcAimHalf,
     RcMulDelay,
@@ -271,7 +273,7 @@ module kul_rc
         mul_b = 32'(recip_q);
       end
       RcIdle, RcWrap, RcRise, RcOffset, RcTarget, RcClamp, RcCap, RcFloor, RcPicQp, RcRun: ;
-      RcReserve, RcAimSum, RcAimRaw, RcAimTop, RcAimHalf: ;
+      RcReserve, RcAimSum, RcAimRaw, RcAimClimb, RcAimLow, RcAimTop, RcAimHalf: ;
       RcDrain, RcExcess, RcLimit, RcFiller, RcUpdate, RcReport: ;
       default: ;
     endcase
@@ -457,6 +459,7 @@ module kul_rc
             reserve_q <= ReserveWidth'(lag_mbs * RcForceInFlightBits) + ReserveWidth'(RcForceOverheadBits)
                 + (ReserveWidth'(extra_slices) << RcSliceHeaderShift);
             top_q <= full_t'(pic_i.cmd.seq.cpb_size) + ~full_t'(pic_i.cmd.seq.bitrate[31:16]);
+            aim_q <= half_cpb + full_t'(frame_bits_q[FrameBitsWidth-1:1]);
             state_q <= RcAimSum;
           end
           RcAimSum: begin
@@ -466,10 +469,21 @@ module kul_rc
           end
           RcAimRaw: begin
             t0_q <= offset_q + (t0_q >>> 1);
+            offset_q <= full_t'(frame_bits_q) + 48;
+            state_q <= RcAimClimb;
+          end
+          // The climb from half the CPB is paid out of the rate, so it is held to half a
+          // picture
+          RcAimClimb: begin
+            aim_q <= (t0_q < aim_q) ? t0_q : aim_q;
+            state_q <= RcAimLow;
+          end
+          RcAimLow: begin
+            aim_q <= (aim_q > offset_q) ? aim_q : offset_q;
             state_q <= RcAimTop;
           end
           RcAimTop: begin
-            aim_q <= (t0_q < top_q) ? t0_q : top_q;
+            aim_q <= (aim_q < top_q) ? aim_q : top_q;
             state_q <= RcAimHalf;
           end
           RcAimHalf: begin

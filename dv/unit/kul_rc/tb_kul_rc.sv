@@ -259,7 +259,8 @@ module tb_kul_rc;
         reserve = min2(longint'(p.num_mbs), Lag) * 3300 + 1024 + 256 * slices_x0(p, intra);
         top = cpb - 1 - (longint'(p.cmd.seq.bitrate) >> 16);
         share = fb_q + reserve;
-        aim = max2(cpb >> 1, min2(top, share + ((share + 1) >> 1)));
+        aim = max2(cpb >> 1, min2(top, max2(fb_q + 48,
+            min2(share + ((share + 1) >> 1), (cpb >> 1) + (fb_q >> 1)))));
         full = cpb >> 1;
         acc = 0;
         z = 0;
@@ -422,12 +423,9 @@ module tb_kul_rc;
       excess = full + rise - aim;
       if (excess > 0) filler = 6 + max2(0, ((excess + 7) >> 3) - 6);
 
-      // The C model's filler level is half the CPB, so it is compared where aim is there
-      if (aim == (longint'(p.cmd.seq.cpb_size) >> 1) && fits_int(full) && fits_int(rise) &&
-          fits_int(longint'(p.cmd.seq.cpb_size))) begin
+      if (fits_int(full) && fits_int(rise) && fits_int(aim)) begin
         c_model_checks++;
-        if (longint'(kul_rc_filler_bytes(int'(full), int'(rise), int'(p.cmd.seq.cpb_size)))
-            != filler)
+        if (longint'(kul_rc_filler_bytes(int'(full), int'(rise), int'(aim))) != filler)
           fail("filler size differs from the C model's kul_rc_filler_bytes");
       end
       full = full - 8 * filler;
@@ -1419,8 +1417,9 @@ module tb_kul_rc;
     return frame_ref.full + frame_ref.fb_q + ((frame_ref.acc + frame_ref.fb_r >= longint'(s.fps_num)) ? 1 : 0);
   endfunction
 
-  // A CPB under two pictures, where aim is top. At 640,000 bit/s and 30 pictures a second
-  // the least CPB_SIZE accepted is 21,392, a picture adds 21,333 bits and aim is 21,382.
+  // A CPB under two pictures, where aim is a picture's bits and 48. At 640,000 bit/s and 30
+  // pictures a second the least CPB_SIZE accepted is 21,392, a picture adds 21,333 bits and
+  // aim is 21,381.
   // The filler must fit in what the picture leaves, and 40 bits left take none.
   task automatic test_filler_fit();
     int unsigned errors_before;
@@ -1441,7 +1440,7 @@ module tb_kul_rc;
 
     // 135 bytes leave 9,616 bits, and a filler of 1,196 bytes brings the fullness to 48
     run_pic(make_pic(s, 2, 2, 1, 30), 1080 - 4 * 200);
-    if (frame_ref.aim != 21_382 || last_filler != 1196 || frame_ref.full != 48 || underflow)
+    if (frame_ref.aim != 21_381 || last_filler != 1196 || frame_ref.full != 48 || underflow)
       fail($sformatf("135-byte picture: aim %0d, filler %0d, fullness %0d", frame_ref.aim,
                      last_filler, frame_ref.full));
 
@@ -1474,7 +1473,7 @@ module tb_kul_rc;
       if (i == 0 && init_cpb_delay != 24'd2558)
         fail($sformatf("sequence start delay %0d, expected 2558", init_cpb_delay));
       left = frame_ref.full + 8 * last_filler;
-      if (frame_ref.aim != 13_964 || left < 8 * last_filler || frame_ref.full < 0 ||
+      if (frame_ref.aim != 11_080 || left < 8 * last_filler || frame_ref.full < 0 ||
           frame_ref.full + 8192 > frame_ref.aim)
         fail($sformatf("IDR picture %0d leaves %0d bits, filler %0d", i, frame_ref.full,
                        last_filler));
@@ -1552,9 +1551,9 @@ module tb_kul_rc;
   endtask
 
   // A CPB of 1.5 pictures at 80x64: 1,810,752 bit/s and 30 pictures a second with a
-  // CPB_SIZE of 90,528 gives aim = top = 90,500, where the guard leaves 32,909 bits of the
-  // 60,358 of a picture. Pictures of 28,300 bits must run on the capped target, the filler
-  // must hold the fullness at aim, and no macroblock may be forced.
+  // CPB_SIZE of 90,528 gives aim = 45,264 + 30,179 = 75,443, where the guard leaves 22,871
+  // bits of the 60,358 of a picture. Pictures of 20,300 bits must run on the capped target,
+  // the filler must hold the fullness at aim, and no macroblock may be forced.
   task automatic test_low_delay_cpb();
     int unsigned errors_before;
     int forced_before;
@@ -1566,27 +1565,27 @@ module tb_kul_rc;
     if (!seq_accepted(s, 5, 4, 0) || !seq_accepted(s, 5, 4, 1)) fail("low-delay CPB refused");
     bits_mode = 5;
     for (int i = 0; i < 24; i++) begin
-      force_bits = (i == 0) ? 100 : 1400;
+      force_bits = (i == 0) ? 100 : 1000;
       full = frame_hrd.full_next(s);
       run_pic(make_pic(s, 5, 4, i == 0, 30), (i == 0) ? 800 : 300);
       if (i == 0) begin
         if (longint'(u_dut.target_q) != 15_089)
           fail($sformatf("first picture target %0d, expected 15,089", u_dut.target_q));
       end else begin
-        if (full < 90_493 || full > 90_500)
-          fail($sformatf("picture %0d starts from %0d bits, not at 90,500", i, full));
+        if (full < 75_436 || full > 75_443)
+          fail($sformatf("picture %0d starts from %0d bits, not at 75,443", i, full));
         if (longint'(u_dut.target_q) != (2 * full) / 3 - 27_424 ||
             longint'(u_intra.target_q) != (2 * full) / 3 - 28_192)
           fail($sformatf("picture %0d target %0d and %0d in the intra build, not capped", i,
                          u_dut.target_q, u_intra.target_q));
-        if (full == 90_500 && longint'(u_dut.target_q) != 32_909)
-          fail($sformatf("target %0d at aim, expected 32,909", u_dut.target_q));
+        if (full == 75_443 && longint'(u_dut.target_q) != 22_871)
+          fail($sformatf("target %0d at aim, expected 22,871", u_dut.target_q));
       end
       if (last_filler == 0 || last_intra_filler == 0 || underflow || intra_underflow)
         fail($sformatf("picture %0d filler %0d and %0d, underflow %0d and %0d", i, last_filler,
                        last_intra_filler, underflow, intra_underflow));
     end
-    if (frame_hrd.full_next(s) < 90_493 || intra_hrd.full_next(s) < 90_493)
+    if (frame_hrd.full_next(s) < 75_436 || intra_hrd.full_next(s) < 75_436)
       fail("fullness after the last picture below aim");
     if (forced_seen != forced_before)
       fail($sformatf("%0d macroblocks forced", forced_seen - forced_before));
@@ -1797,7 +1796,8 @@ module tb_kul_rc;
     report("rc_hrd_delays", errors_before);
   endtask
 
-  // aim on each branch: half the CPB, one picture's share and half again, and top. Small
+  // aim on each branch: half the CPB, one picture's share and half again, half the CPB and
+  // half a picture, a picture and 48 bits, and top. Small
   // pictures leave the filler to set the fullness that every later picture starts from.
   task automatic run_aim(input seq_params_t s, input int width_mbs, input int height_mbs,
                          input longint frame_aim, input longint intra_aim, input string branch);
@@ -1827,14 +1827,23 @@ module tb_kul_rc;
     s = make_seq(1, 1_000_000, 1_000_000, 30, 1, 0, 51, 4);
     run_aim(s, 11, 9, 500_000, 500_000, "half the CPB");
 
-    // 960,000 bit/s at 80x64 with 120,000 bits: 59,424 + 29,712 in the frame encoder and
-    // 60,192 + 30,096 with the three row slices of the intra build, below top at 119,985
-    s = make_seq(1, 960_000, 120_000, 30, 1, 0, 51, 4);
+    // 960,000 bit/s at 80x64 with 160,000 bits: 59,424 + 29,712 in the frame encoder and
+    // 60,192 + 30,096 with the three row slices of the intra build, below 80,000 + 16,000
+    s = make_seq(1, 960_000, 160_000, 30, 1, 0, 51, 4);
     run_aim(s, 5, 4, 89_136, 90_288, "share");
 
-    // 640,000 bit/s at 32x32 with 21,392 bits: top is 21,382
+    // The same with 120,000 bits: the climb from 60,000 is held to 16,000
+    s = make_seq(1, 960_000, 120_000, 30, 1, 0, 51, 4);
+    run_aim(s, 5, 4, 76_000, 76_000, "half a picture");
+
+    // 640,000 bit/s at 32x32 with 21,392 bits: 10,696 + 10,666 is below 21,333 + 48
     s = make_seq(1, 640_000, 21_392, 30, 1, 0, 51, 4);
-    run_aim(s, 2, 2, 21_382, 21_382, "top");
+    run_aim(s, 2, 2, 21_381, 21_381, "a picture and 48 bits");
+
+    // 100 Mbit/s at 32x32 with the least CPB accepted, 3,334,912 bits: top is 3,333,386,
+    // below 1,667,456 + 1,666,666
+    s = make_seq(1, 100_000_000, 3_334_912, 30, 1, 0, 51, 4);
+    run_aim(s, 2, 2, 3_333_386, 3_333_386, "top");
     report("rc_aim_branches", errors_before);
   endtask
 

@@ -53,10 +53,13 @@ decoder.
 - A slice size limit (SLICE_MAX), which ends a slice at the last macroblock that fits and
   codes the next one again as the first of a new slice
 - CBR rate control with a CPB model kept across the IDR pictures of a sequence,
-  buffering-period and picture-timing SEI, filler at sixteen bytes a cycle, and an
-  underflow guard that codes the rest of a picture at its cheapest once its bit reserve
-  is reached (an IDR command is refused when the CPB is too small for such a picture, or
-  cannot hold one picture's bits with the margin of the rounded-up removal delay)
+  buffering-period and picture-timing SEI on the HRD timeline, filler at sixteen bytes a
+  cycle, and an underflow guard that codes the rest of a picture at its cheapest once its
+  bit reserve is reached. The filler holds the fullness where a picture's share of the
+  rate passes the guard, and the target is capped at what the guard allows, so CPBs of
+  under two pictures work too. An IDR command is refused when the CPB is too small for a
+  picture forced from its start, cannot hold one picture's bits with the margin of the
+  rounded-up removal delay, or takes more than 2^24 - 1 ticks of 90 kHz to fill.
 - Abort and AXI error handling, which drop the macroblocks in flight by epoch, close the
   open slice after the last committed macroblock and write the done record
 - APB registers with the command and done queues, interrupts, the ring pointers, the
@@ -142,9 +145,6 @@ frame encoder).
 - Five parts and `kul_ime` at the reduced configuration are above 60,000 cells and no parameter shrinks them, so they have no layout.
 - A command pushed in the last cycle of a stop, once the encoder has found the queue empty, stays queued and is coded after RESUME, although the specification says that a stop empties the queue.
 - An IDR command pushed between the stopped picture's record and the halt clears IDR_REQUIRED and is then discarded with status 3, so IDR_REQUIRED can read clear after ABORTED.
-- A later buffering period's `initial_cpb_removal_delay` comes from the rate-control fullness, which drops the arrival remainder, so it can fall one tick below the range that H.264 C.3 allows with `cbr_flag` 1 (18,889 against 18,890 to 18,891 at picture 2 of `intra_rc_removal_delay`). The stream checker does not test that rule.
-- With a CPB of less than about three pictures, the picture target after a capped filler can exceed what the underflow guard allows, so the guard forces pictures and the picture QP drifts down. No case measures it.
-- The registers accept a picture's bits (BITRATE * FPS_DEN / FPS_NUM) above 2^35, where the 32-bit filler size saturates and the `filler_fits` assertion of `kul_rc` fires, and no valid range in the specification excludes it. The model's delay arithmetic overflows 64 bits above about 10^14 bits of fullness.
 - A stop once the filler has started ends the filler with its trailing byte, so the stopped picture ends in a whole but shorter filler NAL unit, because filler bytes already written to the ring cannot be taken back. With the ring full at the stop, the drop rule can still cut the filler header or the last slice.
 - `intra_abort_rc_setup` reaches the rate-control set-up by a fixed count of 28 cycles after the push, so a longer or shorter set-up could stop it reaching its corner unnoticed.
 - The height check against `max_height_mbs` cannot be shown by a case, because every configuration's height limit equals the general limit of 2,304 rows.
