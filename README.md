@@ -131,8 +131,8 @@ frame encoder).
 
 ## Known issues
 
-- `rc_3072_pan` and `rc_3072_cut` miss the 3% window (+133.85% and +95.31%), because at 3,072 bit/s the smallest P access unit (200 bits) exceeds the 102 bits a picture and the CPB underflows from picture 26.
-- At 61,440 bit/s with a CPB of one second or less the underflow guard forces about 95% of the macroblocks, because eight macroblocks in flight at 3,300 bits each exceed two thirds of the fullness.
+- `rc_3072_pan` and `rc_3072_cut` miss the 3% window (+134.11% and +95.31%), because at 3,072 bit/s the smallest P access unit (200 bits) exceeds the 102 bits a picture and the CPB underflows from picture 26.
+- At 61,440 bit/s with a CPB of one second or less the underflow guard forces about 98% of the macroblocks (`rc_61440_pan`), because eight macroblocks in flight at 3,300 bits each exceed two thirds of the fullness.
 - Pictures with many slices cannot come near the smallest CPB that an IDR command accepts, because the underflow guard also reserves the macroblocks in flight and the slice allowance.
 - `intra_width2_slow` misses the intra-only latency by 44 cycles (1,624 of 1,580), because a picture starts only once the previous one has been written and reported.
 - `intra_back_to_back_w2` and `intra_back_to_back_one_row` miss the intra-only latency with narrow pictures sent back to back (1,885 and 1,786 of 1,580), for the same reason.
