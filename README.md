@@ -120,7 +120,7 @@ synthesis notes those of every unit, part, layout and netlist check.
 | Proofs | Ordering, ownership, nothing lost or duplicated and progress, proved at small sizes | 44 of 44 entries pass: 24 unbounded proofs, 2 bounded at 12 cycles, 12 covers, 4 netlist comparisons, one eqy proof and a simulation of the DMA properties | `make formal` | 89c998b |
 | Planted faults | 30 one-line faults, each killed or proved equivalent, at most two waived | 64 rows: 50 killed, 12 proved equivalent, 2 waived (M36, M38) | `make mutants` | 89c998b |
 | Timing | No negative setup slack at 2,604 ps at the slow corner | Under port budgets that add up to one cycle across every net between units, with port loads and driving cells, and with the reset's recovery and removal timed at both corners, every unit and part meets setup after buffering, `kul_nal` also at `IntraCfg`. The thinnest are `kul_refwin` (+8.8 ps), `kul_rec` and its part `kul_rec_xform` (+15.2 ps) and `kul_fme` (+16.8 ps). Neither top is timed (known issue). | `make synth U=<unit>` | each row's own (synthesis notes), on RTL equal to that of the final commit |
-| Layouts | Every net routed, no router DRC violation, no negative setup or hold slack at both corners | Under the present budgets `kul_regs`, `kul_mb_ctrl`, `kul_rc`, `kul_stream_pass` and the parts `kul_rec_in`, `kul_rec_dc`, `kul_rec_tsize`, `kul_ipe_decide`, `kul_ipe_satd`, `kul_rec_mvp` and `kul_fme_address` meet sign-off, recovery and removal included (thinnest: `kul_mb_ctrl` +37.2 ps setup, `kul_ipe_satd` +26.4 ps hold and `kul_ipe_decide` +28.6 ps removal). `kul_rc`, `kul_mb_ctrl`, `kul_regs` and `kul_rec_in` are laid out on their present RTL. The other units and parts have no layout under these budgets (known issue). | `make pnr U=<unit>` | 4019ff6, e54d8e9, 9c69262, 0218481, 5bd3b38, 973cec3 |
+| Layouts | Every net routed, no router DRC violation, no negative setup or hold slack at both corners | Under the present budgets `kul_regs`, `kul_mb_ctrl`, `kul_rc`, `kul_ec`, `kul_stream_pass` and the parts `kul_rec_in`, `kul_rec_dc`, `kul_rec_tsize`, `kul_ipe_decide`, `kul_ipe_satd`, `kul_rec_mvp` and `kul_fme_address` meet sign-off, recovery and removal included (thinnest: `kul_mb_ctrl` +37.2 ps setup, `kul_ec` +12.3 ps hold and `kul_ipe_decide` +28.6 ps removal). `kul_rc`, `kul_mb_ctrl`, `kul_regs` and `kul_rec_in` are laid out on their present RTL. The other units and parts have no layout under these budgets (known issue). | `make pnr U=<unit>` | 4019ff6, e54d8e9, 9c69262, 0218481, 5bd3b38, 973cec3 |
 | Netlist checks | Netlist passes one top-level test, and every control output is known after reset from X | Both builds leave reset with every control output known, and `intra_gate` and `width2_short` pass on the netlists against the model and ffmpeg | `make gate` | netlists of 669997d |
 | CI time | Half an hour, and at most 120 minutes on two cores | Eight cores: 26.6 minutes (11,654 CPU-seconds in the test pool, at 89c998b). Two cores: 97.3 minutes estimated by `scripts/ci_estimate.py` from the entry times of that run, not measured. | `make ci` | 89c998b |
 
@@ -139,7 +139,7 @@ frame encoder).
 - The intra-only latency is missed at the specified sink, which holds `tready` high in 2% of cycles: `intra_latency_w2_sink2`, `intra_latency_w3_sink2` and `intra_latency_qcif_sink2` take 7,251, 10,152 and 119,872 cycles against 1,580, 2,370 and 8,690, because rate control holds the rate over the CPB delay and not over a row. The first row at 176x144 alone gives 3,996 bytes, which need 49,950 cycles at that sink against 13,035 from the row's first beat to its due time, so the encoder's timing alone cannot meet the limit.
 - Neither top has been timed after two attempts, because mapping the frame encoder's own logic and timing it by parts takes about two hours, so the units are timed alone.
 - The units of the intra-only build are timed at `EncCfg` only, because every unit is synthesized alone with its default configuration, except `kul_nal`, which is also timed at `IntraCfg` so that its stream writer is timed in place.
-- Only `kul_regs`, `kul_mb_ctrl`, `kul_rc`, `kul_stream_pass`, `kul_rec_in`, `kul_rec_dc`, `kul_rec_tsize`, `kul_ipe_decide`, `kul_ipe_satd`, `kul_rec_mvp` and `kul_fme_address` have a layout under the present budgets. The layouts of `kul_fetch`, `kul_nal_stream`, `kul_dma`, `kul_ec` and `kul_ime_lane` were made under the earlier budgets (30% at every port, no port load, no recovery or removal check), so they are no sign-off under the present ones, although their RTL has not changed since. `kul_stream_in`, `kul_nal` (whose RTL changed with the 24-bit `cpb_removal_delay`), `kul_refwin`, `kul_dbf` and the parts `kul_ipe_pred`, `kul_fme_region`, `kul_rec_nbr` and `kul_rec_issue` have no layout, because each needs up to an hour of detailed routing and 10 to 20 GB, and `kul_refwin` and `kul_dbf` must run alone.
+- Only `kul_regs`, `kul_mb_ctrl`, `kul_rc`, `kul_ec`, `kul_stream_pass`, `kul_rec_in`, `kul_rec_dc`, `kul_rec_tsize`, `kul_ipe_decide`, `kul_ipe_satd`, `kul_rec_mvp` and `kul_fme_address` have a layout under the present budgets. The layouts of `kul_fetch`, `kul_nal_stream`, `kul_dma` and `kul_ime_lane` were made under the earlier budgets (30% at every port, no port load, no recovery or removal check), so they are no sign-off under the present ones, although their RTL has not changed since. `kul_stream_in`, `kul_nal` (whose RTL changed with the 24-bit `cpb_removal_delay`), `kul_refwin`, `kul_dbf` and the parts `kul_ipe_pred`, `kul_fme_region`, `kul_rec_nbr` and `kul_rec_issue` have no layout, because each needs up to an hour of detailed routing and 10 to 20 GB, and `kul_refwin` and `kul_dbf` must run alone.
 - `kul_stream_pass` has no unit testbench or proof of its own. Its queue is checked by its assertions (entry count, head, RAM pointers) and by the intra-only cases.
 - The port budgets assume that the clock reaches every unit's clock port at the same time, and they budget the wires between units only as a 10 fF load per output.
 - Five parts and `kul_ime` at the reduced configuration are above 60,000 cells and no parameter shrinks them, so they have no layout.
