@@ -62,7 +62,7 @@ void kul_deblock_mb(const int area_in[600], const int rec_cur[12], const int rec
 int kul_rc_pic_qp(int qp_pic_prev, int bits_prev, int target_prev, int qp_min, int qp_max);
 int kul_rc_mb_qp(int qp_pic, int committed_bits, int mb, int t_mb, int target, int qp_min,
                  int qp_max, int qp_step);
-int kul_rc_filler_bytes(int fullness, int rise, int aim);
+long long kul_rc_filler_bytes(long long fullness, long long rise, long long aim);
 long long kul_rc_reserve(int mbs, long long extra_slices);
 long long kul_rc_aim(long long cpb_size, long long bitrate, long long fb_q, long long reserve);
 long long kul_rc_target(long long share_target, long long fullness, long long reserve,

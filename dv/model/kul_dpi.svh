@@ -93,8 +93,8 @@ import "DPI-C" function int kul_rc_mb_qp(input int qp_pic, input int committed_b
                                          input int mb, input int t_mb, input int target,
                                          input int qp_min, input int qp_max,
                                          input int qp_step);
-import "DPI-C" function int kul_rc_filler_bytes(input int fullness, input int rise,
-                                                input int aim);
+import "DPI-C" function longint kul_rc_filler_bytes(input longint fullness, input longint rise,
+                                                    input longint aim);
 import "DPI-C" function longint kul_rc_reserve(input int mbs, input longint extra_slices);
 import "DPI-C" function longint kul_rc_aim(input longint cpb_size, input longint bitrate,
                                            input longint fb_q, input longint reserve);

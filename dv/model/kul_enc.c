@@ -657,8 +657,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     run->fullness -= bits;
     underflow = run->fullness < 0;
     long long rise = run->fb_q + (run->acc + run->fb_r >= cfg->fps_num ? 1 : 0);
-    long long excess = run->fullness + rise - run->aim;
-    if (excess > 0) filler = 6 + kul_max(0, (int)(((excess + 7) >> 3) - 6));
+    filler = kul_rc_filler_bytes(run->fullness, rise, run->aim);
 
     // The aim stays 47 bits above the rise, so the filler always fits what the picture left
     if (filler > 0 && 8 * filler > run->fullness) {

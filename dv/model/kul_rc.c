@@ -18,10 +18,12 @@ int kul_rc_mb_qp(int qp_pic, int committed_bits, int mb, int t_mb, int target, i
   return kul_clip3(qp_min, qp_max, qp_pic + (int)diff);
 }
 
-int kul_rc_filler_bytes(int fullness, int rise, int aim) {
-  long long excess = (long long)fullness + rise - aim;
+// Filler bytes that bring the fullness after a picture back to aim, 0 when it is at or below
+long long kul_rc_filler_bytes(long long fullness, long long rise, long long aim) {
+  long long excess = fullness + rise - aim;
   if (excess <= 0) return 0;
-  return 6 + (int)kul_max(0, (int)(((excess + 7) >> 3) - 6));
+  long long bytes = (excess + 7) >> 3;
+  return bytes > 6 ? bytes : 6;
 }
 
 // Bits that the underflow guard reserves at the last macroblock besides the committed ones

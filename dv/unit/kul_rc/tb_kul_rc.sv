@@ -423,11 +423,9 @@ module tb_kul_rc;
       excess = full + rise - aim;
       if (excess > 0) filler = 6 + max2(0, ((excess + 7) >> 3) - 6);
 
-      if (fits_int(full) && fits_int(rise) && fits_int(aim)) begin
-        c_model_checks++;
-        if (longint'(kul_rc_filler_bytes(int'(full), int'(rise), int'(aim))) != filler)
-          fail("filler size differs from the C model's kul_rc_filler_bytes");
-      end
+      c_model_checks++;
+      if (kul_rc_filler_bytes(full, rise, aim) != filler)
+        fail("filler size differs from the C model's kul_rc_filler_bytes");
       full = full - 8 * filler;
       bits_prev = bits;
       target_prev = target;
