@@ -454,8 +454,9 @@ always an IDR command, and at it the sequence state is set::
 ``X0`` bounds the slices of a picture beyond the first, as in the IDR command check: 0
 with SLICE_MAX 0 in the frame encoder, ``H - 1`` in the intra build with ``H`` macroblock
 rows, and ``N >> 7`` with a nonzero SLICE_MAX. ``res`` is what the underflow guard below
-reserves at the last macroblock of a picture besides the committed bits, and ``aim`` is
-the fullness that the filler brings the CPB back to (After the picture).
+reserves at the last macroblock of a picture besides the committed bits and, with a
+nonzero SLICE_MAX, the slices that those bits can close (``XS`` of Picture target and QP),
+and ``aim`` is the fullness that the filler brings the CPB back to (After the picture).
 
 Every other picture, IDR or P, continues the sequence. The CPB model runs on across IDR
 pictures, so ``F``, ``acc``, ``z``, ``zr``, ``K`` and the history that the picture QP
@@ -512,12 +513,20 @@ The picture target and QP are::
    T0  = max(T0, fb_q >> 2)
    T1  = T0 << 1 for an IDR picture that starts the sequence or follows a P picture,
          otherwise T0
-   G   = floor(2 * max(F, 0) / 3) - res
+   Y   = floor(2 * max(F, 0) / 3)
+   G   = Y - res - 256 * XS
    T   = max(min(T1, G), fb_q >> 2)
    t_mb = (T * recip) >> 24
    QPpic = the command QP for the first picture of the sequence, otherwise
            clip3(QP_MIN, QP_MAX, QPpic_prev + clip3(-2, 4, (b_prev - T_prev) >>> s_prev))
            with s_prev = max(0, bitlen(T_prev) - 4)
+
+``XS`` is 0 with SLICE_MAX 0 and in the intra build. With a nonzero SLICE_MAX it counts the
+slices that the underflow guard below can reserve for at the last macroblock of a picture
+that has not committed more than ``Y``::
+
+   c   = (9 * Y) >> (bitlen(SLICE_MAX) + 2)
+   XS  = 2 + min(c, (N - 1) / D) + (SLICE_MAX >= 800 ? min(c, N - 1) : N - 1)
 
 where ``b_prev``, ``T_prev`` and ``QPpic_prev`` belong to the previous picture for a P
 picture, and to the previous IDR picture of the sequence for an IDR picture. An IDR picture
@@ -533,8 +542,11 @@ only topped up with filler.
 
 ``G`` is the most that the underflow guard below lets a picture commit. A picture on its
 target has committed less than ``T`` before its last ``D`` macroblocks, so with ``T <=
-G`` the guard's test at its last macroblock, ``3 * (C + res) <= 2 * F``, passes, and the
-guard forces only a picture that spends beyond its target. The cap matters at a CPB of
+G`` the guard's test at its last macroblock, ``3 * (C + res + 256 * X) <= 2 * F`` with
+``X`` the slices that it counts beyond those of ``res``, passes, and the guard forces
+only a picture that spends beyond its target. ``XS`` bounds that ``X``: there ``B`` is at
+most ``Y``, the early-close term is at most ``min(c, (N - 1) / D)``, and the restarts
+``R`` are at most ``N - 1``, and at most ``c`` from SLICE_MAX 800 on (Underflow guard). The cap matters at a CPB of
 less than about three pictures' bits, and there ``aim`` lies above half the CPB, toward
 the fullness where ``G`` reaches ``fb_q``. The fullness climbs to ``aim`` from half the
 CPB by spending less than the rate, so ``aim`` is at most about half a picture's bits
@@ -543,11 +555,12 @@ sixtieth at most. It is never below ``fb_q + 48`` either, so that a filler alway
 the picture), nor above ``top``. For example, at 80x64 with 1,810,752 bit/s and 30
 pictures a second with a CPB_SIZE of 90,528 (1.5 pictures), ``res`` is 27,424 and
 ``aim`` is half the CPB and half a picture, 75,443. A picture that starts there has ``G
-= 22,871`` of the 60,358 bits of a picture, and the rest of the rate is filler. The floor
-``fb_q >> 2`` applies last: when the guard leaves less than a quarter picture at
-``aim``, its reserve of macroblocks in flight decides where a picture is forced,
-whatever its target. With a nonzero SLICE_MAX the guard also counts the slices that the
-committed bits can close early, which ``res`` leaves out.
+= 22,871`` of the 60,358 bits of a picture, and the rest of the rate is filler. With a
+SLICE_MAX of 1,173 at 1,906,752 bit/s and a CPB_SIZE of 95,328, ``aim`` is 79,443, and
+a picture that starts there has ``Y = 52,962``, ``c = 58`` and ``XS = 2 + 2 + 19 =
+23``, so ``G = 19,650`` of the 63,558 bits of a picture. The floor ``fb_q >> 2``
+applies last: when the guard leaves less than a quarter picture at ``aim``, its reserve
+of macroblocks in flight decides where a picture is forced, whatever its target.
 
 The picture QP is carried, not the average of the macroblock QPs. The macroblock loop
 below lowers QP over the cheap part of a picture and raises it over the expensive part,
@@ -632,10 +645,11 @@ Slices                                     ``X(n)``
 =========================================  ==================================================
 SLICE_MAX 0 (frame encoder)                0
 One slice a macroblock row (intra build)   ``H - 1``, with ``H`` macroblock rows
-SLICE_MAX nonzero                          ``R(n) + 2 + ((N - n - 1) >> 7) + ((9 * B(n)) >> (bitlen(SLICE_MAX) + 2))``
+SLICE_MAX nonzero                          ``R(n) + 2 + ((N - n - 1) >> 7) + min(c(n), (N - 1) / D)``
 =========================================  ==================================================
 
-``R(n)`` is the number of slice restarts of this picture at macroblocks below ``n``.
+with ``c(n) = (9 * B(n)) >> (bitlen(SLICE_MAX) + 2)``. ``R(n)`` is the number of slice
+restarts of this picture at macroblocks below ``n``.
 Macroblock ``n`` is forced when ``3 * need(n) > 2 * F``, with ``F`` the fullness the
 picture's target was computed from, and every later macroblock of the picture is forced
 too.
@@ -651,13 +665,29 @@ The slice count with a nonzero SLICE_MAX is derived like this, and it needs no d
 slice closed early at ``m`` holds ``k >= 1`` committed macroblocks with
 ``S * (k + D) > 8 * SLICE_MAX * k``, so more than ``8 * SLICE_MAX / 9`` bits, and those
 closes are at most ``9 * B(n) / (8 * SLICE_MAX)``. Since ``SLICE_MAX >= 2^(bitlen - 1)``,
-the shift gives a bound of that. Restarts below ``n`` are counted as they happen. One
+the shift gives a bound of that. The slice also holds ``m - D`` and every macroblock after
+it up to ``m - 1``, so at least ``D`` macroblocks, and a slice follows it, so a picture
+has at most ``(N - 1) / D`` early closes. Restarts below ``n`` are counted as they happen. One
 more restart can come at ``n`` and one can close the slice that is open when forcing
 starts. A slice that starts at a forced macroblock holds at most 16 bits a macroblock,
 and with SLICE_MAX at least 640 it can only be closed after more than 190 macroblocks,
 so such slices add at most ``(N - n - 1) >> 7``. Note that the early-close term is
 pessimistic by about a factor of two for typical content, which only moves the forcing
 point of a picture that is already close to underflow.
+
+The picture target counts the restarts in advance (``XS``), so it needs a bound of them.
+Each restart starts a slice at a different macroblock other than 0, so a picture has at
+most ``N - 1``. A restart ends a slice whose NAL unit with the macroblock that did not
+fit is longer than SLICE_MAX bytes. With at most one emulation-prevention byte for two
+bytes, it has more than ``2 * SLICE_MAX / 3`` bytes before emulation prevention, and the
+header byte, slice header, final skip run and trailing bits (181 bits) and that
+macroblock (3,300 bits) take at most 3,488 bits of them, rounding to bytes included. The
+slice therefore holds more than ``16 * SLICE_MAX / 3 - 3,488`` bits of macroblocks, which
+is more than ``8 * SLICE_MAX / 9`` from SLICE_MAX 785 on. From SLICE_MAX 800 on, every
+slice that a close or a restart ends thus holds more than ``8 * SLICE_MAX / 9`` bits, and
+early closes and restarts together are at most ``c(n)``. Below that a restart can end a
+slice of a few bits, as when a macroblock of nearly 3,300 bits with many
+emulation-prevention bytes does not fit.
 
 A picture forced from its first macroblock costs at most ``16 * N + 1024 + 256 * X0``
 bits before emulation prevention, with ``X0`` 0 for SLICE_MAX 0 in the frame encoder,

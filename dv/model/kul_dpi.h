@@ -65,8 +65,9 @@ int kul_rc_mb_qp(int qp_pic, int committed_bits, int mb, int t_mb, int target, i
 long long kul_rc_filler_bytes(long long fullness, long long rise, long long aim);
 long long kul_rc_reserve(int mbs, long long extra_slices);
 long long kul_rc_aim(long long cpb_size, long long bitrate, long long fb_q, long long reserve);
+long long kul_rc_slice_allowance(long long allowed, int mbs, int slice_max);
 long long kul_rc_target(long long share_target, long long fullness, long long reserve,
-                        long long fb_q);
+                        long long fb_q, int mbs, int slice_max);
 long long kul_rc_extra_slices(int row_slices, int mb_rows, int slice_max, int restarts, int mb,
                               int mbs, long long reach);
 int kul_rc_force(long long committed, int mb, int mbs, int mb_rows, int row_slices,

@@ -498,7 +498,8 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     long long t0 = run->fb_q + ((run->fullness - run->aim) >> 2);
     if (t0 < (run->fb_q >> 2)) t0 = run->fb_q >> 2;
     long long share = idr && (run->seq_start || !run->prev_was_idr) ? t0 << 1 : t0;
-    target = kul_rc_target(share, run->fullness, run->reserve, run->fb_q);
+    target = kul_rc_target(share, run->fullness, run->reserve, run->fb_q, n_mbs,
+                           cfg->row_slices ? 0 : cfg->slice_max);
     t_mb = (target * run->recip) >> 24;
 
     // An IDR picture inside the sequence starts from the last IDR picture's outcome

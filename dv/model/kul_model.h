@@ -11,6 +11,8 @@ extern "C" {
 
 #define KUL_MAX_MB_BITS 3200
 #define KUL_RC_LAG 8
+// SLICE_MAX from which a slice that a restart ends holds more than 8 * SLICE_MAX / 9 bits
+#define KUL_RC_RESTART_BOUND_MIN 800
 
 static inline int kul_clip3(int lo, int hi, int v) { return v < lo ? lo : (v > hi ? hi : v); }
 static inline int kul_clip1(int v) { return kul_clip3(0, 255, v); }

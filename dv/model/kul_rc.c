@@ -43,10 +43,22 @@ long long kul_rc_aim(long long cpb_size, long long bitrate, long long fb_q, long
   return want > (cpb_size >> 1) ? want : cpb_size >> 1;
 }
 
+// Slice headers beyond the first that the underflow guard can count at the last macroblock
+// of a picture that commits at most allowed bits there, with a nonzero SLICE_MAX
+long long kul_rc_slice_allowance(long long allowed, int mbs, int slice_max) {
+  if (slice_max <= 0) return 0;
+  long long closes = (9 * allowed) >> (kul_bitlen(slice_max) + 2);
+  long long early = closes < (mbs - 1) / KUL_RC_LAG ? closes : (mbs - 1) / KUL_RC_LAG;
+  long long restarts = mbs - 1;
+  if (slice_max >= KUL_RC_RESTART_BOUND_MIN && closes < restarts) restarts = closes;
+  return 256 * (2 + early + restarts);
+}
+
 // Picture target from its share T1, capped by what the underflow guard lets it commit
 long long kul_rc_target(long long share_target, long long fullness, long long reserve,
-                        long long fb_q) {
-  long long allowed = 2 * (fullness > 0 ? fullness : 0) / 3 - reserve;
+                        long long fb_q, int mbs, int slice_max) {
+  long long two_thirds = 2 * (fullness > 0 ? fullness : 0) / 3;
+  long long allowed = two_thirds - reserve - kul_rc_slice_allowance(two_thirds, mbs, slice_max);
   long long target = share_target < allowed ? share_target : allowed;
   return target > (fb_q >> 2) ? target : fb_q >> 2;
 }
@@ -56,7 +68,9 @@ long long kul_rc_extra_slices(int row_slices, int mb_rows, int slice_max, int re
                               int mbs, long long reach) {
   if (row_slices) return mb_rows - 1;
   if (slice_max <= 0) return 0;
-  return restarts + 2 + ((mbs - mb - 1) >> 7) + ((9 * reach) >> (kul_bitlen(slice_max) + 2));
+  long long closes = (9 * reach) >> (kul_bitlen(slice_max) + 2);
+  long long early = (mbs - 1) / KUL_RC_LAG;
+  return restarts + 2 + ((mbs - mb - 1) >> 7) + (closes < early ? closes : early);
 }
 
 // Underflow guard before macroblock mb is issued: 1 when it and every later one are forced

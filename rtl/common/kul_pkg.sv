@@ -38,6 +38,11 @@ package kul_pkg;
   localparam int unsigned RcForceOverheadBits = 1024;
   localparam int unsigned RcSliceHeaderShift = 8;
   localparam int unsigned RcForcedSliceShift = 7;
+  // Slices beyond the counted ones: a restart at the guarded macroblock and a close when
+  // forcing starts
+  localparam int unsigned RcSliceSpare = 2;
+  // SLICE_MAX from which a slice that a restart ends holds more than 8 * SLICE_MAX / 9 bits
+  localparam int unsigned RcRestartBoundMin = 800;
 
   // One configuration struct for both builds
   typedef struct packed {

@@ -3,7 +3,8 @@
 // it across later IDR pictures, derives the target, QP and buffering delay of each
 // picture, and afterwards takes its bits, sizes the filler and averages the QP. The
 // filler holds the fullness at an aim level from which a picture's share of the rate
-// passes the underflow guard, and the target is capped at what the guard allows.
+// passes the underflow guard, and the target is capped at what the guard allows, the
+// slices that a slice limit can close included.
 // The macroblock QPs and the forcing rule come from kul_rc_mb. Wide products and
 // quotients share one sequential multiplier and one shift-subtract divider.
 module kul_rc
@@ -78,6 +79,10 @@ module kul_rc
     RcTarget,
     RcClamp,
     RcMulGuard,
+    RcCloses,
+    RcSliceMin,
+    RcSliceSum,
+    RcSliceCut,
     RcCap,
     RcFloor,
     RcMulTarget,
@@ -146,6 +151,10 @@ module kul_rc
   logic [31:0] hrd_offset_q;
   logic [32:0] delay_extra_q;
   full_t guard_q;
+  logic [35:0] closes_q;
+  logic [15:0] early_cap_q;
+  logic [15:0] restart_cap_q;
+  logic [17:0] slice_count_q;
   full_t offset_q;
   full_t t0_q;
   target_t target_q;
@@ -273,6 +282,7 @@ module kul_rc
         mul_b = 32'(recip_q);
       end
       RcIdle, RcWrap, RcRise, RcOffset, RcTarget, RcClamp, RcCap, RcFloor, RcPicQp, RcRun: ;
+      RcCloses, RcSliceMin, RcSliceSum, RcSliceCut: ;
       RcReserve, RcAimSum, RcAimRaw, RcAimClimb, RcAimLow, RcAimTop, RcAimHalf: ;
       RcDrain, RcExcess, RcLimit, RcFiller, RcUpdate, RcReport: ;
       default: ;
@@ -287,6 +297,10 @@ module kul_rc
   logic [16:0] tick_frac_sum;
   logic tick_wrap;
   logic [8:0] extra_slices;
+  logic slice_limit;
+  logic [15:0] last_mb;
+  logic [15:0] early_max;
+  bitlen_t close_shift;
   logic [3:0] lag_mbs;
   full_t t0_floor;
   full_t bits_shifted;
@@ -312,6 +326,14 @@ module kul_rc
       extra_slices = '0;
     end
   end
+
+  // Slices that the guard can count at the last macroblock of a picture within its cap:
+  // early closes, each after Lag macroblocks at least, and restarts, one a macroblock
+  // and bounded by the bits as well from RcRestartBoundMin on
+  assign slice_limit = (Cfg.intra_only == 0) && (pic_i.cmd.seq.slice_max_bytes != '0);
+  assign last_mb = pic_i.num_mbs - 16'd1;
+  assign early_max = last_mb >> $clog2(Cfg.rc_lag);
+  assign close_shift = bitlen(target_t'(pic_i.cmd.seq.slice_max_bytes)) + 6'd2;
 
   assign lag_mbs = (32'(pic_i.num_mbs) < Cfg.rc_lag) ? 4'(pic_i.num_mbs) : 4'(Cfg.rc_lag);
   assign t0_floor = full_t'(frame_bits_q[FrameBitsWidth-1:2]);
@@ -349,6 +371,10 @@ module kul_rc
       hrd_offset_q <= '0;
       delay_extra_q <= '0;
       guard_q <= '0;
+      closes_q <= '0;
+      early_cap_q <= '0;
+      restart_cap_q <= '0;
+      slice_count_q <= '0;
       offset_q <= '0;
       t0_q <= '0;
       target_q <= '0;
@@ -544,12 +570,33 @@ module kul_rc
             state_q <= RcMulGuard;
           end
 
-          // Cap at the guard's allowance, floor last
+          // Cap at the guard's allowance, floor last. With a slice limit the allowance
+          // leaves room for the slices that the guard counts at two thirds of the fullness.
           RcMulGuard: begin
             if (op_done) begin
               guard_q <= full_t'(mul_product[63:32]) - full_t'(reserve_q);
-              state_q <= RcCap;
+              closes_q <= 36'(mul_product[63:32]) + (36'(mul_product[63:32]) << 3);
+              state_q <= RcCloses;
             end
+          end
+          RcCloses: begin
+            closes_q <= closes_q >> close_shift;
+            state_q  <= RcSliceMin;
+          end
+          RcSliceMin: begin
+            early_cap_q <= (closes_q < 36'(early_max)) ? closes_q[15:0] : early_max;
+            restart_cap_q <= ((pic_i.cmd.seq.slice_max_bytes >= 16'(RcRestartBoundMin))
+                && (closes_q < 36'(last_mb))) ? closes_q[15:0] : last_mb;
+            state_q <= RcSliceSum;
+          end
+          RcSliceSum: begin
+            slice_count_q <= slice_limit
+                ? 18'(RcSliceSpare) + 18'(early_cap_q) + 18'(restart_cap_q) : '0;
+            state_q <= RcSliceCut;
+          end
+          RcSliceCut: begin
+            guard_q <= guard_q - full_t'({slice_count_q, 8'b0});
+            state_q <= RcCap;
           end
           RcCap: begin
             t0_q <= (t0_q < guard_q) ? t0_q : guard_q;

@@ -51,7 +51,6 @@ module kul_rc_mb
   localparam int unsigned ForceBaseWidth = 34;
   localparam int unsigned ForceLimitWidth = ForceNeedWidth + 3;
   localparam int unsigned ForceTailShift = 4;
-  localparam int unsigned SliceSpare = 2;
   localparam int unsigned BudgetHeaderBits = 256;
   localparam int unsigned BudgetWidth = TargetWidth + 4;
 
@@ -108,13 +107,18 @@ module kul_rc_mb
 
   // Limit of the picture, taken with the picture QP
   force_limit_t force_limit_q;
+  logic [15:0] early_max_q;
   logic [SumQpWidth-1:0] sum_qp_q;
 
+  // An early close ends a slice of Lag macroblocks at least, so a picture has at most
+  // (N - 1) / Lag of them
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       force_limit_q <= '0;
+      early_max_q   <= '0;
     end else if (limit_load_i) begin
       force_limit_q <= force_limit(full_i);
+      early_max_q   <= (num_mbs_i - 16'd1) >> $clog2(Lag);
     end
   end
 
@@ -169,7 +173,7 @@ module kul_rc_mb
   base_t base_q;
   base9_t base9_q;
   need_t slices_q;
-  need_t early_closes_q;
+  logic [15:0] early_closes_q;
   need_t need_q;
   need3_t need3_q;
   mb_addr_t restarts_q;
@@ -310,17 +314,19 @@ module kul_rc_mb
           mb_state_q <= MbEarly;
         end
 
-        // The variable shift gets a cycle of its own ahead of the slice sum
+        // The variable shift and the bound by the macroblock count get a cycle of their
+        // own ahead of the slice sum
         MbEarly: begin
-          early_closes_q <= early_closes;
+          early_closes_q <= (early_closes < need_t'(early_max_q)) ? early_closes[15:0]
+              : early_max_q;
           mb_state_q <= MbSlices;
         end
         MbSlices: begin
           if (Cfg.intra_only != 0) begin
             slices_q <= need_t'(rows_i) - 1'b1;
           end else if (slice_limit) begin
-            slices_q <= need_t'(req_restarts_q) + need_t'(SliceSpare) + need_t'(tail_slices_q)
-                + early_closes_q;
+            slices_q <= need_t'(req_restarts_q) + need_t'(RcSliceSpare) + need_t'(tail_slices_q)
+                + need_t'(early_closes_q);
           end else begin
             slices_q <= '0;
           end
