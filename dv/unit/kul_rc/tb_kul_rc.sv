@@ -203,6 +203,9 @@ module tb_kul_rc;
     longint k;
     longint init_delay;
     longint cap;
+    longint cap_y;
+    longint cap_c;
+    longint cap_xs;
     longint target;
     longint mb_target;
     longint target_prev;
@@ -221,12 +224,20 @@ module tb_kul_rc;
     int first_forced;
     int budget_starts;
     int forced_pictures;
+    // Early-close term of the last need(): c(n) and the side of min(c(n), (N - 1) / D)
+    longint need_c;
+    bit need_c_capped;
+    // Pictures whose guard forcing began with c(n) below and above (N - 1) / D
+    int guard_c_below;
+    int guard_c_above;
 
     function new(input bit intra_build);
       intra = intra_build;
       single_idr = 0;
       budget_starts = 0;
       forced_pictures = 0;
+      guard_c_below = 0;
+      guard_c_above = 0;
       prev_idr = 0;
     endfunction
 
@@ -306,7 +317,18 @@ module tb_kul_rc;
       end else begin
         t1 = t0 << 1;
       end
-      cap = (2 * max2(full, 0)) / 3 - reserve;
+      // Y = floor(2 * max(F, 0) / 3), G = Y - res - 256 * XS, with XS the slices that the
+      // guard can count at the last macroblock beyond those of res
+      cap_y = (2 * max2(full, 0)) / 3;
+      cap_c = 0;
+      cap_xs = 0;
+      if (!intra && p.cmd.seq.slice_max_bytes != 0) begin
+        cap_c = (9 * cap_y) >> (bitlen(longint'(p.cmd.seq.slice_max_bytes)) + 2);
+        cap_xs = 2 + min2(cap_c, (longint'(p.num_mbs) - 1) / Lag) +
+          ((p.cmd.seq.slice_max_bytes >= 16'd800) ? min2(cap_c, longint'(p.num_mbs) - 1) :
+                                                    longint'(p.num_mbs) - 1);
+      end
+      cap = cap_y - reserve - 256 * cap_xs;
       target = max2(min2(t1, cap), fb_q >> 2);
       mb_target = mul_shift24(target, recip);
 
@@ -370,11 +392,17 @@ module tb_kul_rc;
       longint tail;
       tail = longint'(int'(p.num_mbs) - n - 1);
       base = committed + longint'((n + 1 < Lag) ? n + 1 : Lag) * 3300 + tail * 16;
+      need_c = 0;
+      need_c_capped = 0;
       if (intra) begin
         slices = longint'(p.height_mbs) - 1;
       end else if (p.cmd.seq.slice_max_bytes != 0) begin
+        // Early closes: c(n) = (9 * B(n)) >> (bitlen(SLICE_MAX) + 2), and at most
+        // (N - 1) / D, since an early-closed slice holds D macroblocks at least (D = Lag)
+        need_c = (9 * base) >> (bitlen(longint'(p.cmd.seq.slice_max_bytes)) + 2);
+        need_c_capped = need_c > (longint'(p.num_mbs) - 1) / Lag;
         slices = longint'(restarts) + 2 + (tail >> 7) +
-          ((9 * base) >> (bitlen(longint'(p.cmd.seq.slice_max_bytes)) + 2));
+          min2(need_c, (longint'(p.num_mbs) - 1) / Lag);
       end else begin
         slices = 0;
       end
@@ -394,13 +422,19 @@ module tb_kul_rc;
     endfunction
 
     // Forcing of macroblock n in issue order, sticky to the picture end
-    function bit forced_next(input pic_t p, input int n, input longint committed);
+    // With restarts, the slice restarts of the picture at macroblocks below n
+    function bit forced_next(input pic_t p, input int n, input longint committed,
+                             input int restarts = 0);
       bit forced;
-      forced = p.cmd.seq.rc_enable && (forced_sticky || force_cond(p, n, committed));
+      forced = p.cmd.seq.rc_enable && (forced_sticky || force_cond(p, n, committed, restarts));
       if (forced && !forced_sticky) begin
         first_forced = n;
         forced_pictures++;
         if (last_budget_only) budget_starts++;
+        else if (!intra && p.cmd.seq.slice_max_bytes != 0) begin
+          if (need_c_capped) guard_c_above++;
+          else guard_c_below++;
+        end
       end
       forced_sticky = forced;
       return forced;
@@ -523,6 +557,14 @@ module tb_kul_rc;
   int qp_trace[$];
   int returned;
   longint mb_bits[];
+  // Slice restarts of the pictures that run_pic drives: issue goes back to each of these
+  // macroblocks, in increasing order, once it has answered RestartAhead macroblocks more,
+  // and nothing from the restart point on commits before the restart
+  localparam int RestartAhead = 5;
+  int restart_mbs[$];
+  int restarts_issued;
+  // Picture bits rounded so that the filler brings the fullness back to aim exactly
+  bit align_filler;
 
   function automatic seq_params_t make_seq(input bit rc, input int bitrate, input int cpb,
                                            input int fps_num, input int fps_den, input int qp_min,
@@ -570,6 +612,10 @@ module tb_kul_rc;
       3: return (n < int'(mb_bits.size()) - Lag - 1) ? 0 : 65535;
       5: return longint'(force_bits);
       6: return (n < 4) ? longint'(force_bits) : 0;
+      // Every macroblock commits the macroblock target: a picture on its target, after the
+      // reference (7) or after the frame instance (8)
+      7: return clip3(0, 65535, frame_ref.mb_target);
+      8: return clip3(0, 65535, longint'(u_dut.mb_target_q));
       default: return longint'($urandom_range(65535));
     endcase
   endfunction
@@ -619,6 +665,9 @@ module tb_kul_rc;
     bit exp_under;
     int exp_avg;
     int unsigned start;
+    int commit_limit;
+    int qp_of[];
+    int intra_qp_of[];
     n_mbs = int'(p.num_mbs);
 
     pic <= p;
@@ -654,23 +703,44 @@ module tb_kul_rc;
       mb_bits[i] = draw_bits(i);
       total += mb_bits[i];
     end
+    if (align_filler && p.cmd.seq.rc_enable) begin
+      longint excess;
+      excess = frame_ref.full - total - frame_ref.aim + frame_ref.fb_q +
+        ((frame_ref.acc + frame_ref.fb_r >= longint'(p.cmd.seq.fps_num)) ? 1 : 0);
+      if (excess > 48) total += excess % 8;
+    end
 
     returned = 0;
     committed_count = 0;
     sum_qp = 0;
     intra_sum_qp = 0;
+    qp_of = new[n_mbs];
+    intra_qp_of = new[n_mbs];
+    commit_limit = (restart_mbs.size() > 0) ? restart_mbs[0] : n_mbs;
     fork
       begin
         longint prefix;
         int prev_qp;
-        prefix  = 0;
+        int n;
+        int next_restart;
+        int restarts_done[$];
+        bit frame_forced_at[];
+        bit intra_forced_at[];
+        frame_forced_at = new[n_mbs];
+        intra_forced_at = new[n_mbs];
         prev_qp = -1;
-        for (int n = 0; n < n_mbs; n++) begin
+        n = 0;
+        next_restart = 0;
+        while (n < n_mbs) begin
           int expected;
           int intra_expected;
           bit want_forced;
           bit intra_forced;
-          if (n >= Lag) prefix += mb_bits[n-Lag];
+          int below;
+          prefix = 0;
+          for (int j = 0; j + Lag <= n; j++) prefix += mb_bits[j];
+          below = 0;
+          foreach (restarts_done[k]) if (restarts_done[k] < n) below++;
           qp_req_valid <= 1'b1;
           qp_req.addr  <= mb_addr_t'(n);
           @(posedge clk);
@@ -703,10 +773,10 @@ module tb_kul_rc;
             end
           end
           if (int'(qp) != expected) fail($sformatf("MB %0d QP %0d, expected %0d", n, qp, expected));
-          want_forced = frame_ref.forced_next(p, n, prefix);
+          want_forced = frame_ref.forced_next(p, n, prefix, below);
           if (qp_forced !== want_forced)
             fail($sformatf("MB %0d forced %0d, expected %0d", n, qp_forced, want_forced));
-          intra_forced = intra_ref.forced_next(p, n, prefix);
+          intra_forced = intra_ref.forced_next(p, n, prefix, below);
           if (!intra_qp_valid || int'(intra_qp) != intra_expected ||
               intra_qp_forced !== intra_forced)
             fail($sformatf(
@@ -727,16 +797,39 @@ module tb_kul_rc;
           end
           prev_qp = int'(qp);
           qp_trace.push_back(int'(qp));
-          sum_qp += longint'(qp);
-          intra_sum_qp += longint'(intra_qp);
+          qp_of[n] = int'(qp);
+          intra_qp_of[n] = int'(intra_qp);
+          frame_forced_at[n] = want_forced;
+          intra_forced_at[n] = intra_forced;
           returned = n + 1;
+          if (next_restart < restart_mbs.size() &&
+              n == restart_mbs[next_restart] + RestartAhead) begin
+            // The restart: forcing goes back to what it was before the restart point
+            repeat (5) @(posedge clk);
+            n = restart_mbs[next_restart];
+            restarts_done.push_back(n);
+            restarts_issued++;
+            next_restart++;
+            returned = n;
+            commit_limit = (next_restart < restart_mbs.size()) ? restart_mbs[next_restart] : n_mbs;
+            frame_ref.forced_sticky = (n > 0) && frame_forced_at[n-1];
+            intra_ref.forced_sticky = (n > 0) && intra_forced_at[n-1];
+          end else begin
+            n++;
+          end
+        end
+        // The average QP counts each committed macroblock once
+        for (int i = 0; i < n_mbs; i++) begin
+          sum_qp += longint'(qp_of[i]);
+          intra_sum_qp += longint'(intra_qp_of[i]);
         end
       end
       begin
         while (committed_count < n_mbs) begin
           @(posedge clk);
           commit_valid <= 1'b0;
-          if (committed_count < returned && $urandom_range(99) < commit_pct) begin
+          if (committed_count < returned && committed_count < commit_limit &&
+              $urandom_range(99) < commit_pct) begin
             commit_valid <= 1'b1;
             commit.addr  <= mb_addr_t'(committed_count);
             commit.bits  <= 16'(mb_bits[committed_count]);
@@ -854,6 +947,14 @@ module tb_kul_rc;
       );
       w = $urandom_range(12, 1);
       h = $urandom_range(9, 1);
+
+      // SLICE_MAX 0, or from 640 to 65,535 on both sides of 800
+      unique case (seq % 4)
+        0: s.slice_max_bytes = 16'd0;
+        1: s.slice_max_bytes = 16'($urandom_range(799, 640));
+        2: s.slice_max_bytes = 16'($urandom_range(1200, 800));
+        default: s.slice_max_bytes = 16'($urandom_range(65535, 1201));
+      endcase
 
       // Only sequences that the IDR command check accepts, half of them close to the least CPB
       s.cpb_size = 32'(draw_cpb(s, w, h, seq % 2));
@@ -1845,6 +1946,193 @@ module tb_kul_rc;
     report("rc_aim_branches", errors_before);
   endtask
 
+  // The low-delay case where the fault showed: 80x64 (N = 20) at 1,906,752 bit/s and 30
+  // pictures a second, CPB_SIZE 95,328 and SLICE_MAX 1,173, where aim is 79,443. The
+  // picture bits are rounded so that the filler brings every P picture back to aim exactly,
+  // and there Y = 52,962, c = 58, XS = 2 + 2 + 19 = 23 and G = 19,650 (encoder.rst,
+  // Picture target and QP), t_mb = 982. Every macroblock commits the frame instance's t_mb,
+  // a picture on its target, with no restart and with two, and no macroblock may be
+  // forced. The intra build has XS = 0 and its three row slices in res: 52,962 - 28,192.
+  task automatic test_slice_cap_low_delay();
+    int unsigned errors_before;
+    int forced_before;
+    int restart_counts[2];
+    seq_params_t s;
+    longint full;
+    errors_before = errors;
+    forced_before = forced_seen;
+    restart_counts = '{0, 2};
+    s = make_seq(1, 1_906_752, 95_328, 30, 1, 0, 51, 4);
+    s.slice_max_bytes = 16'd1173;
+    if (!seq_accepted(s, 5, 4, 0) || !seq_accepted(s, 5, 4, 1)) fail("low-delay CPB refused");
+    align_filler = 1;
+    restart_mbs.delete();
+    bits_mode = 5;
+    force_bits = 100;
+    run_pic(make_pic(s, 5, 4, 1, 30), 800);
+    // The first picture from 47,664 bits: Y = 31,776, c = 34, XS = 23, G = -1,536, so the
+    // floor fb_q >> 2 sets the target
+    if (frame_ref.aim != 79_443 || intra_ref.aim != 79_443)
+      fail($sformatf("aim %0d and %0d, expected 79,443", frame_ref.aim, intra_ref.aim));
+    if (frame_ref.cap_xs != 23 || frame_ref.cap != -1_536 || longint'(u_dut.target_q) != 15_889)
+      fail($sformatf("first picture XS %0d cap %0d target %0d, expected 23, -1,536, 15,889",
+                     frame_ref.cap_xs, frame_ref.cap, u_dut.target_q));
+    bits_mode = 8;
+    foreach (restart_counts[r]) begin
+      for (int i = 0; i < 6; i++) begin
+        restart_mbs.delete();
+        if (restart_counts[r] == 2) begin
+          restart_mbs.push_back(6);
+          restart_mbs.push_back(12);
+        end
+        full = frame_hrd.full_next(s);
+        run_pic(make_pic(s, 5, 4, 0, 30), 300);
+        if (full != 79_443 || intra_hrd.full_next(s) != 79_443 || frame_ref.full != 79_443 -
+            frame_ref.fb_q - ((frame_ref.acc + frame_ref.fb_r >= 30) ? 1 : 0))
+          fail($sformatf("%0d restarts, picture %0d starts from %0d bits, not at aim",
+                         restart_counts[r], i, full));
+        if (frame_ref.cap_y != 52_962 || frame_ref.cap_c != 58 || frame_ref.cap_xs != 23 ||
+            frame_ref.cap != 19_650 || frame_ref.target != 19_650 || frame_ref.mb_target != 982)
+          fail($sformatf("reference Y %0d c %0d XS %0d G %0d T %0d t_mb %0d, expected 52,962 58 23 19,650 19,650 982",
+                         frame_ref.cap_y, frame_ref.cap_c, frame_ref.cap_xs, frame_ref.cap,
+                         frame_ref.target, frame_ref.mb_target));
+        if (longint'(u_dut.target_q) != 19_650 || longint'(u_dut.mb_target_q) != 982)
+          fail($sformatf("%0d restarts: target %0d t_mb %0d at aim, expected 19,650 and 982",
+                         restart_counts[r], u_dut.target_q, u_dut.mb_target_q));
+        if (longint'(u_intra.target_q) != 24_770)
+          fail($sformatf("intra build target %0d at aim, expected 24,770", u_intra.target_q));
+        if (frame_ref.first_forced >= 0 || intra_ref.first_forced >= 0 || underflow ||
+            intra_underflow || last_filler == 0)
+          fail($sformatf("%0d restarts, picture %0d: reference forced from %0d and %0d, underflow %0d, filler %0d",
+                         restart_counts[r], i, frame_ref.first_forced, intra_ref.first_forced,
+                         underflow, last_filler));
+      end
+    end
+    restart_mbs.delete();
+    align_filler = 0;
+    if (restarts_issued != 12) fail($sformatf("%0d restarts issued, expected 12", restarts_issued));
+    if (forced_seen != forced_before)
+      fail($sformatf("%0d macroblocks forced in pictures on their target", forced_seen - forced_before));
+    report("rc_slice_cap_low_delay", errors_before);
+  endtask
+
+  // One sequence start whose target is the cap G = Y - res - 256 * XS, checked in the
+  // reference and at the frame instance's target, then P pictures on their target
+  task automatic run_cap_case(input seq_params_t s, input int width_mbs, input int height_mbs,
+                              input longint exp_c, input longint exp_xs, input longint exp_cap,
+                              input longint exp_intra_target, input string name);
+    bits_mode = 5;
+    force_bits = 20;
+    run_pic(make_pic(s, width_mbs, height_mbs, 1, 30), 500);
+    $display("tb_kul_rc: %s: Y %0d c %0d XS %0d G %0d target %0d, intra build %0d", name,
+             frame_ref.cap_y, frame_ref.cap_c, frame_ref.cap_xs, frame_ref.cap,
+             u_dut.target_q, u_intra.target_q);
+    if (frame_ref.cap_c != exp_c || frame_ref.cap_xs != exp_xs || frame_ref.cap != exp_cap ||
+        frame_ref.target != exp_cap)
+      fail($sformatf("%s: reference c %0d XS %0d G %0d T %0d, expected %0d %0d %0d", name,
+                     frame_ref.cap_c, frame_ref.cap_xs, frame_ref.cap, frame_ref.target, exp_c,
+                     exp_xs, exp_cap));
+    if (longint'(u_dut.target_q) != exp_cap)
+      fail($sformatf("%s: target %0d, expected the cap %0d", name, u_dut.target_q, exp_cap));
+    if (intra_ref.cap_xs != 0 || longint'(u_intra.target_q) != exp_intra_target)
+      fail($sformatf("%s: intra build XS %0d target %0d, expected 0 and %0d", name,
+                     intra_ref.cap_xs, u_intra.target_q, exp_intra_target));
+    bits_mode = 8;
+    for (int i = 0; i < 3; i++) run_pic(make_pic(s, width_mbs, height_mbs, 0, 30), 300);
+  endtask
+
+  // The branches of XS and of the guard's early-close term with a nonzero SLICE_MAX. At
+  // 20x10 (N = 200, (N - 1) / D = 24) with 300,000 bit/s and a CPB_SIZE of 270,000 the first
+  // picture has Y = 90,000 and c = 197, between (N - 1) / D and N - 1 (a large picture at a
+  // small fullness), and res = 27,680 with X0 = 1: SLICE_MAX 800 takes the restarts as
+  // min(c, N - 1) = 197 and 799 as N - 1 = 199. At 5x4 (N = 20, (N - 1) / D = 2) with
+  // 600,000 bit/s and a CPB_SIZE of 120,000 it has Y = 40,000 (a small picture at a large
+  // fullness): c = 87 with SLICE_MAX 799 and 800, c = 43 with 1,173, both above N - 1 = 19,
+  // and c = 1 with 65,535, below (N - 1) / D. Then the guard at 2,000 bits a macroblock on
+  // the same 5x4: c(13) = 42 above (N - 1) / D with 1,173 forces from 13 (c(n) alone gave
+  // 9), c(13) = 1 below it with 65,535 also from 13.
+  task automatic test_slice_cap_branches();
+    int unsigned errors_before;
+    seq_params_t s;
+    int above_before;
+    int below_before;
+    errors_before = errors;
+    align_filler = 0;
+    restart_mbs.delete();
+
+    s = make_seq(1, 300_000, 270_000, 30, 1, 0, 51, 4);
+    s.slice_max_bytes = 16'd800;
+    run_cap_case(s, 20, 10, 197, 2 + 24 + 197, 90_000 - 27_680 - 256 * 223, 20_000,
+                 "SLICE_MAX 800, c between (N - 1) / D and N - 1");
+    s.slice_max_bytes = 16'd799;
+    run_cap_case(s, 20, 10, 197, 2 + 24 + 199, 90_000 - 27_680 - 256 * 225, 20_000,
+                 "SLICE_MAX 799, c between (N - 1) / D and N - 1");
+
+    s = make_seq(1, 600_000, 120_000, 30, 1, 0, 51, 4);
+    s.slice_max_bytes = 16'd800;
+    run_cap_case(s, 5, 4, 87, 2 + 2 + 19, 40_000 - 27_424 - 256 * 23, 11_808,
+                 "SLICE_MAX 800, c above N - 1");
+    s.slice_max_bytes = 16'd799;
+    run_cap_case(s, 5, 4, 87, 2 + 2 + 19, 40_000 - 27_424 - 256 * 23, 11_808,
+                 "SLICE_MAX 799, c above N - 1");
+    s.slice_max_bytes = 16'd1173;
+    run_cap_case(s, 5, 4, 43, 2 + 2 + 19, 40_000 - 27_424 - 256 * 23, 11_808,
+                 "SLICE_MAX 1,173, c above N - 1");
+    s.slice_max_bytes = 16'd65535;
+    run_cap_case(s, 5, 4, 1, 2 + 1 + 1, 40_000 - 27_424 - 256 * 4, 11_808,
+                 "SLICE_MAX 65,535, c below (N - 1) / D");
+
+    // The guard's early-close term on both sides of (N - 1) / D
+    above_before = frame_ref.guard_c_above;
+    below_before = frame_ref.guard_c_below;
+    bits_mode = 5;
+    force_bits = 2000;
+    s.slice_max_bytes = 16'd1173;
+    run_pic(make_pic(s, 5, 4, 1, 30), 500);
+    if (frame_ref.first_forced != 13 || frame_ref.need_c != 42 ||
+        frame_ref.guard_c_above != above_before + 1)
+      fail($sformatf("SLICE_MAX 1,173: forced from %0d with c(n) %0d, expected 13 and 42",
+                     frame_ref.first_forced, frame_ref.need_c));
+    s.slice_max_bytes = 16'd65535;
+    run_pic(make_pic(s, 5, 4, 1, 30), 500);
+    if (frame_ref.first_forced != 13 || frame_ref.need_c != 1 ||
+        frame_ref.guard_c_below != below_before + 1)
+      fail($sformatf("SLICE_MAX 65,535: forced from %0d with c(n) %0d, expected 13 and 1",
+                     frame_ref.first_forced, frame_ref.need_c));
+    report("rc_slice_cap_branches", errors_before);
+  endtask
+
+  // SLICE_MAX 0 and the intra build as before the change: XS = 0, G = Y - res. At 5x4 the
+  // cap sets both targets (12,576 and 11,808 with the intra build's three row slices), at
+  // 20x10 neither (62,576 and 60,272 above T1 = 20,000). The guard at 2,000 bits a
+  // macroblock forces from 14 in the frame encoder and from 13 in the intra build.
+  task automatic test_slice_cap_unchanged();
+    int unsigned errors_before;
+    seq_params_t s;
+    errors_before = errors;
+    align_filler = 0;
+    restart_mbs.delete();
+    s = make_seq(1, 600_000, 120_000, 30, 1, 0, 51, 4);
+    run_cap_case(s, 5, 4, 0, 0, 40_000 - 27_424, 11_808, "SLICE_MAX 0 at 5x4");
+    bits_mode = 5;
+    force_bits = 2000;
+    run_pic(make_pic(s, 5, 4, 1, 30), 500);
+    if (frame_ref.first_forced != 14 || intra_ref.first_forced != 13)
+      fail($sformatf("SLICE_MAX 0: forced from %0d and %0d in the intra build, expected 14 and 13",
+                     frame_ref.first_forced, intra_ref.first_forced));
+    s = make_seq(1, 300_000, 270_000, 30, 1, 0, 51, 4);
+    bits_mode = 5;
+    force_bits = 20;
+    run_pic(make_pic(s, 20, 10, 1, 30), 500);
+    if (frame_ref.cap_xs != 0 || frame_ref.cap != 62_576 || intra_ref.cap != 60_272 ||
+        longint'(u_dut.target_q) != 20_000 || longint'(u_intra.target_q) != 20_000)
+      fail($sformatf("SLICE_MAX 0 at 20x10: caps %0d and %0d, targets %0d and %0d",
+                     frame_ref.cap, intra_ref.cap, u_dut.target_q, u_intra.target_q));
+    bits_mode = 8;
+    for (int i = 0; i < 3; i++) run_pic(make_pic(s, 20, 10, 0, 30), 300);
+    report("rc_slice_cap_unchanged", errors_before);
+  endtask
+
   initial begin
     errors = 0;
     errors_shown = 0;
@@ -1870,6 +2158,9 @@ module tb_kul_rc;
     pic_bits = '0;
     commit_pct = 60;
     max_jump = 0;
+    align_filler = 0;
+    restart_mbs.delete();
+    restarts_issued = 0;
     void'($urandom(32'h6b75_6c72));
 
     rst_n = 1'b0;
@@ -1891,9 +2182,12 @@ module tb_kul_rc;
     test_budget_forcing();
     test_force_restart(0, 120_000, 20);
 
-    // The restart below 20 adds a slice, which moves the bound to 19 in the second pass
-    test_force_restart(640, 186_048, 20);
-    test_force_restart(1500, 153_024, 20);
+    // The restart below 20 adds a slice, which moves the bound to 19 in the second pass.
+    // With 640 and 1,500 the early-close term is (N - 1) / D = 4 (c(n) is 87 and 43), with
+    // 65,535 it is c(n) = 1.
+    test_force_restart(640, 124_224, 20);
+    test_force_restart(1500, 124_224, 20);
+    test_force_restart(65535, 121_920, 20);
     commit_pct = 20;
     test_random_sequences();
     test_small_filler();
@@ -1904,6 +2198,9 @@ module tb_kul_rc;
     test_delay_tick_round();
     test_aim_branches();
     test_hrd_delays();
+    test_slice_cap_low_delay();
+    test_slice_cap_branches();
+    test_slice_cap_unchanged();
 
     $display("%0d values cross-checked against the C model", c_model_checks);
     $display("%0d delays of the instances checked on the HRD timeline",
