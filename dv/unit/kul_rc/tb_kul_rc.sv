@@ -1946,13 +1946,13 @@ module tb_kul_rc;
     report("rc_aim_branches", errors_before);
   endtask
 
-  // The low-delay case where the fault showed: 80x64 (N = 20) at 1,906,752 bit/s and 30
+  // A low-delay CPB with a slice limit: 80x64 (N = 20) at 1,906,752 bit/s and 30
   // pictures a second, CPB_SIZE 95,328 and SLICE_MAX 1,173, where aim is 79,443. The
   // picture bits are rounded so that the filler brings every P picture back to aim exactly,
-  // and there Y = 52,962, c = 58, XS = 2 + 2 + 19 = 23 and G = 19,650 (encoder.rst,
-  // Picture target and QP), t_mb = 982. Every macroblock commits the frame instance's t_mb,
-  // a picture on its target, with no restart and with two, and no macroblock may be
-  // forced. The intra build has XS = 0 and its three row slices in res: 52,962 - 28,192.
+  // and there Y = 52,962, c = 58, XS = 2 + 2 + 19 = 23, G = 19,650 and t_mb = 982.
+  // Every macroblock commits the frame instance's t_mb, a picture on its target, with no
+  // restart and with two, and no macroblock may be forced. The intra build has XS = 0 and
+  // its three row slices in res: 52,962 - 28,192.
   task automatic test_slice_cap_low_delay();
     int unsigned errors_before;
     int forced_before;
