@@ -666,6 +666,18 @@ macroblocks in P pictures (``p_intra_*``) are given in their own section below.
      - A zooming fractal at 80x64 and 1,810,752 bit/s with a CPB of 90,528 bits, one and
        a half pictures. The filler holds the fullness at ``aim`` (75,443), and
        ``no_forced_from 1`` asks that no macroblock after picture 0 be forced.
+   * - ``rc_slice_low_delay``
+     - The same fractal at 1,906,752 bit/s with a CPB of 95,328 bits (1.5 pictures) and
+       SLICE_MAX 1,173. The cap leaves room for 23 slice headers (``G`` 19,650 at
+       ``aim``), and ``no_forced_from 1`` asks that the guard force no picture on its
+       target.
+   * - ``rc_slice_two_pictures``
+     - The same at 1,592,960 bit/s with a CPB of two pictures, 106,192 bits, and
+       SLICE_MAX 1,349 (``G`` 19,784), with ``no_forced_from 1``
+   * - ``rc_slice_700_low_delay``
+     - The same at 1,810,752 bit/s with a CPB of 108,640 bits (1.8 pictures) and
+       SLICE_MAX 700, where the cap counts ``N - 1`` restarts because SLICE_MAX is below
+       800. A picture restarts up to five slices, and ``no_forced_from 1`` holds as above.
    * - ``rc_forced_after_pcm``
      - Noise at 64x48 with QP_MIN and QP_MAX 6 and a CPB of 60,000 bits at 320,000 bit/s.
        In the first P picture macroblock 4 falls back to I_PCM after an inter decision and
