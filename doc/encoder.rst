@@ -543,24 +543,30 @@ only topped up with filler.
 ``G`` is the most that the underflow guard below lets a picture commit. A picture on its
 target has committed less than ``T`` before its last ``D`` macroblocks, so with ``T <=
 G`` the guard's test at its last macroblock, ``3 * (C + res + 256 * X) <= 2 * F`` with
-``X`` the slices that it counts beyond those of ``res``, passes, and the guard forces
-only a picture that spends beyond its target. ``XS`` bounds that ``X``: there ``B`` is at
-most ``Y``, the early-close term is at most ``min(c, (N - 1) / D)``, and the restarts
-``R`` are at most ``N - 1``, and at most ``c`` from SLICE_MAX 800 on (Underflow guard). The cap matters at a CPB of
-less than about three pictures' bits, and there ``aim`` lies above half the CPB, toward
-the fullness where ``G`` reaches ``fb_q``. The fullness climbs to ``aim`` from half the
-CPB by spending less than the rate, so ``aim`` is at most about half a picture's bits
-above half the CPB, and the first window of 30 pictures then misses the rate by about a
-sixtieth at most. It is never below ``fb_q + 48`` either, so that a filler always fits (After
-the picture), nor above ``top``. For example, at 80x64 with 1,810,752 bit/s and 30
-pictures a second with a CPB_SIZE of 90,528 (1.5 pictures), ``res`` is 27,424 and
-``aim`` is half the CPB and half a picture, 75,443. A picture that starts there has ``G
-= 22,871`` of the 60,358 bits of a picture, and the rest of the rate is filler. With a
-SLICE_MAX of 1,173 at 1,906,752 bit/s and a CPB_SIZE of 95,328, ``aim`` is 79,443, and
-a picture that starts there has ``Y = 52,962``, ``c = 58`` and ``XS = 2 + 2 + 19 =
-23``, so ``G = 19,650`` of the 63,558 bits of a picture. The floor ``fb_q >> 2``
-applies last: when the guard leaves less than a quarter picture at ``aim``, its reserve
-of macroblocks in flight decides where a picture is forced, whatever its target.
+``X`` the slices that it counts beyond those of ``res``, passes. ``XS`` bounds that
+``X``: there ``B`` is at most ``Y``, the early-close term is at most ``min(c, (N - 1) /
+D)``, and the restarts ``R`` are at most ``N - 1``, and at most ``c`` from SLICE_MAX 800
+on (Underflow guard). At an earlier macroblock ``n`` the test counts 16 bits for each
+later macroblock in place of its bits, so it passes there too unless the macroblocks
+from ``n - D + 1`` to ``N - 1 - D`` commit fewer than 16 bits each on average, as in a
+picture on its target whose last part is skipped. We accept that rather than reserve 16
+bits a macroblock in ``G``, which at 3840x2160 would take 518,272 bits from every
+picture. So the guard forces a picture of steady content only when it spends beyond its
+target. The cap matters at a CPB of less than about three pictures' bits, and there
+``aim`` lies above half the CPB, toward the fullness where ``G`` reaches ``fb_q``. The
+fullness climbs to ``aim`` from half the CPB by spending less than the rate, so ``aim`` is
+at most about half a picture's bits above half the CPB, and the first window of 30
+pictures then misses the rate by about a sixtieth at most. It is never below ``fb_q + 48``
+either, so that a filler always fits (After the picture), nor above ``top``. For example,
+at 80x64 with 1,810,752 bit/s and 30 pictures a second with a CPB_SIZE of 90,528 (1.5
+pictures), ``res`` is 27,424 and ``aim`` is half the CPB and half a picture, 75,443. A
+picture that starts there has ``G = 22,871`` of the 60,358 bits of a picture, and the rest
+of the rate is filler. With a SLICE_MAX of 1,173 at 1,906,752 bit/s and a CPB_SIZE of
+95,328, ``aim`` is 79,443, and a picture that starts there has ``Y = 52,962``, ``c = 58``
+and ``XS = 2 + 2 + 19 = 23``, so ``G = 19,650`` of the 63,558 bits of a picture.
+The floor ``fb_q >> 2`` applies last: when the guard leaves less than a quarter picture
+at ``aim``, its reserve of macroblocks in flight decides where a picture is forced,
+whatever its target.
 
 The picture QP is carried, not the average of the macroblock QPs. The macroblock loop
 below lowers QP over the cheap part of a picture and raises it over the expensive part,

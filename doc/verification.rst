@@ -991,20 +991,21 @@ Slices at the underflow guard
 The underflow guard reserves bits for every slice that a picture has restarted and may
 still open, so we need pictures with many slices that the guard forces part way.
 ``slice_rc_many_slices`` codes noise at 1 Mbit/s with SLICE_MAX 640 and a CPB of
-1,000,000 bits. A noise macroblock takes 2,000 to 3,100 bits, so its P pictures restart
-a slice at nearly every macroblock. Picture 1 starts from a fullness of 499,997 bits and
-is forced from macroblock 76 after 54 slices, and picture 2 starts from 332,666 bits and
-is forced from macroblock 57 after 30 slices. Its ``expect_slices`` lines require at
-least 50 and 25 slices, and its ``expect_mb`` lines the forcing points.
+700,000 bits. A noise macroblock takes 2,000 to 3,100 bits, so its P pictures restart
+a slice at nearly every macroblock. Picture 1 starts from a fullness of 349,997 bits and
+is forced from macroblock 80 after 56 slices, and picture 2 starts from 172,442 bits and
+is forced from macroblock 42 after 23 slices. Its ``expect_slices`` lines require at
+least 50 and 20 slices, and its ``expect_mb`` lines the forcing points.
 
 Such a picture cannot come near the forced-picture bound of an IDR command's CPB. That
 bound covers a picture forced from its first macroblock, while the guard codes macroblock
 ``n`` normally only when the CPB also holds the macroblocks in flight at 3,300 bits each
 and the slice allowance of the early-close term. At 176x144 with SLICE_MAX 640 the bound
 is 7,824 bits, the first picture codes macroblock 0 normally only from a CPB_SIZE of
-26,896 and its first eight macroblocks from 135,024, and the noise of
-``slice_rc_many_slices`` opens 13, 31 and 54 slices in picture 1 before forcing at
-200,000, 600,000 and 1,000,000 bits (model runs of 4e3bca1).
+26,896 and its first eight macroblocks from 97,392, and the noise of
+``slice_rc_many_slices`` opens 15, 47 and 56 slices in picture 1 before forcing at
+200,000, 600,000 and 700,000 bits (runs of the reference model). At 1,000,000 bits
+picture 1 is not forced.
 
 Unit testbenches
 ----------------

@@ -98,9 +98,12 @@ import "DPI-C" function longint kul_rc_filler_bytes(input longint fullness, inpu
 import "DPI-C" function longint kul_rc_reserve(input int mbs, input longint extra_slices);
 import "DPI-C" function longint kul_rc_aim(input longint cpb_size, input longint bitrate,
                                            input longint fb_q, input longint reserve);
+import "DPI-C" function longint kul_rc_slice_allowance(input longint allowed, input int mbs,
+                                                       input int slice_max);
 import "DPI-C" function longint kul_rc_target(input longint share_target,
                                               input longint fullness, input longint reserve,
-                                              input longint fb_q);
+                                              input longint fb_q, input int mbs,
+                                              input int slice_max);
 import "DPI-C" function longint kul_rc_extra_slices(input int row_slices, input int mb_rows,
                                                     input int slice_max, input int restarts,
                                                     input int mb, input int mbs,

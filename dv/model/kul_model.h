@@ -11,7 +11,7 @@ extern "C" {
 
 #define KUL_MAX_MB_BITS 3200
 #define KUL_RC_LAG 8
-// SLICE_MAX from which a slice that a restart ends holds more than 8 * SLICE_MAX / 9 bits
+// Smallest SLICE_MAX at which the picture target bounds the restarts by the bits
 #define KUL_RC_RESTART_BOUND_MIN 800
 
 static inline int kul_clip3(int lo, int hi, int v) { return v < lo ? lo : (v > hi ? hi : v); }

@@ -43,8 +43,8 @@ long long kul_rc_aim(long long cpb_size, long long bitrate, long long fb_q, long
   return want > (cpb_size >> 1) ? want : cpb_size >> 1;
 }
 
-// Slice headers beyond the first that the underflow guard can count at the last macroblock
-// of a picture that commits at most allowed bits there, with a nonzero SLICE_MAX
+// Bits of the slice headers that the underflow guard can count beyond res at the last
+// macroblock of a picture that has committed at most allowed bits, with a nonzero SLICE_MAX
 long long kul_rc_slice_allowance(long long allowed, int mbs, int slice_max) {
   if (slice_max <= 0) return 0;
   long long closes = (9 * allowed) >> (kul_bitlen(slice_max) + 2);
