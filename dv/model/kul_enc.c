@@ -1,4 +1,5 @@
 // Picture, slice and byte stream level of the reference encoder
+#include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -208,7 +209,8 @@ typedef struct {
   int idr_qp_pic;
   int seq_start;
   int prev_was_idr;
-  int filler_misfit;
+  // A claim that the rate control rests on failed, so the run stops after the picture
+  int claim_failed;
   // Current slice
   kul_bits_t slice;
   int slice_first;
@@ -366,6 +368,30 @@ static void slice_close(kul_run_t *run, kul_bytes_t *au, int last) {
   nal_emit(au, &run->slice);
 }
 
+static void fail_claim(kul_run_t *run, int pic, const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  fprintf(stderr, "kul_model: picture %d ", pic);
+  vfprintf(stderr, format, args);
+  fputc('\n', stderr);
+  va_end(args);
+  run->claim_failed = 1;
+}
+
+// Slice closed before m, early or by a restart, with its final mb_skip_run committed
+static void check_slice_end(kul_run_t *run, int pic, int m, int early) {
+  int slice_max = run->enc.cfg.slice_max;
+  long long bits = 0;
+  for (int k = run->slice_first; k < m; k++) bits += run->commit_bits[k];
+  if (early && m - run->slice_first < KUL_RC_LAG)
+    fail_claim(run, pic, "slice %d to %d closed early with fewer than %d macroblocks",
+               run->slice_first, m - 1, KUL_RC_LAG);
+  if (slice_max >= KUL_RC_RESTART_BOUND_MIN && 9 * bits <= 8LL * slice_max)
+    fail_claim(run, pic, "slice %d to %d %s with %lld macroblock bits, at most 8 * %d / 9",
+               run->slice_first, m - 1, early ? "closed early" : "restarted", bits,
+               slice_max);
+}
+
 // Macroblock bits as they would enter the slice: pending mb_skip_run and the layer
 static void mb_bits(kul_run_t *run, const kul_mb_t *mb, kul_bits_t *out, long *from) {
   kul_enc_t *enc = &run->enc;
@@ -453,6 +479,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
 
   // Rate control picture setup
   long long target = 0, t_mb = 0;
+  int floor_lifted = 0;
   int qp_pic = cfg->qp;
   if (cfg->rc) {
     if (run->seq_start) {
@@ -502,6 +529,10 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
                            cfg->row_slices ? 0 : cfg->slice_max);
     t_mb = (target * run->recip) >> 24;
 
+    // The floor lifts the target when the cap alone is below it
+    floor_lifted = kul_rc_target(share, run->fullness, run->reserve, 0, n_mbs,
+                                 cfg->row_slices ? 0 : cfg->slice_max) < (run->fb_q >> 2);
+
     // An IDR picture inside the sequence starts from the last IDR picture's outcome
     if (!run->seq_start && idr)
       qp_pic = kul_rc_pic_qp(run->idr_qp_pic, (int)run->idr_bits, (int)run->idr_target,
@@ -548,10 +579,15 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
                         cfg->qp_step);
 
       // Underflow guard and budget forcing, sticky to the end of the picture
-      if (!run->forcing &&
-          (kul_rc_force(sum, m, n_mbs, enc->mb_h, cfg->row_slices, cfg->slice_max,
-                        run->restarts, run->fullness) ||
-           kul_rc_budget_force(qp, cfg->qp_max, sum, m, t_mb, target))) {
+      int guard = !run->forcing && kul_rc_force(sum, m, n_mbs, enc->mb_h, cfg->row_slices,
+                                                cfg->slice_max, run->restarts, run->fullness);
+      // A picture on its target passes the guard at its last macroblock, unless the floor
+      // lifted the target above the cap
+      if (guard && m == n_mbs - 1 && sum <= target && !floor_lifted)
+        fail_claim(run, pic, "underflow guard forces the last macroblock at %lld bits of the "
+                   "target %lld", sum, target);
+      if (guard ||
+          (!run->forcing && kul_rc_budget_force(qp, cfg->qp_max, sum, m, t_mb, target))) {
         run->forcing = 1;
         run->first_forced = m;
       }
@@ -572,6 +608,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
         if (run->skip_run > 0) kul_put_ue(&held, (uint32_t)run->skip_run);
         run->early_after_skip += run->skip_run > 0;
         slice_close(run, au, m - 1);
+        check_slice_end(run, pic, m, 1);
         slice_open(run, m, qp);
         run->early_closes++;
       }
@@ -591,6 +628,7 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
       run->restarts_after_skip += run->skip_run > 0;
       restarted = run->skip_run > 0 ? 2 : 1;
       slice_close(run, au, m - 1);
+      check_slice_end(run, pic, m, 0);
       slice_open(run, m, qp);
       run->restarts++;
       token.slice_first = m;
@@ -644,6 +682,9 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     }
   }
   slice_close(run, au, n_mbs - 1);
+  if (run->early_closes > (n_mbs - 1) / KUL_RC_LAG)
+    fail_claim(run, pic, "has %d early closes, more than %d", run->early_closes,
+               (n_mbs - 1) / KUL_RC_LAG);
   counts_write(run, pic, idr);
   kul_stage_bits(&run->stages, pic, held_addr, &held, held_from, held_start, held_qp,
                  run->commit_bits[held_addr]);
@@ -661,11 +702,9 @@ static void encode_picture(kul_run_t *run, int pic, int idr, kul_bytes_t *au, lo
     filler = kul_rc_filler_bytes(run->fullness, rise, run->aim);
 
     // The aim stays 47 bits above the rise, so the filler always fits what the picture left
-    if (filler > 0 && 8 * filler > run->fullness) {
-      fprintf(stderr, "kul_model: picture %d filler of %lld bytes exceeds the fullness %lld\n",
-              pic, filler, run->fullness);
-      run->filler_misfit = 1;
-    }
+    if (filler > 0 && 8 * filler > run->fullness)
+      fail_claim(run, pic, "filler of %lld bytes exceeds the fullness %lld", filler,
+                 run->fullness);
     if (filler > 0) {
       run->fullness -= 8 * filler;
       uint8_t *nal = (uint8_t *)malloc((size_t)filler);
@@ -1074,6 +1113,10 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
     fwrite(au.data, 1, (size_t)au.size, stream);
     fprintf(cpb, "%d %lld %lld %lld %d %d %ld %d\n", pic, bits, cfg->rc ? run->fullness : 0LL,
             filler, avg_qp, underflow, au.size, run->slices);
+    if (run->claim_failed) {
+      status = 1;
+      break;
+    }
 
     deblock_picture(enc, out);
     kul_stage_deblocked(&run->stages, enc, pic, out);
@@ -1084,7 +1127,6 @@ int kul_model_encode(const char *case_path, const char *input_path, const char *
     }
   }
 
-  if (run->filler_misfit) status = 1;
   fclose(in);
   fclose(stream);
   fclose(recon);
