@@ -219,6 +219,14 @@ push with IDR clear must then be refused with NOT_IDR or INVALID_CMD, and HALTED
 clear after RESUME. A picture whose first beats were taken before the abort is lost with
 them, and ``run_case.sh`` runs the model again on the input without it.
 
+The model also stops with an error after a picture where a claim that rate control
+rests on fails: a slice closed early with fewer than ``D`` macroblocks, more than ``(N -
+1) / D`` early closes in a picture, a slice ended by a close or a restart with at most
+``8 * SLICE_MAX / 9`` macroblock bits at a SLICE_MAX of 800 or more, a picture that has
+committed no more than its target before its last ``D`` macroblocks and is still forced
+at its last macroblock (unless the floor ``fb_q >> 2`` lifted the target above the cap),
+and a filler larger than the fullness. These checks run in every top-level case.
+
 ``dv/model/selfcheck.sh BUILD`` runs ffmpeg's decoder on every stream of a set of model
 runs and the stream checker on the rate-controlled ones. ``selfcheck.sh BUILD hd`` runs
 60 pictures of 1920x1080 at 20 Mbit/s. ``selfcheck.sh BUILD uhd`` runs 60 pictures of
