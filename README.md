@@ -134,6 +134,9 @@ frame encoder).
 - `rc_3072_pan` and `rc_3072_cut` miss the 3% window (+134.11% and +95.31%), because at 3,072 bit/s the smallest P access unit (200 bits) exceeds the 102 bits a picture and the CPB underflows from picture 26.
 - At 61,440 bit/s with a CPB of one second or less the underflow guard forces about 98% of the macroblocks (`rc_61440_pan`), because eight macroblocks in flight at 3,300 bits each exceed two thirds of the fullness.
 - Pictures with many slices cannot come near the smallest CPB that an IDR command accepts, because the underflow guard also reserves the macroblocks in flight and the slice allowance.
+- Small pictures at a CPB of a few pictures' bits are forced from a few macroblocks in, with or without SLICE_MAX: at 80x64 with 3 to 8 bits a pixel and a CPB of 1.5 to 2.5 pictures, the reserve of eight macroblocks in flight (26,400 bits) leaves less than a quarter picture at `aim`, so the target's floor decides (model runs of the zooming fractal and five other contents).
+- With SLICE_MAX 0 and a CPB under about three pictures' bits the target equals the guard's allowance, so a picture that ends a few bits over its target has its last macroblocks forced: 10 to 15 of 23 pictures of the zooming fractal at 352x288, 3 bits a pixel and a CPB of 1.5 pictures (model runs).
+- A picture on its target whose last part is skipped can still be forced before its end, because the underflow guard counts 16 bits for every later macroblock (encoder specification, Picture target and QP).
 - `intra_width2_slow` misses the intra-only latency by 44 cycles (1,624 of 1,580), because a picture starts only once the previous one has been written and reported.
 - `intra_back_to_back_w2` and `intra_back_to_back_one_row` miss the intra-only latency with narrow pictures sent back to back (1,885 and 1,786 of 1,580), for the same reason.
 - The intra-only latency is missed at the specified sink, which holds `tready` high in 2% of cycles: `intra_latency_w2_sink2`, `intra_latency_w3_sink2` and `intra_latency_qcif_sink2` take 6,906, 10,152 and 119,872 cycles against 1,580, 2,370 and 8,690, because rate control holds the rate over the CPB delay and not over a row. The first row at 176x144 alone gives 3,996 bytes, which need 49,950 cycles at that sink against 13,035 from the row's first beat to its due time, so the encoder's timing alone cannot meet the limit.
