@@ -1305,13 +1305,13 @@ bits a macroblock that 1, 20 and 100 Mbit/s give at 3840x2160 (3,072, 61,440 and
    :header-rows: 1
 
    Case, Rate, Windows, Make target, Commit
-   ``rc_1mbps``, 1 Mbit/s, "+0.35%, +0.11%", ``make ci``, 4019ff6
-   "``static_1mbps``, ``rc_20mbps``, ``rc_100mbps``", "1, 20 and 100 Mbit/s", "0.00%, 0.00% each", ``make regress``, 4019ff6
-   "``rc_61440_pan``, ``rc_61440_cut``", "61,440 bit/s", "-1.67%, 0.00% each", ``make regress``, 4019ff6
-   ``rc_306048_pan``, "306,048 bit/s", "+0.71%, +0.27%", ``make regress``, 4019ff6
-   ``rc_306048_cut``, "306,048 bit/s", "+1.36%, -0.48%", ``make regress``, 4019ff6
-   "``rc_3072_pan`` and ``rc_3072_cut`` (known)", "3,072 bit/s", "+134.11%, +95.31% each, missed", ``make regress``, 4019ff6
-   "``intra_rc_733k``, ``intra_rc_122k`` (intra-only build)", "733,312 and 122,880 bit/s", "+0.96%, -0.15% and -1.67%, 0.00%", ``make regress``, 4019ff6
+   ``rc_1mbps``, 1 Mbit/s, "+0.35%, +0.11%", ``make ci``, e567d53
+   "``static_1mbps``, ``rc_20mbps``, ``rc_100mbps``", "1, 20 and 100 Mbit/s", "0.00%, 0.00% each", ``make regress``, e567d53
+   "``rc_61440_pan``, ``rc_61440_cut``", "61,440 bit/s", "-1.67%, 0.00% each", ``make regress``, e567d53
+   ``rc_306048_pan``, "306,048 bit/s", "+0.71%, +0.27%", ``make regress``, e567d53
+   ``rc_306048_cut``, "306,048 bit/s", "+1.36%, -0.48%", ``make regress``, e567d53
+   "``rc_3072_pan`` and ``rc_3072_cut`` (known)", "3,072 bit/s", "+134.11%, +95.31% each, missed", ``make regress``, e567d53
+   "``intra_rc_733k``, ``intra_rc_122k`` (intra-only build)", "733,312 and 122,880 bit/s", "+0.96%, -0.15% and -1.67%, 0.00%", ``make regress``, e567d53
    "Pan at 3840x2160 (model)", "100, 20 and 1 Mbit/s", "+0.94%, -0.40%; +0.90%, +0.05%; 0.00%, 0.00%", "``make regress`` (``model uhd``)", 81e325c
    "The pan cut at picture 20 to a zooming fractal (model)", "100, 20 and 1 Mbit/s", "+0.55%, +0.32%; +0.52%, +0.14%; 0.00%, 0.00%", "``make regress`` (``model uhd``)", "81e325c, 8d34d09, 4105b57"
 
