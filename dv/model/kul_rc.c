@@ -43,15 +43,20 @@ long long kul_rc_aim(long long cpb_size, long long bitrate, long long fb_q, long
   return want > (cpb_size >> 1) ? want : cpb_size >> 1;
 }
 
+// Early closes that the underflow guard counts for a picture that reaches reach bits
+static long long early_closes(long long reach, int mbs, int slice_max) {
+  long long closes = (9 * reach) >> (kul_bitlen(slice_max) + 2);
+  return closes < (mbs - 1) / KUL_RC_LAG ? closes : (mbs - 1) / KUL_RC_LAG;
+}
+
 // Bits of the slice headers that the underflow guard can count beyond res at the last
 // macroblock of a picture that has committed at most allowed bits, with a nonzero SLICE_MAX
 long long kul_rc_slice_allowance(long long allowed, int mbs, int slice_max) {
   if (slice_max <= 0) return 0;
   long long closes = (9 * allowed) >> (kul_bitlen(slice_max) + 2);
-  long long early = closes < (mbs - 1) / KUL_RC_LAG ? closes : (mbs - 1) / KUL_RC_LAG;
   long long restarts = mbs - 1;
   if (slice_max >= KUL_RC_RESTART_BOUND_MIN && closes < restarts) restarts = closes;
-  return 256 * (2 + early + restarts);
+  return 256 * (2 + early_closes(allowed, mbs, slice_max) + restarts);
 }
 
 // Picture target from its share T1, capped by what the underflow guard lets it commit
@@ -68,9 +73,7 @@ long long kul_rc_extra_slices(int row_slices, int mb_rows, int slice_max, int re
                               int mbs, long long reach) {
   if (row_slices) return mb_rows - 1;
   if (slice_max <= 0) return 0;
-  long long closes = (9 * reach) >> (kul_bitlen(slice_max) + 2);
-  long long early = (mbs - 1) / KUL_RC_LAG;
-  return restarts + 2 + ((mbs - mb - 1) >> 7) + (closes < early ? closes : early);
+  return restarts + 2 + ((mbs - mb - 1) >> 7) + early_closes(reach, mbs, slice_max);
 }
 
 // Underflow guard before macroblock mb is issued: 1 when it and every later one are forced
