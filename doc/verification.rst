@@ -1336,16 +1336,16 @@ come 117,315 cycles after the first.
    :header-rows: 1
 
    Case, "Picture, sink", Worst (cycles), Bound, Make target, Commit
-   ``intra_rc_low``, "176x144 with rate control", "5,161", "8,690", ``make ci``, 508cd4e
-   ``intra_rc_high``, "176x144 with rate control", "5,358", "8,690", ``make ci``, 508cd4e
-   ``intra_one_row``, "32x16, one macroblock row", "1,388", "1,580", ``make ci``, 508cd4e
-   ``intra_width3``, "48x48", "2,032", "2,370", ``make ci``, 508cd4e
-   "``intra_latency_w2_sink25``, ``_w3_``, ``_qcif_``", "32x48, 48x48 and 176x144, ready in 25% of cycles", "809, 1,178, 4,348", "1,580, 2,370, 8,690", ``make ci``, 508cd4e
-   "The same at ``sink30``", "ready in 30% of cycles", "755, 1,056, 3,811", "1,580, 2,370, 8,690", ``make ci``, 508cd4e
-   "The same at ``sink50``", "ready in 50% of cycles", "744, 1,013, 3,811", "1,580, 2,370, 8,690", ``make ci``, 508cd4e
+   ``intra_rc_low``, "176x144 with rate control", "5,161", "8,690", ``make ci``, 0f07cdb
+   ``intra_rc_high``, "176x144 with rate control", "5,358", "8,690", ``make ci``, 0f07cdb
+   ``intra_one_row``, "32x16, one macroblock row", "1,388", "1,580", ``make ci``, 0f07cdb
+   ``intra_width3``, "48x48", "2,032", "2,370", ``make ci``, 0f07cdb
+   "``intra_latency_w2_sink25``, ``_w3_``, ``_qcif_``", "32x48, 48x48 and 176x144, ready in 25% of cycles", "809, 1,178, 4,348", "1,580, 2,370, 8,690", ``make ci``, 0f07cdb
+   "The same at ``sink30``", "ready in 30% of cycles", "755, 1,056, 3,811", "1,580, 2,370, 8,690", ``make ci``, 0f07cdb
+   "The same at ``sink50``", "ready in 50% of cycles", "744, 1,013, 3,811", "1,580, 2,370, 8,690", ``make ci``, 0f07cdb
    "``intra_rc_733k``, ``intra_rc_122k``", "176x144, 60 pictures", "5,906, 4,587", "8,690", ``make regress``, 4019ff6
-   "The same at ``sink2`` (known)", "ready in 2% of cycles, the bound's sink", "6,906, 10,152, 119,872, missed", "1,580, 2,370, 8,690", ``make ci``, 508cd4e
-   ``intra_width2_slow`` (known), "32x48 at QP 22, ready in 30% of cycles", "1,624, missed", "1,580", ``make ci``, 508cd4e
+   "The same at ``sink2`` (known)", "ready in 2% of cycles, the bound's sink", "6,906, 10,152, 119,872, missed", "1,580, 2,370, 8,690", ``make ci``, 0f07cdb
+   ``intra_width2_slow`` (known), "32x48 at QP 22, ready in 30% of cycles", "1,624, missed", "1,580", ``make ci``, 0f07cdb
 
 Stage figures
 ~~~~~~~~~~~~~
@@ -2066,7 +2066,8 @@ The layouts (``make pnr``) and the netlist checks (``make gate``) are not part o
 These have not been run: a layout of the units and parts listed there without one, a
 timing run of either top, the netlist checks on netlists of the RTL after the timing
 fixes of ``kul_ipe_decide``, ``kul_fme`` and ``kul_rec``, ``width2`` on the frame
-encoder's netlist, one whole ``make regress``, and ``make ci`` on two cores at 8cbd41d.
+encoder's netlist and one whole ``make regress``. ``.ci/run`` on two cores (``taskset -c
+0,1``, on a clean clone of b0263ab) took 61.5 minutes and passed 692 entries.
 The figures of the ``regress`` cases come from single runs of those cases with
 ``scripts/run_case.sh``. One 3840x2160 model run of ``make regress`` (``selfcheck.sh BUILD
 uhd``) takes 25 to 30 CPU-minutes of the model. At 1 Mbit/s the underflow guard forces
