@@ -43,9 +43,13 @@ long long kul_rc_aim(long long cpb_size, long long bitrate, long long fb_q, long
   return want > (cpb_size >> 1) ? want : cpb_size >> 1;
 }
 
-// Early closes that the underflow guard counts for a picture that reaches reach bits
-static long long early_closes(long long reach, int mbs, int slice_max) {
-  long long closes = (9 * reach) >> (kul_bitlen(slice_max) + 2);
+// Slices that reach bits can close, at more than 8 * SLICE_MAX / 9 bits each
+static long long close_bound(long long reach, int slice_max) {
+  return (9 * reach) >> (kul_bitlen(slice_max) + 2);
+}
+
+// Early closes, also bounded by the macroblocks of the picture
+static long long early_closes(long long closes, int mbs) {
   return closes < (mbs - 1) / KUL_RC_LAG ? closes : (mbs - 1) / KUL_RC_LAG;
 }
 
@@ -53,10 +57,10 @@ static long long early_closes(long long reach, int mbs, int slice_max) {
 // macroblock of a picture that has committed at most allowed bits, with a nonzero SLICE_MAX
 long long kul_rc_slice_allowance(long long allowed, int mbs, int slice_max) {
   if (slice_max <= 0) return 0;
-  long long closes = (9 * allowed) >> (kul_bitlen(slice_max) + 2);
+  long long closes = close_bound(allowed, slice_max);
   long long restarts = mbs - 1;
   if (slice_max >= KUL_RC_RESTART_BOUND_MIN && closes < restarts) restarts = closes;
-  return 256 * (2 + early_closes(allowed, mbs, slice_max) + restarts);
+  return 256 * (2 + early_closes(closes, mbs) + restarts);
 }
 
 // Picture target from its share T1, capped by what the underflow guard lets it commit
@@ -73,7 +77,7 @@ long long kul_rc_extra_slices(int row_slices, int mb_rows, int slice_max, int re
                               int mbs, long long reach) {
   if (row_slices) return mb_rows - 1;
   if (slice_max <= 0) return 0;
-  return restarts + 2 + ((mbs - mb - 1) >> 7) + early_closes(reach, mbs, slice_max);
+  return restarts + 2 + ((mbs - mb - 1) >> 7) + early_closes(close_bound(reach, slice_max), mbs);
 }
 
 // Underflow guard before macroblock mb is issued: 1 when it and every later one are forced
