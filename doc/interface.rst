@@ -80,6 +80,12 @@ writes below complete with ``pslverr`` and set an ERROR bit. The first two set U
 and a refused write sets the bit named with its case. A write that completes with
 ``pslverr`` changes no register.
 
+Only the access phase of a write (``psel``, ``penable`` and ``pwrite`` high) writes a
+register. A setup phase and every cycle with ``psel`` low change no register, whatever
+``paddr``, ``pwrite``, ``pwdata``, ``pstrb`` and ``pprot`` hold then, so a requester may
+leave any value on them between transfers. A read writes nothing, whatever ``pwdata``
+holds; its only effects are the pop of DONE_INFO and the error bits of a refused read.
+
 ==========  ===============  ======  ===========  ===============================================
 Address     Name             Access  Reset        Fields
 ==========  ===============  ======  ===========  ===============================================

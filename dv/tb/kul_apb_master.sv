@@ -15,17 +15,46 @@ module kul_apb_master #(
   int unsigned errors = 0;
   longint unsigned transfers = 0;
 
+  // With noise set, every cycle between transfers carries random PADDR, PWRITE, PWDATA,
+  // PSTRB and PPROT with PSEL low, and a read carries random PWDATA. The completer must
+  // ignore all of it. Three noise addresses in four are word addresses of the register
+  // window 0x000 to 0x0FC, the rest any 12-bit value.
+  bit noise = 1'b0;
+  longint unsigned noise_cycles = 0;
+  int unsigned active = 0;
+
   initial apb_req_o = '0;
+
+  function automatic logic [11:0] noise_addr();
+    if ($urandom_range(3) != 0) return {4'h0, 6'($urandom), 2'b00};
+    return 12'($urandom);
+  endfunction
+
+  function automatic logic [31:0] read_wdata();
+    return noise ? 32'($urandom) : 32'h0;
+  endfunction
+
+  always @(negedge clk_i) begin
+    if (noise && active == 0 && !apb_req_o.psel) begin
+      apb_req_o.paddr = noise_addr();
+      apb_req_o.pwrite = 1'($urandom);
+      apb_req_o.pwdata = 32'($urandom);
+      apb_req_o.pstrb = 4'($urandom);
+      apb_req_o.pprot = 3'($urandom);
+      noise_cycles++;
+    end
+  end
 
   // The request changes at the falling edge so that the completer samples it cleanly.
   // Every transfer starts at the next falling edge and leaves the bus idle after it.
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                           output logic [31:0] rdata, output logic slverr,
                           input logic [3:0] strb = 4'hF, input logic [2:0] prot = 3'b000);
+    active++;
     @(negedge clk_i);
     apb_req_o.paddr = addr;
     apb_req_o.pwrite = write;
-    apb_req_o.pwdata = write ? wdata : 32'h0;
+    apb_req_o.pwdata = write ? wdata : read_wdata();
     apb_req_o.pstrb = write ? strb : 4'h0;
     apb_req_o.pprot = prot;
     apb_req_o.psel = 1'b1;
@@ -49,6 +78,7 @@ module kul_apb_master #(
     apb_req_o.psel = 1'b0;
     apb_req_o.penable = 1'b0;
     transfers++;
+    active--;
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, output logic slverr);
@@ -71,10 +101,11 @@ module kul_apb_master #(
     slverr = 1'b0;
     poll_data = '0;
     next_data = '0;
+    active++;
     @(negedge clk_i);
     apb_req_o.paddr = poll_addr;
     apb_req_o.pwrite = 1'b0;
-    apb_req_o.pwdata = 32'h0;
+    apb_req_o.pwdata = read_wdata();
     apb_req_o.pstrb = 4'h0;
     apb_req_o.pprot = 3'b000;
     apb_req_o.psel = 1'b1;
@@ -110,11 +141,13 @@ module kul_apb_master #(
       // Next setup phase straight after the access phase, with PSEL held
       @(negedge clk_i);
       apb_req_o.paddr   = found ? next_addr : poll_addr;
+      apb_req_o.pwdata  = read_wdata();
       apb_req_o.penable = 1'b0;
     end
     @(negedge clk_i);
     apb_req_o.psel = 1'b0;
     apb_req_o.penable = 1'b0;
+    active--;
   endtask
 
   // Two writes back to back: the setup phase of the second falls in the cycle right after
@@ -125,6 +158,7 @@ module kul_apb_master #(
     logic [11:0] addrs[2] = '{first_addr, second_addr};
     logic [31:0] data[2] = '{first_data, second_data};
     logic slverrs[2];
+    active++;
     @(negedge clk_i);
     for (int i = 0; i < 2; i++) begin
       apb_req_o.paddr = addrs[i];
@@ -153,6 +187,7 @@ module kul_apb_master #(
     end
     apb_req_o.psel = 1'b0;
     apb_req_o.penable = 1'b0;
+    active--;
     first_slverr = slverrs[0];
     second_slverr = slverrs[1];
   endtask
