@@ -1073,6 +1073,12 @@ on any APB protocol error. These tests check the bus rules of the register file:
      - The intra-only register file reads the stall counters, RING_THRESHOLD, SLICE_END_PTR
        and SLICE_COUNT as 0 and sets neither SLICE_DONE nor RING_LEVEL, while the frame
        encoder's counts the same events
+   * - ``regs_bus_noise``
+     - Each build takes an IDR command and then holds non-reset values in every read-write
+       register while its APB master drives random requests with PSEL low for at least
+       3,000 idle cycles, between three rounds of two reads of every mapped register with
+       random PWDATA. Every register keeps its value, nothing is pushed, aborted or
+       resumed, no ERROR or IRQ_STATUS bit is set, and ``irq_o`` stays low.
 
 The ``kul_nal`` testbench reads the ring back through a reader of its own and parses
 every NAL unit. Its stop tests cover the cases below.

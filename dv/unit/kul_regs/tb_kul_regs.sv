@@ -210,6 +210,9 @@ module tb_kul_regs;
   logic intra_cmd_valid;
   cmd_t intra_cmd;
   logic intra_cmd_ready = 1'b0;
+  logic intra_abort;
+  logic intra_resume;
+  logic intra_irq;
 
   kul_regs #(
       .Cfg      (IntraCfg),
@@ -228,8 +231,8 @@ module tb_kul_regs;
       .done_i       ('0),
       .ring_o       (),
       .ring_wr_ptr_i('0),
-      .abort_o      (),
-      .resume_o     (),
+      .abort_o      (intra_abort),
+      .resume_o     (intra_resume),
       .halted_i     (1'b0),
       .busy_i       (1'b0),
       .dma_error_i  (1'b0),
@@ -239,7 +242,7 @@ module tb_kul_regs;
       .ring_stall_i   (ring_stall),
       .win_stall_i    (win_stall),
       .ring_reset_o (),
-      .irq_o        ()
+      .irq_o        (intra_irq)
   );
 
   kul_apb_master u_apb_intra (
@@ -339,10 +342,18 @@ module tb_kul_regs;
   int unsigned abort_pulses = 0;
   int unsigned resume_pulses = 0;
   int unsigned ring_reset_pulses = 0;
+  int unsigned irq_cycles = 0;
+  int unsigned intra_abort_pulses = 0;
+  int unsigned intra_resume_pulses = 0;
+  int unsigned intra_irq_cycles = 0;
   always @(posedge clk) begin
     if (rst_n && abort) abort_pulses++;
     if (rst_n && resume) resume_pulses++;
     if (rst_n && ring_reset) ring_reset_pulses++;
+    if (rst_n && irq) irq_cycles++;
+    if (rst_n && intra_abort) intra_abort_pulses++;
+    if (rst_n && intra_resume) intra_resume_pulses++;
+    if (rst_n && intra_irq) intra_irq_cycles++;
   end
 
   // Bookkeeping
@@ -2696,6 +2707,187 @@ module tb_kul_regs;
     end_case("regs_reset_mid_traffic");
   endtask
 
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] value;
+  } reg_value_t;
+
+  // Two reads of every register in turn, each after a random number of noisy idle cycles
+  task automatic noisy_reads(bit intra, reg_value_t expected[$], int unsigned passes);
+    logic [31:0] data;
+    logic slverr;
+    int unsigned waits;
+    for (int pass = 0; pass < passes; pass++) begin
+      foreach (expected[i]) begin
+        repeat (2) begin
+          repeat ($urandom_range(40)) @(negedge clk);
+          if (intra) begin
+            u_apb_intra.read(expected[i].addr, data, slverr);
+            waits = u_apb_intra.last_waits;
+          end else begin
+            u_apb.read(expected[i].addr, data, slverr);
+            waits = u_apb.last_waits;
+          end
+          expect_true(!slverr && waits == 0 && data === expected[i].value, $sformatf(
+                      "%s read %h under noise: %h pslverr %b, %0d waits, expected %h",
+                      intra ? "intra" : "frame", expected[i].addr, data, slverr, waits,
+                      expected[i].value));
+        end
+      end
+    end
+  endtask
+
+  // Random requests with PSEL low and random PWDATA in reads must not change any register of
+  // either build, push, abort, resume or raise an event
+  task automatic test_bus_noise();
+    reg_value_t frame_values[] = '{
+        '{RegIrqEnable, 32'h0000_007F},
+        '{RegPicSize, 32'h0120_0160},
+        '{RegSrcPitch, 32'h01C0_0180},
+        '{RegRcCtrl, 32'h0328_0C01},
+        '{RegBitrate, 32'h001E_8480},
+        '{RegCpbSize, 32'h0016_E360},
+        '{RegFrameRate, 32'h03E9_7530},
+        '{RegSliceMax, 32'h0000_05DC},
+        '{RegDeblock, 32'h0005_0D20},
+        '{RegSrcLumaLo, 32'h1234_5640},
+        '{RegSrcLumaHi, 32'h0000_0012},
+        '{RegSrcChromaLo, 32'h2345_6780},
+        '{RegSrcChromaHi, 32'h0000_0023},
+        '{RegReconLo, 32'h3456_7890},
+        '{RegReconHi, 32'h0000_0034},
+        '{RegRefLo, 32'h4567_89A0},
+        '{RegRefHi, 32'h0000_0045},
+        '{RegFrameCtrl, 32'h0007_1E01},
+        '{RegRingBaseLo, 32'h5678_9AB0},
+        '{RegRingBaseHi, 32'h0000_0056},
+        '{RegRingSize, 32'h0001_2340},
+        '{RegRingRdPtr, 32'h0000_4560},
+        '{RegRingThreshold, 32'h0002_0000}
+    };
+    reg_value_t intra_values[] = '{
+        '{RegIrqEnable, 32'h0000_002B},
+        '{RegPicSize, 32'h00F0_0140},
+        '{RegSrcPitch, 32'h0200_0140},
+        '{RegRcCtrl, 32'h052D_0801},
+        '{RegBitrate, 32'h002D_C6C0},
+        '{RegCpbSize, 32'h001E_8480},
+        '{RegFrameRate, 32'h0001_0019},
+        '{RegSliceMax, 32'h0000_0A5C},
+        '{RegDeblock, 32'h001D_04E1},
+        '{RegSrcLumaLo, 32'h6543_2100},
+        '{RegSrcLumaHi, 32'h0000_0065},
+        '{RegSrcChromaLo, 32'h7654_3200},
+        '{RegSrcChromaHi, 32'h0000_0076},
+        '{RegReconLo, 32'h8765_4320},
+        '{RegReconHi, 32'h0000_0087},
+        '{RegRefLo, 32'h9876_5430},
+        '{RegRefHi, 32'h0000_0098},
+        '{RegFrameCtrl, 32'h000B_1601},
+        '{RegRingBaseLo, 32'hA987_6540},
+        '{RegRingBaseHi, 32'h0000_00A9},
+        '{RegRingSize, 32'h0000_8000},
+        '{RegRingRdPtr, 32'h0000_1230}
+    };
+
+    // Every other mapped register with its value on an idle encoder
+    reg_value_t quiet_values[] = '{
+        '{RegCtrl, 32'h0},
+        '{RegStatus, 32'h0},
+        '{RegIrqStatus, 32'h0},
+        '{RegError, 32'h0},
+        '{RegRingWrPtr, 32'h0},
+        '{RegDoneBytes, 32'h0},
+        '{RegDoneOffset, 32'h0},
+        '{RegDoneInfo, 32'h0},
+        '{RegPerfCycles, 32'h0},
+        '{RegPerfMbs, 32'h0},
+        '{RegPerfSrcStall, 32'h0},
+        '{RegPerfRingStall, 32'h0},
+        '{RegPerfWinStall, 32'h0},
+        '{RegSliceEndPtr, 32'h0},
+        '{RegSliceCount, 32'h0}
+    };
+    reg_value_t frame_expected[$];
+    reg_value_t intra_expected[$];
+    longint unsigned frame_noise;
+    longint unsigned intra_noise;
+    int unsigned aborts;
+    int unsigned resumes;
+    int unsigned ring_resets;
+    int unsigned irqs;
+    int unsigned intra_aborts;
+    int unsigned intra_resumes;
+    int unsigned intra_irqs;
+    cmd_t popped;
+    begin_case();
+    apply_reset();
+
+    // Values of valid IDR commands, taken once by each build
+    foreach (frame_values[i]) write_reg(frame_values[i].addr, frame_values[i].value);
+    foreach (intra_values[i]) intra_write(intra_values[i].addr, intra_values[i].value);
+    push();
+    pop_cmd(popped);
+    intra_write(RegSliceMax, 32'h0);
+    intra_write(RegCtrl, 32'(1) << CtrlPush);
+    expect_true(intra_cmd_valid, "intra command queued before the noise");
+    if (intra_cmd_valid) intra_pop();
+
+    // The intra build refuses any slice limit but 0, so a stray push there sets INVALID_CMD.
+    // With IDR_REQUIRED now clear in both, a stray abort shows in STATUS.
+    intra_write(RegSliceMax, 32'h0000_0A5C);
+
+    foreach (frame_values[i]) frame_expected.push_back(frame_values[i]);
+    foreach (quiet_values[i]) frame_expected.push_back(quiet_values[i]);
+    frame_expected.push_back('{RegId, 32'h4B41_0100});
+    foreach (intra_values[i]) intra_expected.push_back(intra_values[i]);
+    foreach (quiet_values[i]) intra_expected.push_back(quiet_values[i]);
+    intra_expected.push_back('{RegId, 32'h4B41_0180});
+    intra_expected.push_back('{RegRingThreshold, 32'h0});
+
+    aborts = abort_pulses;
+    resumes = resume_pulses;
+    ring_resets = ring_reset_pulses;
+    irqs = irq_cycles;
+    intra_aborts = intra_abort_pulses;
+    intra_resumes = intra_resume_pulses;
+    intra_irqs = intra_irq_cycles;
+    frame_noise = u_apb.noise_cycles;
+    intra_noise = u_apb_intra.noise_cycles;
+    u_apb.noise = 1'b1;
+    u_apb_intra.noise = 1'b1;
+    fork
+      noisy_reads(1'b0, frame_expected, 3);
+      noisy_reads(1'b1, intra_expected, 3);
+    join
+    repeat (500) @(negedge clk);
+    u_apb.noise = 1'b0;
+    u_apb_intra.noise = 1'b0;
+    frame_noise = u_apb.noise_cycles - frame_noise;
+    intra_noise = u_apb_intra.noise_cycles - intra_noise;
+    expect_true(frame_noise >= 3000 && intra_noise >= 3000, $sformatf(
+                "only %0d and %0d noisy idle cycles", frame_noise, intra_noise));
+
+    // Quiet bus again
+    foreach (frame_expected[i]) expect_reg(frame_expected[i].addr, frame_expected[i].value, '1,
+                                           "after noise");
+    foreach (intra_expected[i]) intra_expect(intra_expected[i].addr, intra_expected[i].value,
+                                             "after noise");
+    expect_true(!cmd_valid && !intra_cmd_valid, "command queued by noise");
+    expect_true(ring.base == 40'h56_5678_9AB0 && ring.size == 32'h0001_2340 &&
+                    ring.rd_ptr == 32'h0000_4560, "ring output after noise");
+    expect_true(abort_pulses == aborts && resume_pulses == resumes &&
+                    intra_abort_pulses == intra_aborts && intra_resume_pulses == intra_resumes,
+                "abort or resume under noise");
+    expect_true(ring_reset_pulses == ring_resets, "ring reset under noise");
+    expect_true(irq_cycles == irqs && intra_irq_cycles == intra_irqs, "irq_o under noise");
+
+    write_reg(RegIrqEnable, 32'h0);
+    intra_write(RegIrqEnable, 32'h0);
+    intra_write(RegSliceMax, 32'h0);
+    end_case("regs_bus_noise");
+  endtask
+
   // Sequence
   initial begin
     int unsigned seed = 1;
@@ -2741,6 +2933,7 @@ module tb_kul_regs;
     test_new_regs_reset();
     test_reset_mid_traffic();
     test_cpb_delay();
+    test_bus_noise();
     begin_case();
     expect_true(u_apb_checker.errors == 0 && u_apb.errors == 0 && u_apb_intra.errors == 0,
                 "APB protocol");
