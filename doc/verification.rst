@@ -895,6 +895,14 @@ macroblocks in P pictures (``p_intra_*``) are given in their own section below.
    * - ``intra_abort_rc``
      - An abort at line 120 of picture 1 under rate control at the top rate, so that the
        recovery picture starts a new CPB model and buffering period
+   * - ``intra_apb_noise``
+     - ``apb_noise`` on four pictures of 64x48 under rate control at 96,000 bit/s with a
+       CPB of 48,000 bits, ``alpha_div2`` 2, ``beta_div2`` -4 and a chroma QP offset of 3.
+       The requester drives random values on the unselected bus and on PWDATA of each
+       read, parameter writes set random reserved bits, and the memory bases take random
+       values. Before each push the registers from 0x020 to 0x060 are read twice and must
+       return the value written with its reserved bits 0. The noise must have covered all
+       cycles outside the transfers, less four cycles a transfer.
    * - ``intra_back_to_back_w2`` (known), ``intra_back_to_back_one_row`` (known)
      - Pictures of 32x32 and 32x16 sent back to back with no row pacing and ``pix_gap`` 0,
        against the row latency. Both miss it at the start of every picture after the first.

@@ -125,6 +125,7 @@ module tb_enc_intra_top;
     int abort_push_cycles;
     longint restart_cpb_size;
     int record_abort_picture;
+    int apb_noise;
   } case_t;
 
   case_t cfg;
@@ -374,7 +375,8 @@ module tb_enc_intra_top;
         untagged_picture: -1,
         abort_push_cycles: 0,
         restart_cpb_size: 0,
-        record_abort_picture: -1
+        record_abort_picture: -1,
+        apb_noise: 0
     };
     ok = 1'b0;
     fd = $fopen(case_path, "r");
@@ -459,6 +461,7 @@ module tb_enc_intra_top;
         "abort_push_cycles": cfg.abort_push_cycles = parse_int(value);
         "restart_cpb_size": cfg.restart_cpb_size = parse_int(value);
         "record_abort_picture": cfg.record_abort_picture = parse_int(value);
+        "apb_noise": cfg.apb_noise = parse_int(value);
         default: ;
       endcase
     end
@@ -528,17 +531,168 @@ module tb_enc_intra_top;
     ok = 1'b1;
   endtask
 
+  // Sequence and picture registers with their fields and reset values
+  localparam logic [11:0] RegParamFirst = 12'h020;
+  localparam logic [11:0] RegParamLast = 12'h060;
+  localparam int ParamCount = 17;
+
+  function automatic bit is_param(logic [11:0] addr);
+    return addr >= RegParamFirst && addr <= RegParamLast && addr[1:0] == 2'b00;
+  endfunction
+
+  function automatic int param_index(logic [11:0] addr);
+    return int'(addr - RegParamFirst) / 4;
+  endfunction
+
+  task automatic param_info(input logic [11:0] addr, output string name, output logic [31:0] fields,
+                            output logic [31:0] reset_value);
+    reset_value = 32'h0;
+    case (addr)
+      12'h020: begin
+        name   = "PIC_SIZE";
+        fields = 32'h0FFF_1FFF;
+      end
+      12'h024: begin
+        name   = "SRC_PITCH";
+        fields = 32'hFFFF_FFFF;
+      end
+      12'h028: begin
+        name = "RC_CTRL";
+        fields = 32'h0F3F_3F01;
+        reset_value = 32'h0433_0000;
+      end
+      12'h02C: begin
+        name   = "BITRATE";
+        fields = 32'hFFFF_FFFF;
+      end
+      12'h030: begin
+        name   = "CPB_SIZE";
+        fields = 32'hFFFF_FFFF;
+      end
+      12'h034: begin
+        name = "FRAME_RATE";
+        fields = 32'hFFFF_FFFF;
+        reset_value = 32'h0001_001E;
+      end
+      12'h038: begin
+        name   = "SLICE_MAX";
+        fields = 32'h0000_FFFF;
+      end
+      12'h03C: begin
+        name   = "DEBLOCK";
+        fields = 32'h001F_0FF1;
+      end
+      12'h040: begin
+        name   = "SRC_LUMA_LO";
+        fields = 32'hFFFF_FFFF;
+      end
+      12'h044: begin
+        name   = "SRC_LUMA_HI";
+        fields = 32'h0000_00FF;
+      end
+      12'h048: begin
+        name   = "SRC_CHROMA_LO";
+        fields = 32'hFFFF_FFFF;
+      end
+      12'h04C: begin
+        name   = "SRC_CHROMA_HI";
+        fields = 32'h0000_00FF;
+      end
+      12'h050: begin
+        name   = "RECON_LO";
+        fields = 32'hFFFF_FFFF;
+      end
+      12'h054: begin
+        name   = "RECON_HI";
+        fields = 32'h0000_00FF;
+      end
+      12'h058: begin
+        name   = "REF_LO";
+        fields = 32'hFFFF_FFFF;
+      end
+      12'h05C: begin
+        name   = "REF_HI";
+        fields = 32'h0000_00FF;
+      end
+      default: begin
+        name = "FRAME_CTRL";
+        fields = 32'h000F_3F01;
+        reset_value = 32'h0000_1A00;
+      end
+    endcase
+  endtask
+
+  // Last value written to each parameter register since reset
+  logic [31:0] param_written[ParamCount];
+  longint unsigned param_reads = 0;
+
+  task automatic reset_params();
+    string name;
+    logic [31:0] fields;
+    for (int i = 0; i < ParamCount; i++) begin
+      param_info(RegParamFirst + 12'(4 * i), name, fields, param_written[i]);
+    end
+  endtask
+
   // Register access
   task automatic write_reg(logic [11:0] addr, logic [31:0] data);
     logic slverr;
+    string name;
+    logic [31:0] fields;
+    logic [31:0] reset_value;
+
+    // Under apb_noise a parameter write also sets random reserved bits, which the register
+    // must drop
+    if (cfg.apb_noise != 0 && is_param(addr)) begin
+      param_info(addr, name, fields, reset_value);
+      data |= 32'($urandom) & ~fields;
+    end
     u_apb.write(addr, data, slverr);
     if (slverr) fail($sformatf("write of %h to %h refused", data, addr));
+    else if (is_param(addr)) param_written[param_index(addr)] = data;
   endtask
 
   task automatic read_reg(logic [11:0] addr, output logic [31:0] data);
     logic slverr;
     u_apb.read(addr, data, slverr);
     if (slverr) fail($sformatf("read of %h refused", addr));
+  endtask
+
+  // Two passes over the parameter registers, each read against the last write masked to
+  // the register's fields
+  task automatic check_params(string when);
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] expected;
+    string name;
+    logic [31:0] fields;
+    logic [31:0] reset_value;
+    for (int pass = 1; pass <= 2; pass++) begin
+      for (int i = 0; i < ParamCount; i++) begin
+        addr = RegParamFirst + 12'(4 * i);
+        param_info(addr, name, fields, reset_value);
+        expected = param_written[i] & fields;
+        read_reg(addr, data);
+        param_reads++;
+        if (data !== expected) begin
+          fail($sformatf(
+               "%s reads %h on pass %0d before %s, written %h, expected %h",
+               name,
+               data,
+               pass,
+               when,
+               param_written[i],
+               expected
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Under apb_noise every push is preceded by the read-back of the parameter registers
+  task automatic write_push(string what);
+    if (cfg.apb_noise != 0) check_params(what);
+    write_reg(RegCtrl, CtrlPush);
   endtask
 
   task automatic write_sequence(int width);
@@ -566,6 +720,7 @@ module tb_enc_intra_top;
   task automatic expect_refused(string what, logic [31:0] error_bit);
     logic slverr;
     logic [31:0] data;
+    if (cfg.apb_noise != 0) check_params($sformatf("the push with %s", what));
     u_apb.write(RegCtrl, CtrlPush, slverr);
     if (!slverr) fail($sformatf("push with %s accepted", what));
     read_reg(RegError, data);
@@ -593,6 +748,7 @@ module tb_enc_intra_top;
     logic [31:0] status_before;
     logic [31:0] data;
     read_reg(RegStatus, status_before);
+    if (cfg.apb_noise != 0) check_params($sformatf("the push with %s", what));
     u_apb.write(RegCtrl, CtrlPush, slverr);
     if (!slverr) fail($sformatf("push with %s accepted", what));
     read_reg(RegError, data);
@@ -793,8 +949,16 @@ module tb_enc_intra_top;
 
   task automatic push_picture(int pic);
     write_sequence(cfg.width);
+
+    // The memory bases do not affect a push in the intra build, so under apb_noise they take
+    // random values for the read-back
+    if (cfg.apb_noise != 0) begin
+      for (int addr = int'(RegSrcLumaLo); addr < int'(RegFrameCtrl); addr += 4) begin
+        write_reg(12'(addr), 32'($urandom));
+      end
+    end
     write_reg(RegFrameCtrl, {12'h0, 4'(pic % 16), 2'b00, 6'(cfg.qp), 7'h0, 1'b1});
-    write_reg(RegCtrl, CtrlPush);
+    write_push($sformatf("the push of picture %0d", pic));
     if (pic == 0) first_push_edge = push_edge;
     commands_queued++;
 
@@ -1223,7 +1387,7 @@ module tb_enc_intra_top;
     longint unsigned pushed = push_edge;
     longint unsigned target = pushed + longint'(cfg.abort_push_cycles);
     if (next_push < commands_total) begin
-      write_reg(RegCtrl, CtrlPush);
+      write_push($sformatf("the second push of picture %0d", cfg.abort_picture));
       commands_queued++;
       next_push++;
     end
@@ -1398,6 +1562,7 @@ module tb_enc_intra_top;
 
   task automatic finish_run();
     string latency_note = cfg.latency_check != 0 ? "" : " (not checked in this case)";
+    if (cfg.apb_noise != 0) check_noise();
     errors += u_apb_checker.errors + u_apb.errors + u_pix_rules.errors + u_bs_rules.errors +
         u_monitor.errors + u_sink.errors;
     if (log_fd != 0) begin
@@ -1417,11 +1582,29 @@ module tb_enc_intra_top;
     $finish;
   endtask
 
+  // A transfer holds the bus for two cycles and the requester may miss the noise in one cycle
+  // on either side of it. Every other cycle of the run must have carried noise, give or take
+  // a few wait states after a reset.
+  task automatic check_noise();
+    longint unsigned busy = 4 * u_apb.transfers + 16;
+    longint unsigned least = cycle > busy ? cycle - busy : 0;
+    if (log_fd != 0) begin
+      $fdisplay(log_fd, "APB noise in %0d idle cycles of %0d, %0d transfers, %0d parameter reads",
+                u_apb.noise_cycles, cycle, u_apb.transfers, param_reads);
+    end
+    if (u_apb.noise_cycles < least || u_apb.noise_cycles == 0) begin
+      fail($sformatf(
+           "APB noise in only %0d cycles, at least %0d expected", u_apb.noise_cycles, least));
+    end
+    if (param_reads == 0) fail("no parameter register read back under APB noise");
+  endtask
+
   // Reset, then the first access in the first cycle after the block leaves reset
   task automatic reset_and_setup();
     logic [31:0] data;
     logic slverr;
     rst_n = 1'b0;
+    reset_params();
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
     pixels_released = 1'b1;
@@ -1659,6 +1842,7 @@ module tb_enc_intra_top;
     end
     read_case(ok);
     if (!ok) finish_run();
+    u_apb.noise = cfg.apb_noise != 0;
 
     width_mbs = (cfg.width + 15) / 16;
     commands_total = cfg.untagged_picture >= 0 ? cfg.frames - 1 : cfg.frames;
