@@ -783,6 +783,14 @@ macroblocks in P pictures (``p_intra_*``) are given in their own section below.
      - ``ring_threshold`` 1,024 with a 4 KB ring at QP 12
    * - ``stall_counters``, ``ring_resume``
      - See above
+   * - ``apb_noise``
+     - Five pictures of 80x64 (IDR period 3) under rate control at 960,000 bit/s and
+       30000/1001 pictures a second, with QP limits 12 and 44, SLICE_MAX 800 and deblocking
+       offsets. With ``apb_noise`` the APB master puts random address, direction, data,
+       strobes and protection on the bus whenever PSEL is low, and random PWDATA in every
+       read. Before each push every register from 0x020 to 0x060 must read back twice as
+       written, with reserved bits 0, and at least a quarter of the cycles of the run must
+       carry noise.
    * - ``intra_qcif``
      - Intra-only build at 176x144 with ``refusals``
    * - ``intra_cif``

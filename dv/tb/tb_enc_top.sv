@@ -156,6 +156,7 @@ module tb_enc_top;
     int aborted_read;
     int abort_at_record;
     int expect_dbf_split;
+    int apb_noise;
   } case_t;
 
   // Widths pushed at 16 rows that must be refused, one refuse_width line each
@@ -322,7 +323,8 @@ module tb_enc_top;
         ring_read_chunk: 0,
         aborted_read: 0,
         abort_at_record: 0,
-        expect_dbf_split: 0
+        expect_dbf_split: 0,
+        apb_noise: 0
     };
     refuse_widths.delete();
     ok = 1'b0;
@@ -411,6 +413,7 @@ module tb_enc_top;
         "aborted_read": cfg.aborted_read = parse_int(value);
         "abort_at_record": cfg.abort_at_record = parse_int(value);
         "expect_dbf_split": cfg.expect_dbf_split = parse_int(value);
+        "apb_noise": cfg.apb_noise = parse_int(value);
         "refuse_width": refuse_widths.push_back(parse_int(value));
         default: ;
       endcase
@@ -458,10 +461,13 @@ module tb_enc_top;
   endfunction
 
   // Register access
+  logic [31:0] param_written[int];
+
   task automatic write_reg(logic [11:0] addr, logic [31:0] data);
     logic slverr;
     u_apb.write(addr, data, slverr);
     if (slverr) fail($sformatf("write of %h to %h refused", data, addr));
+    else if (addr >= RegPicSize && addr <= RegFrameCtrl) param_written[int'(addr)] = data;
   endtask
 
   task automatic read_reg(logic [11:0] addr, output logic [31:0] data);
@@ -527,6 +533,48 @@ module tb_enc_top;
     write_reg(high_reg, {24'h0, addr[39:32]});
   endtask
 
+  // Sequence and picture registers
+  always @(negedge rst_n) param_written.delete();
+
+  function automatic logic [31:0] param_reset(int addr);
+    case (addr)
+      RegRcCtrl: return 32'h0433_0000;
+      RegFrameRate: return 32'h0001_001E;
+      RegFrameCtrl: return 32'h0000_1A00;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] param_fields(int addr);
+    case (addr)
+      RegPicSize: return 32'h0FFF_1FFF;
+      RegRcCtrl: return 32'h0F3F_3F01;
+      RegSliceMax: return 32'h0000_FFFF;
+      RegDeblock: return 32'h001F_0FF1;
+      RegSrcLumaHi, RegSrcChromaHi, RegReconHi, RegRefHi: return 32'h0000_00FF;
+      RegFrameCtrl: return 32'h000F_3F01;
+      default: return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  // A stray write in the setup phase of a read may show only in the next read of the same
+  // register, so each one is read twice
+  task automatic check_params(int pic);
+    logic [31:0] data;
+    logic [31:0] expected;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int addr = RegPicSize; addr <= RegFrameCtrl; addr += 4) begin
+        expected = param_written.exists(addr) ? param_written[addr] : param_reset(addr);
+        expected &= param_fields(addr);
+        read_reg(12'(addr), data);
+        if (data !== expected) begin
+          fail($sformatf("picture %0d: register %h reads %h in read %0d, expected %h", pic,
+                         12'(addr), data, pass + 1, expected));
+        end
+      end
+    end
+  endtask
+
   task automatic push_picture(int pic);
     bit attempt;
     write_sequence();
@@ -543,6 +591,7 @@ module tb_enc_top;
         RegFrameCtrl, {
         12'h0, 4'(pic % 16), 2'b00, 6'(cfg.qp), 7'h0, 1'(attempt ? scheduled_idr(pic) : is_idr(pic))
         });
+    if (cfg.apb_noise != 0) check_params(pic);
     write_reg(RegCtrl, 32'h1);
     push_cycle[pic] = cycle;
 
@@ -2302,6 +2351,7 @@ module tb_enc_top;
     end
     read_case(ok);
     if (!ok) finish_run();
+    u_apb.noise = cfg.apb_noise != 0;
     void'($value$plusargs("rdlat=%d", cfg.rdlat));
     void'($value$plusargs("ring_size=%d", cfg.ring_size));
 
@@ -2540,6 +2590,13 @@ module tb_enc_top;
     if (stream_bytes != record_bytes) begin
       fail($sformatf("%0d bytes read from the ring, %0d in done records", stream_bytes, record_bytes
            ));
+    end
+    // The bus is idle between polls for most of a run, so less noise than a quarter of the
+    // cycles means that the requester was not in noise mode
+    if (cfg.apb_noise != 0) begin
+      $fdisplay(log_fd, "APB noise in %0d idle cycles of %0d", u_apb.noise_cycles, cycle);
+      if (u_apb.noise_cycles < cycle / 4)
+        fail($sformatf("APB noise in only %0d of %0d cycles", u_apb.noise_cycles, cycle));
     end
     finish_run();
   end
