@@ -283,6 +283,11 @@ that a reader does not know is ignored. These keys are read by both testbenches,
    * - ``rate_target``
      - The stream checker fails a 30-picture window whose rate is off by more than this
        many percent
+   * - ``apb_noise``
+     - The APB requester drives random PADDR, PWRITE, PWDATA, PSTRB and PPROT in every
+       cycle with PSEL low and random PWDATA in every read. Before each push every register
+       from 0x020 to 0x060 is read twice and must return the value last written (or its
+       reset value) with its reserved bits 0.
    * - ``underflow_expected``
      - Pictures may underflow the CPB. The stream checker lists them instead of failing,
        and the intra-only testbench accepts records with CPB_UNDERFLOW set. A picture that
@@ -1557,8 +1562,8 @@ lines and half on data lines, and later draws only add rows. A later draw can be
 to a list of files (``scripts/mutants.sh draw SEED COUNT LIST``). It then takes one line
 from each listed file, still half control and half data where the files allow it.
 
-The table holds 64 rows. M01 to M57 come from four draws, M58 to M63 were placed by
-hand (see Faults placed by hand), and M64 to M66 come from two more draws. Two rows left
+The table holds 65 rows. M01 to M57 come from four draws, M58 to M63 and M67 were placed
+by hand (see Faults placed by hand), and M64 to M66 come from two more draws. Two rows left
 the table because their lines are gone: M13 from ``kul_ipe_decide``, whose cost and
 decision steps were rebuilt, and M62 from ``kul_ime_sad``, whose minimum stages moved
 into ``kul_ime_min``. M64 was drawn from the rebuilt ``kul_ipe_decide``, and M65 and
@@ -1577,11 +1582,12 @@ from a list in ``dv/mutants``:
    "M58 to M63, without M62", placed by hand in the modules rebuilt for 384 MHz, 5, none, none
    M64, the rebuilt ``kul_ipe_decide`` (``draw_rebuilt.txt``), 1, none, none
    M65 and M66, ``kul_ime_min`` and ``kul_dma_arb`` (``draw_moved.txt``), 2, none, none
+   M67, placed by hand in ``kul_regs_params``, 1, none, none
 
 Every row runs in ``make ci`` once the test of its row has passed, and in the ``make ci``
 of 8cbd41d the 64 rows gave 50 kills, 12 proved equivalent and 2 waived. A survivor with
 a proof in ``dv/mutants/equivalent.tsv`` or a reason in ``dv/mutants/waivers.tsv`` is
-reported as a note, neither passed nor failed. Of the 64 rows, 30 are on control lines and
+reported as a note, neither passed nor failed. Of the 65 rows, 31 are on control lines and
 34 on data lines.
 
 ``kul_stream_pass`` is compiled by no unit testbench, so its row M53 runs the intra-only
@@ -1766,6 +1772,9 @@ outside the table are not run again.
    * - M63
      - ``kul_nal`` starts the filler body before the packer has sent the filler header
      - the ``fill_after_drain`` assertion in ``filler_behind_full_ring`` (``kul_nal``)
+   * - M67
+     - ``kul_regs_params`` takes a write in every cycle without a write access
+     - ``regs_bus_noise`` (``kul_regs``)
 
 The other tests of their units do not kill M58 and M63. The random blocks of
 ``block_length`` almost never give a levelCode exactly at the first code of a prefix, so
@@ -1793,6 +1802,16 @@ In the ``make ci`` of 8cbd41d the five rows took 169 CPU-seconds (M58 46, M59 42
 M61 11 each, M63 59). ``block_length_escapes`` and ``filler_behind_full_ring`` add about 4
 CPU-seconds to the ``kul_ec`` and ``kul_nal`` entries (commit not recorded). The tag check
 of the transform test was not timed on its own.
+
+M67 was placed later, in the parameter registers of ``kul_regs_params``. Our APB
+requester used to hold PADDR and PWDATA after a transfer and drive PWDATA 0 in a read, and
+no top-level testbench read a parameter register. The fault then only moved each write
+into its setup phase and repeated it on the idle bus, and every test passed. The requester
+now has a noise mode, which drives random PADDR, PWRITE, PWDATA, PSTRB and PPROT while
+PSEL is low and random PWDATA in a read. ``regs_bus_noise`` kills M67, and the top-level
+cases ``apb_noise`` and ``intra_apb_noise`` fail on it as well (run by hand on a copy
+with the fault, not in CI). Both cases read every parameter register twice before each
+push, because the first read of a register still returns its value under the fault.
 
 Coverage
 --------

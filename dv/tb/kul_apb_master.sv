@@ -34,15 +34,23 @@ module kul_apb_master #(
     return noise ? 32'($urandom) : 32'h0;
   endfunction
 
+  // One draw a falling edge. The transfer tasks also draw at the edge that ends a transfer,
+  // because they may resume there after this block has run.
+  realtime noise_time = -1.0;
+
+  function automatic void drive_noise();
+    if (!noise || apb_req_o.psel || noise_time == $realtime) return;
+    apb_req_o.paddr = noise_addr();
+    apb_req_o.pwrite = 1'($urandom);
+    apb_req_o.pwdata = 32'($urandom);
+    apb_req_o.pstrb = 4'($urandom);
+    apb_req_o.pprot = 3'($urandom);
+    noise_time = $realtime;
+    noise_cycles++;
+  endfunction
+
   always @(negedge clk_i) begin
-    if (noise && active == 0 && !apb_req_o.psel) begin
-      apb_req_o.paddr = noise_addr();
-      apb_req_o.pwrite = 1'($urandom);
-      apb_req_o.pwdata = 32'($urandom);
-      apb_req_o.pstrb = 4'($urandom);
-      apb_req_o.pprot = 3'($urandom);
-      noise_cycles++;
-    end
+    if (active == 0) drive_noise();
   end
 
   // The request changes at the falling edge so that the completer samples it cleanly.
@@ -77,6 +85,7 @@ module kul_apb_master #(
     @(negedge clk_i);
     apb_req_o.psel = 1'b0;
     apb_req_o.penable = 1'b0;
+    drive_noise();
     transfers++;
     active--;
   endtask
@@ -147,6 +156,7 @@ module kul_apb_master #(
     @(negedge clk_i);
     apb_req_o.psel = 1'b0;
     apb_req_o.penable = 1'b0;
+    drive_noise();
     active--;
   endtask
 
@@ -187,6 +197,7 @@ module kul_apb_master #(
     end
     apb_req_o.psel = 1'b0;
     apb_req_o.penable = 1'b0;
+    drive_noise();
     active--;
     first_slverr = slverrs[0];
     second_slverr = slverrs[1];
