@@ -1064,7 +1064,9 @@ on any APB protocol error. These tests check the bus rules of the register file:
    * - ``regs_access``, ``regs_unmapped``
      - Read-write registers keep exactly their implemented bits, read-only registers refuse
        a write with an ERROR bit and CMD_ERROR and keep their value, and an unmapped
-       address is refused with UNMAPPED and changes no register
+       address is refused with UNMAPPED and changes no register. The read-only registers
+       are written with the done queue empty, and DONE_INFO, whose read pops it, is not
+       written.
    * - ``regs_strobe_prot``
      - PSTRB and PPROT are ignored, so every write takes the whole word, also a
        write-one-to-clear of IRQ_STATUS, a push and a counter clear with no strobe set.
@@ -1811,7 +1813,8 @@ now has a noise mode, which drives random PADDR, PWRITE, PWDATA, PSTRB and PPROT
 PSEL is low and random PWDATA in a read. ``regs_bus_noise`` kills M67, and the top-level
 cases ``apb_noise`` and ``intra_apb_noise`` fail on it as well (run by hand on a copy
 with the fault, not in CI). Both cases read every parameter register twice before each
-push, because the first read of a register still returns its value under the fault.
+push, because a stray write in the setup phase of a read shows only in the next read of
+the same register.
 
 Coverage
 --------
