@@ -1095,11 +1095,18 @@ on any APB protocol error. These tests check the bus rules of the register file:
        and SLICE_COUNT as 0 and sets neither SLICE_DONE nor RING_LEVEL, while the frame
        encoder's counts the same events
    * - ``regs_bus_noise``
-     - Each build takes an IDR command and then holds non-reset values in every read-write
-       register while its APB master drives random requests with PSEL low for at least
-       3,000 idle cycles, between three rounds of two reads of every mapped register with
-       random PWDATA. Every register keeps its value, nothing is pushed, aborted or
-       resumed, no ERROR or IRQ_STATUS bit is set, and ``irq_o`` stays low.
+     - Each build takes an IDR command and holds non-reset values in every read-write
+       register. The frame encoder also sees an error response, a picture record with
+       CPB_UNDERFLOW (popped again), a slice end, an unmapped read, refused RING_RD_PTR and
+       RING_SIZE writes, 100 busy cycles and stalls on all three taps. The intra build sees
+       a push into its full command queue and an unmapped write. So IRQ_STATUS and ERROR of
+       both builds, and PERF_CYCLES, PERF_MBS, the stall counters, SLICE_END_PTR and
+       SLICE_COUNT of the frame encoder, hold nonzero values. Each APB master then drives
+       random requests with PSEL low for at least 3,000 idle cycles, between three rounds
+       of two reads of every mapped register with random PWDATA. Every register keeps its
+       value, no flag or counter is set or cleared, and nothing is pushed, aborted or
+       resumed. IRQ_ENABLE passes only DMA_ERROR of the set bits in the frame encoder and
+       only CMD_ERROR in the intra build, and ``irq_o`` of both stays high in every cycle.
 
 The ``kul_nal`` testbench reads the ring back through a reader of its own and parses
 every NAL unit. Its stop tests cover the cases below.

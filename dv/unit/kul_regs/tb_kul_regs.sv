@@ -346,7 +346,9 @@ module tb_kul_regs;
   int unsigned intra_abort_pulses = 0;
   int unsigned intra_resume_pulses = 0;
   int unsigned intra_irq_cycles = 0;
+  int unsigned run_cycles = 0;
   always @(posedge clk) begin
+    if (rst_n) run_cycles++;
     if (rst_n && abort) abort_pulses++;
     if (rst_n && resume) resume_pulses++;
     if (rst_n && ring_reset) ring_reset_pulses++;
@@ -2738,10 +2740,10 @@ module tb_kul_regs;
   endtask
 
   // Random requests with PSEL low and random PWDATA in reads must not change any register of
-  // either build, push, abort, resume or raise an event
+  // either build, push, abort, resume, raise an event or clear a flag or counter
   task automatic test_bus_noise();
     reg_value_t frame_values[] = '{
-        '{RegIrqEnable, 32'h0000_007F},
+        '{RegIrqEnable, 32'h0000_0054},
         '{RegPicSize, 32'h0120_0160},
         '{RegSrcPitch, 32'h01C0_0180},
         '{RegRcCtrl, 32'h0328_0C01},
@@ -2790,12 +2792,30 @@ module tb_kul_regs;
         '{RegRingRdPtr, 32'h0000_1230}
     };
 
-    // Every other mapped register with its value on an idle encoder
-    reg_value_t quiet_values[] = '{
+    // Every other mapped register with its value once the events below have been raised.
+    // PERF_MBS counts the 22 by 18 macroblocks of the 352x288 picture.
+    reg_value_t frame_status_values[] = '{
         '{RegCtrl, 32'h0},
         '{RegStatus, 32'h0},
-        '{RegIrqStatus, 32'h0},
-        '{RegError, 32'h0},
+        '{RegIrqStatus, 32'h0000_002F},
+        '{RegError, 32'h0000_0025},
+        '{RegRingWrPtr, 32'h0},
+        '{RegDoneBytes, 32'h0},
+        '{RegDoneOffset, 32'h0},
+        '{RegDoneInfo, 32'h0},
+        '{RegPerfCycles, 32'd100},
+        '{RegPerfMbs, 32'd396},
+        '{RegPerfSrcStall, 32'd37},
+        '{RegPerfRingStall, 32'd21},
+        '{RegPerfWinStall, 32'd13},
+        '{RegSliceEndPtr, 32'h0000_3450},
+        '{RegSliceCount, 32'd1}
+    };
+    reg_value_t intra_status_values[] = '{
+        '{RegCtrl, 32'h0},
+        '{RegStatus, 32'h0},
+        '{RegIrqStatus, 32'h0000_0008},
+        '{RegError, 32'h0000_0003},
         '{RegRingWrPtr, 32'h0},
         '{RegDoneBytes, 32'h0},
         '{RegDoneOffset, 32'h0},
@@ -2819,13 +2839,22 @@ module tb_kul_regs;
     int unsigned intra_aborts;
     int unsigned intra_resumes;
     int unsigned intra_irqs;
+    int unsigned cycles;
     cmd_t popped;
+    done_rec_t record;
+    logic [31:0] data;
     begin_case();
     apply_reset();
 
     // Values of valid IDR commands, taken once by each build
     foreach (frame_values[i]) write_reg(frame_values[i].addr, frame_values[i].value);
     foreach (intra_values[i]) intra_write(intra_values[i].addr, intra_values[i].value);
+
+    // The error response sets IDR_REQUIRED as well, so it comes before the IDR push
+    @(negedge clk);
+    dma_error = 1'b1;
+    @(negedge clk);
+    dma_error = 1'b0;
     push();
     pop_cmd(popped);
     intra_write(RegSliceMax, 32'h0);
@@ -2833,15 +2862,46 @@ module tb_kul_regs;
     expect_true(intra_cmd_valid, "intra command queued before the noise");
     if (intra_cmd_valid) intra_pop();
 
+    // Frame encoder flags and counts. The picture ends with an underflow and its record is
+    // popped again, because every noisy read of DONE_INFO would pop it.
+    record = make_done(3, DoneOk, 1'b1);
+    push_done(record);
+    read_reg(RegDoneInfo, data);
+    expect_true(data == done_info(record), $sformatf(
+                "DONE_INFO %h before the noise, expected %h", data, done_info(record)));
+    pulse_slice_done(32'h0000_3450);
+    read_reg(12'h018, data, 1'b1);
+    write_reg(RegRingRdPtr, 32'h0001_2340, 1'b1);
+
+    // The refused ring write takes three of the 100 busy cycles
+    @(negedge clk);
+    busy = 1'b1;
+    write_reg(RegRingSize, 32'h0000_8000, 1'b1);
+    repeat (97) @(negedge clk);
+    busy = 1'b0;
+
+    stall_for(0, 37);
+    stall_for(1, 21);
+    stall_for(2, 13);
+
+    // Intra flags from a full command queue and an unmapped write
+    repeat (4) intra_write(RegCtrl, 32'(1) << CtrlPush);
+    intra_write(RegCtrl, 32'(1) << CtrlPush, 1'b1);
+    repeat (4) begin
+      expect_true(intra_cmd_valid, "intra command of the full queue");
+      intra_pop();
+    end
+    intra_write(12'h018, 32'hFFFF_FFFF, 1'b1);
+
     // The intra build refuses any slice limit but 0, so a stray push there sets INVALID_CMD.
     // With IDR_REQUIRED now clear in both, a stray abort shows in STATUS.
     intra_write(RegSliceMax, 32'h0000_0A5C);
 
     foreach (frame_values[i]) frame_expected.push_back(frame_values[i]);
-    foreach (quiet_values[i]) frame_expected.push_back(quiet_values[i]);
+    foreach (frame_status_values[i]) frame_expected.push_back(frame_status_values[i]);
     frame_expected.push_back('{RegId, 32'h4B41_0100});
     foreach (intra_values[i]) intra_expected.push_back(intra_values[i]);
-    foreach (quiet_values[i]) intra_expected.push_back(quiet_values[i]);
+    foreach (intra_status_values[i]) intra_expected.push_back(intra_status_values[i]);
     intra_expected.push_back('{RegId, 32'h4B41_0180});
     intra_expected.push_back('{RegRingThreshold, 32'h0});
 
@@ -2852,6 +2912,7 @@ module tb_kul_regs;
     intra_aborts = intra_abort_pulses;
     intra_resumes = intra_resume_pulses;
     intra_irqs = intra_irq_cycles;
+    cycles = run_cycles;
     frame_noise = u_apb.noise_cycles;
     intra_noise = u_apb_intra.noise_cycles;
     u_apb.noise = 1'b1;
@@ -2880,11 +2941,21 @@ module tb_kul_regs;
                     intra_abort_pulses == intra_aborts && intra_resume_pulses == intra_resumes,
                 "abort or resume under noise");
     expect_true(ring_reset_pulses == ring_resets, "ring reset under noise");
-    expect_true(irq_cycles == irqs && intra_irq_cycles == intra_irqs, "irq_o under noise");
+
+    // DMA_ERROR in the frame encoder and CMD_ERROR in the intra build hold irq_o high, so a
+    // stray clear of either drops it
+    cycles = run_cycles - cycles;
+    expect_true(irq_cycles - irqs == cycles && intra_irq_cycles - intra_irqs == cycles,
+                $sformatf("irq_o high in %0d and %0d of %0d cycles under noise",
+                          irq_cycles - irqs, intra_irq_cycles - intra_irqs, cycles));
 
     write_reg(RegIrqEnable, 32'h0);
     intra_write(RegIrqEnable, 32'h0);
     intra_write(RegSliceMax, 32'h0);
+    clear_flags();
+    foreach (stall_regs[i]) write_reg(stall_regs[i], 32'h0);
+    intra_write(RegError, 32'hFFFF_FFFF);
+    intra_write(RegIrqStatus, 32'hFFFF_FFFF);
     end_case("regs_bus_noise");
   endtask
 
