@@ -1372,16 +1372,16 @@ come 117,315 cycles after the first.
    :header-rows: 1
 
    Case, "Picture, sink", Worst (cycles), Bound, Make target, Commit
-   ``intra_rc_low``, "176x144 with rate control", "5,161", "8,690", ``make ci``, 0f07cdb
-   ``intra_rc_high``, "176x144 with rate control", "5,358", "8,690", ``make ci``, 0f07cdb
-   ``intra_one_row``, "32x16, one macroblock row", "1,388", "1,580", ``make ci``, 0f07cdb
-   ``intra_width3``, "48x48", "2,032", "2,370", ``make ci``, 0f07cdb
-   "``intra_latency_w2_sink25``, ``_w3_``, ``_qcif_``", "32x48, 48x48 and 176x144, ready in 25% of cycles", "809, 1,178, 4,348", "1,580, 2,370, 8,690", ``make ci``, 0f07cdb
-   "The same at ``sink30``", "ready in 30% of cycles", "755, 1,056, 3,811", "1,580, 2,370, 8,690", ``make ci``, 0f07cdb
-   "The same at ``sink50``", "ready in 50% of cycles", "744, 1,013, 3,811", "1,580, 2,370, 8,690", ``make ci``, 0f07cdb
+   ``intra_rc_low``, "176x144 with rate control", "5,161", "8,690", ``make ci``, d15f343
+   ``intra_rc_high``, "176x144 with rate control", "5,358", "8,690", ``make ci``, d15f343
+   ``intra_one_row``, "32x16, one macroblock row", "1,388", "1,580", ``make ci``, d15f343
+   ``intra_width3``, "48x48", "2,032", "2,370", ``make ci``, d15f343
+   "``intra_latency_w2_sink25``, ``_w3_``, ``_qcif_``", "32x48, 48x48 and 176x144, ready in 25% of cycles", "809, 1,178, 4,348", "1,580, 2,370, 8,690", ``make ci``, d15f343
+   "The same at ``sink30``", "ready in 30% of cycles", "755, 1,056, 3,811", "1,580, 2,370, 8,690", ``make ci``, d15f343
+   "The same at ``sink50``", "ready in 50% of cycles", "744, 1,013, 3,811", "1,580, 2,370, 8,690", ``make ci``, d15f343
    "``intra_rc_733k``, ``intra_rc_122k``", "176x144, 60 pictures", "5,906, 4,587", "8,690", ``make regress``, 4019ff6
-   "The same at ``sink2`` (known)", "ready in 2% of cycles, the bound's sink", "6,906, 10,152, 119,872, missed", "1,580, 2,370, 8,690", ``make ci``, 0f07cdb
-   ``intra_width2_slow`` (known), "32x48 at QP 22, ready in 30% of cycles", "1,624, missed", "1,580", ``make ci``, 0f07cdb
+   "The same at ``sink2`` (known)", "ready in 2% of cycles, the bound's sink", "6,906, 10,152, 119,872, missed", "1,580, 2,370, 8,690", ``make ci``, d15f343
+   ``intra_width2_slow`` (known), "32x48 at QP 22, ready in 30% of cycles", "1,624, missed", "1,580", ``make ci``, d15f343
 
 Stage figures
 ~~~~~~~~~~~~~
@@ -1594,7 +1594,7 @@ from a list in ``dv/mutants``:
    M67, placed by hand in ``kul_regs_params``, 1, none, none
 
 Every row runs in ``make ci`` once the test of its row has passed, and in the ``make ci``
-of 8cbd41d the 64 rows gave 50 kills, 12 proved equivalent and 2 waived. A survivor with
+of d15f343 the 65 rows gave 51 kills, 12 proved equivalent and 2 waived. A survivor with
 a proof in ``dv/mutants/equivalent.tsv`` or a reason in ``dv/mutants/waivers.tsv`` is
 reported as a note, neither passed nor failed. Of the 65 rows, 31 are on control lines and
 34 on data lines.
@@ -1729,19 +1729,19 @@ design under ``+stop_on_fail``, where it ends at its first mismatch, as well as 
 normal run. Both pass.
 
 A copy compiles again only the files that its fault changes (see Checks that run in CI).
-Each copy is built with the coverage counters. In the ``make ci`` of 8cbd41d the 64 rows
-took 4,216 of its 11,173 CPU-seconds:
+Each copy is built with the coverage counters. In the ``make ci`` of d15f343 the 65 rows
+took 3,276 of its 8,902 CPU-seconds:
 
 .. csv-table::
    :header-rows: 1
 
    Rows, CPU-seconds a copy, CPU-seconds in all
-   ``kul_rec`` (13 rows), 78 to 414, "2,099"
-   ``kul_fme`` (11 rows), 13 to 287, 490
-   ``kul_dbf`` (5 rows), 30 to 185, 378
-   ``kul_nal`` (9 rows), 19 to 65, 350
-   ``kul_ime`` (2 rows), 83 and 182, 265
-   The other units (24 rows), 7 to 105, 634
+   ``kul_rec`` (13 rows), 76 to 479, "1,606"
+   ``kul_fme`` (11 rows), 13 to 38, 194
+   ``kul_dbf`` (5 rows), 32 to 156, 343
+   ``kul_nal`` (9 rows), 18 to 60, 327
+   ``kul_ime`` (2 rows), 71 and 142, 213
+   The other units (25 rows), 6 to 81, 593
 
 Faults placed by hand
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1755,7 +1755,7 @@ row, they are applied by ``scripts/mutants.sh`` to copies only. All 21 faults pl
 hand in these modules were killed by the unit tests when run by hand (commit not
 recorded). The table took the six that are killed in about a minute of CPU or less, and
 left out the faults of ``kul_rec_nbr`` and ``kul_rec_xform``, because a ``kul_rec`` copy
-takes 78 to 414 CPU-seconds (table above). M62 has left the table with its line (see above), and the 15 faults
+takes 76 to 479 CPU-seconds (table above). M62 has left the table with its line (see above), and the 15 faults
 outside the table are not run again.
 
 .. list-table::
@@ -1807,8 +1807,8 @@ early lets a 4x4 block overwrite the op that tags the residual of the 8x8 block 
 it. The transform test of the ``kul_rec`` testbench checks that each residual carries the
 op it was issued with, so it kills that fault without the assertions.
 
-In the ``make ci`` of 8cbd41d the five rows took 169 CPU-seconds (M58 46, M59 42, M60 and
-M61 11 each, M63 59). ``block_length_escapes`` and ``filler_behind_full_ring`` add about 4
+In the ``make ci`` of d15f343 the five rows took 146 CPU-seconds (M58 38, M59 31, M60 10,
+M61 8, M63 59) and M67 took 30. ``block_length_escapes`` and ``filler_behind_full_ring`` add about 4
 CPU-seconds to the ``kul_ec`` and ``kul_nal`` entries (commit not recorded). The tag check
 of the transform test was not timed on its own.
 
