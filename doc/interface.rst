@@ -84,7 +84,7 @@ Only the access phase of a write (``psel``, ``penable`` and ``pwrite`` high) wri
 register. A setup phase and every cycle with ``psel`` low change no register, whatever
 ``paddr``, ``pwrite``, ``pwdata``, ``pstrb`` and ``pprot`` hold then, so a requester may
 leave any value on them between transfers. A read writes nothing, whatever ``pwdata``
-holds; its only effects are the pop of DONE_INFO and the error bits of a refused read.
+holds. Its only effects are the pop of DONE_INFO and the error bits of a refused read.
 
 ==========  ===============  ======  ===========  ===============================================
 Address     Name             Access  Reset        Fields

@@ -1812,16 +1812,16 @@ M61 8, M63 59) and M67 took 30. ``block_length_escapes`` and ``filler_behind_ful
 CPU-seconds to the ``kul_ec`` and ``kul_nal`` entries (commit not recorded). The tag check
 of the transform test was not timed on its own.
 
-M67 was placed later, in the parameter registers of ``kul_regs_params``. Our APB
-requester used to hold PADDR and PWDATA after a transfer and drive PWDATA 0 in a read, and
-no top-level testbench read a parameter register. The fault then only moved each write
-into its setup phase and repeated it on the idle bus, and every test passed. The requester
-now has a noise mode, which drives random PADDR, PWRITE, PWDATA, PSTRB and PPROT while
-PSEL is low and random PWDATA in a read. ``regs_bus_noise`` kills M67, and the top-level
-cases ``apb_noise`` and ``intra_apb_noise`` fail on it as well (run by hand on a copy
-with the fault, not in CI). Both cases read every parameter register twice before each
-push, because a stray write in the setup phase of a read shows only in the next read of
-the same register.
+M67 is placed in the parameter registers of ``kul_regs_params``, which it writes in every
+cycle without a write access. On a quiet bus, where the APB requester holds PADDR and
+PWDATA after a transfer and drives PWDATA 0 in a read, the fault only moves each write
+into its setup phase and repeats it on the idle bus, and a read of a parameter register
+clears it only after the read data was taken. The requester's noise mode shows it. That
+mode drives random PADDR, PWRITE, PWDATA, PSTRB and PPROT while PSEL is low and random
+PWDATA in a read. ``regs_bus_noise`` kills M67, and the top-level cases ``apb_noise`` and
+``intra_apb_noise`` fail on it as well (run by hand on a copy with the fault, not in CI).
+Both cases read every parameter register twice before each push, because a stray write
+in the setup phase of a read shows only in the next read of the same register.
 
 Coverage
 --------

@@ -162,7 +162,7 @@ frame encoder).
 - Planted faults M36 and M38 are waived without a proof, because the values they plant are overwritten before any read, which was checked by reading the RTL.
 - The 15 faults placed by hand outside the planted-fault table are not run again, because the table keeps only faults that are killed in about a minute of CPU.
 - No test writes DONE_INFO while a done record waits, so a write to it that popped the record would pass every test (found with a fault planted by hand in a copy of `kul_regs`).
-- The unit testbenches were written by the units' designers, so only the model and the top-level cases were written without reading the RTL.
+- The unit testbenches were written by the units' designers, so only the model, the top-level cases and `regs_bus_noise` were written without reading the RTL.
 - The `kul_fetch` testbench checks its stall output only in the cycles that its ports decide, so 784 cycles of seed 1 stay unchecked.
 - Parameter sets and SEI go through the packer at four bytes a cycle, because only the filler body bypasses it at sixteen.
 - On P pictures the mode decision notice of `kul_rec` waits for the intra estimate, so a late estimate can delay the next skip candidate, though no case has shown a cycle cost.
