@@ -1,6 +1,7 @@
 // Top-level testbench of the frame encoder
 module tb_enc_top;
   import kul_pkg::*;
+  import kul_tb_regs_pkg::*;
 
 `ifdef KUL_SMALL_CFG
   localparam cfg_t DutCfg = EncSmallCfg;
@@ -467,7 +468,7 @@ module tb_enc_top;
     logic slverr;
     u_apb.write(addr, data, slverr);
     if (slverr) fail($sformatf("write of %h to %h refused", data, addr));
-    else if (addr >= RegPicSize && addr <= RegFrameCtrl) param_written[int'(addr)] = data;
+    else if (is_param(addr)) param_written[int'(addr)] = data;
   endtask
 
   task automatic read_reg(logic [11:0] addr, output logic [31:0] data);
@@ -536,27 +537,6 @@ module tb_enc_top;
   // Sequence and picture registers
   always @(negedge rst_n) param_written.delete();
 
-  function automatic logic [31:0] param_reset(int addr);
-    case (addr)
-      RegRcCtrl: return 32'h0433_0000;
-      RegFrameRate: return 32'h0001_001E;
-      RegFrameCtrl: return 32'h0000_1A00;
-      default: return 32'h0;
-    endcase
-  endfunction
-
-  function automatic logic [31:0] param_fields(int addr);
-    case (addr)
-      RegPicSize: return 32'h0FFF_1FFF;
-      RegRcCtrl: return 32'h0F3F_3F01;
-      RegSliceMax: return 32'h0000_FFFF;
-      RegDeblock: return 32'h001F_0FF1;
-      RegSrcLumaHi, RegSrcChromaHi, RegReconHi, RegRefHi: return 32'h0000_00FF;
-      RegFrameCtrl: return 32'h000F_3F01;
-      default: return 32'hFFFF_FFFF;
-    endcase
-  endfunction
-
   // A stray write in the setup phase of a read may show only in the next read of the same
   // register, so each one is read twice
   task automatic check_params(int pic);
@@ -564,12 +544,12 @@ module tb_enc_top;
     logic [31:0] expected;
     for (int pass = 0; pass < 2; pass++) begin
       for (int addr = RegPicSize; addr <= RegFrameCtrl; addr += 4) begin
-        expected = param_written.exists(addr) ? param_written[addr] : param_reset(addr);
-        expected &= param_fields(addr);
+        expected = param_written.exists(addr) ? param_written[addr] : param_reset(12'(addr));
+        expected &= param_fields(12'(addr));
         read_reg(12'(addr), data);
         if (data !== expected) begin
-          fail($sformatf("picture %0d: register %h reads %h in read %0d, expected %h", pic,
-                         12'(addr), data, pass + 1, expected));
+          fail($sformatf("picture %0d: %s reads %h in read %0d, expected %h", pic,
+                         param_name(12'(addr)), data, pass + 1, expected));
         end
       end
     end

@@ -1,4 +1,5 @@
 -f rtl/kul_enc_intra.f
+dv/tb/kul_tb_regs_pkg.sv
 dv/tb/kul_apb_master.sv
 dv/tb/kul_apb_checker.sv
 dv/tb/kul_axis_source.sv

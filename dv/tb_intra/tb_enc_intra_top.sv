@@ -1,6 +1,7 @@
 // Top-level testbench of the intra-only build
 module tb_enc_intra_top;
   import kul_pkg::*;
+  import kul_tb_regs_pkg::*;
 
 `ifdef KUL_SMALL_CFG
   localparam cfg_t DutCfg = IntraSmallCfg;
@@ -531,122 +532,21 @@ module tb_enc_intra_top;
     ok = 1'b1;
   endtask
 
-  // Sequence and picture registers with their fields and reset values
-  localparam logic [11:0] RegParamFirst = 12'h020;
-  localparam logic [11:0] RegParamLast = 12'h060;
-  localparam int ParamCount = 17;
-
-  function automatic bit is_param(logic [11:0] addr);
-    return addr >= RegParamFirst && addr <= RegParamLast && addr[1:0] == 2'b00;
-  endfunction
-
-  function automatic int param_index(logic [11:0] addr);
-    return int'(addr - RegParamFirst) / 4;
-  endfunction
-
-  task automatic param_info(input logic [11:0] addr, output string name, output logic [31:0] fields,
-                            output logic [31:0] reset_value);
-    reset_value = 32'h0;
-    case (addr)
-      12'h020: begin
-        name   = "PIC_SIZE";
-        fields = 32'h0FFF_1FFF;
-      end
-      12'h024: begin
-        name   = "SRC_PITCH";
-        fields = 32'hFFFF_FFFF;
-      end
-      12'h028: begin
-        name = "RC_CTRL";
-        fields = 32'h0F3F_3F01;
-        reset_value = 32'h0433_0000;
-      end
-      12'h02C: begin
-        name   = "BITRATE";
-        fields = 32'hFFFF_FFFF;
-      end
-      12'h030: begin
-        name   = "CPB_SIZE";
-        fields = 32'hFFFF_FFFF;
-      end
-      12'h034: begin
-        name = "FRAME_RATE";
-        fields = 32'hFFFF_FFFF;
-        reset_value = 32'h0001_001E;
-      end
-      12'h038: begin
-        name   = "SLICE_MAX";
-        fields = 32'h0000_FFFF;
-      end
-      12'h03C: begin
-        name   = "DEBLOCK";
-        fields = 32'h001F_0FF1;
-      end
-      12'h040: begin
-        name   = "SRC_LUMA_LO";
-        fields = 32'hFFFF_FFFF;
-      end
-      12'h044: begin
-        name   = "SRC_LUMA_HI";
-        fields = 32'h0000_00FF;
-      end
-      12'h048: begin
-        name   = "SRC_CHROMA_LO";
-        fields = 32'hFFFF_FFFF;
-      end
-      12'h04C: begin
-        name   = "SRC_CHROMA_HI";
-        fields = 32'h0000_00FF;
-      end
-      12'h050: begin
-        name   = "RECON_LO";
-        fields = 32'hFFFF_FFFF;
-      end
-      12'h054: begin
-        name   = "RECON_HI";
-        fields = 32'h0000_00FF;
-      end
-      12'h058: begin
-        name   = "REF_LO";
-        fields = 32'hFFFF_FFFF;
-      end
-      12'h05C: begin
-        name   = "REF_HI";
-        fields = 32'h0000_00FF;
-      end
-      default: begin
-        name = "FRAME_CTRL";
-        fields = 32'h000F_3F01;
-        reset_value = 32'h0000_1A00;
-      end
-    endcase
-  endtask
-
   // Last value written to each parameter register since reset
   logic [31:0] param_written[ParamCount];
   longint unsigned param_reads = 0;
 
   task automatic reset_params();
-    string name;
-    logic [31:0] fields;
-    for (int i = 0; i < ParamCount; i++) begin
-      param_info(RegParamFirst + 12'(4 * i), name, fields, param_written[i]);
-    end
+    for (int i = 0; i < ParamCount; i++) param_written[i] = param_reset(param_addr(i));
   endtask
 
   // Register access
   task automatic write_reg(logic [11:0] addr, logic [31:0] data);
     logic slverr;
-    string name;
-    logic [31:0] fields;
-    logic [31:0] reset_value;
 
     // Under apb_noise a parameter write also sets random reserved bits, which the register
     // must drop
-    if (cfg.apb_noise != 0 && is_param(addr)) begin
-      param_info(addr, name, fields, reset_value);
-      data |= 32'($urandom) & ~fields;
-    end
+    if (cfg.apb_noise != 0 && is_param(addr)) data |= 32'($urandom) & ~param_fields(addr);
     u_apb.write(addr, data, slverr);
     if (slverr) fail($sformatf("write of %h to %h refused", data, addr));
     else if (is_param(addr)) param_written[param_index(addr)] = data;
@@ -664,26 +564,15 @@ module tb_enc_intra_top;
     logic [11:0] addr;
     logic [31:0] data;
     logic [31:0] expected;
-    string name;
-    logic [31:0] fields;
-    logic [31:0] reset_value;
     for (int pass = 1; pass <= 2; pass++) begin
       for (int i = 0; i < ParamCount; i++) begin
-        addr = RegParamFirst + 12'(4 * i);
-        param_info(addr, name, fields, reset_value);
-        expected = param_written[i] & fields;
+        addr = param_addr(i);
+        expected = param_written[i] & param_fields(addr);
         read_reg(addr, data);
         param_reads++;
         if (data !== expected) begin
-          fail($sformatf(
-               "%s reads %h on pass %0d before %s, written %h, expected %h",
-               name,
-               data,
-               pass,
-               when,
-               param_written[i],
-               expected
-               ));
+          fail($sformatf("%s reads %h on pass %0d before %s, written %h, expected %h",
+                         param_name(addr), data, pass, when, param_written[i], expected));
         end
       end
     end
