@@ -1471,9 +1471,9 @@ module tb_enc_intra_top;
     $finish;
   endtask
 
-  // A transfer holds the bus for two cycles and the requester may miss the noise in one cycle
-  // on either side of it. Every other cycle of the run must have carried noise, give or take
-  // a few wait states after a reset.
+  // A transfer holds the bus for two cycles, and the idle cycle in which the requester waits
+  // to start it repeats the last noise draw. Every other cycle of the run must have carried
+  // noise, give or take a few wait states after a reset.
   task automatic check_noise();
     longint unsigned busy = 4 * u_apb.transfers + 16;
     longint unsigned least = cycle > busy ? cycle - busy : 0;
