@@ -515,7 +515,8 @@ The picture target and QP are::
          otherwise T0
    Y   = floor(2 * max(F, 0) / 3)
    G   = Y - res - 256 * XS
-   T   = max(min(T1, G), fb_q >> 2)
+   L   = G - (max(G, 0) >> 2)
+   T   = max(min(T1, L), fb_q >> 2)
    t_mb = (T * recip) >> 24
    QPpic = the command QP for the first picture of the sequence, otherwise
            clip3(QP_MIN, QP_MAX, QPpic_prev + clip3(-2, 4, (b_prev - T_prev) >>> s_prev))
@@ -540,32 +541,44 @@ close to ``aim``. QP may rise by 4 but fall only by 2 from picture to picture, b
 overspend drains the CPB and must be repaid by later pictures, while an underspend is
 only topped up with filler.
 
-``G`` is the most that the underflow guard below lets a picture commit. A picture on its
-target has committed less than ``T`` before its last ``D`` macroblocks, so with ``T <=
-G`` the guard's test at its last macroblock, ``3 * (C + res + 256 * X) <= 2 * F`` with
-``X`` the slices that it counts beyond those of ``res``, passes. ``XS`` bounds that
+``G`` is the most that the underflow guard below lets a picture commit: a picture that
+has committed at most ``G`` before its last ``D`` macroblocks passes the guard's test at
+its last macroblock, ``3 * (C + res + 256 * X) <= 2 * F`` with ``X`` the slices that it
+counts beyond those of ``res``. ``XS`` bounds that
 ``X``: there ``B`` is at most ``Y``, the early-close term is at most ``min(c, (N - 1) /
 D)``, and the restarts ``R`` are at most ``N - 1``, and at most ``c`` from SLICE_MAX 800
 on (Underflow guard). At an earlier macroblock ``n`` the test counts 16 bits for each
 later macroblock in place of its bits, so it passes there too unless the macroblocks
 from ``n - D + 1`` to ``N - 1 - D`` commit fewer than 16 bits each on average, as in a
-picture on its target whose last part is skipped. We accept that rather than reserve 16
-bits a macroblock in ``G``, which at 3840x2160 would take 518,272 bits from every
-picture. So the guard forces a picture of steady content only when it spends beyond its
-target. The cap matters at a CPB of less than about three pictures' bits, and there
-``aim`` lies above half the CPB, toward the fullness where ``G`` reaches ``fb_q``. The
-fullness climbs to ``aim`` from half the CPB by spending less than the rate, so ``aim`` is
-at most about half a picture's bits above half the CPB, and the first window of 30
-pictures then misses the rate by about a sixtieth at most. It is never below ``fb_q + 48``
+picture whose last part is skipped. We accept that rather than reserve 16 bits a
+macroblock in ``G``, which at 3840x2160 would take 518,272 bits from every picture.
+
+The cap ``L`` lies a quarter of ``G`` below it, because the QP control holds a picture
+around its target, not under it. The picture QP moves only when a picture misses ``T``
+by at least ``2^s``, between a sixteenth and an eighth of ``T``, so pictures settle
+between ``T`` and ``T + 2^s``. One QP step changes a picture's bits by about an eighth,
+and the bits of a pan by a fraction of a pixel at one QP change by more than that from
+picture to picture. Under the cap a picture may spend a third more than its target
+before the guard forces its last macroblocks, which leaves room for all three. So the
+guard forces a picture of steady content only when it spends more than a third beyond
+its target, when the floor below lifts its target above ``L``, or when its last part is
+skipped as above. The cap matters at a CPB of less than about four pictures' bits. Below
+about three, ``aim`` lies above half the CPB, toward the fullness where ``G`` reaches
+``fb_q``. The fullness climbs to ``aim`` from half the CPB by spending less than the
+rate, so ``aim`` is at most about half a picture's bits above half the CPB, and the first
+window of 30 pictures then misses the rate by about a sixtieth at most. It is never below ``fb_q + 48``
 either, so that a filler always fits (After the picture), nor above ``top``. For example,
 at 80x64 with 1,810,752 bit/s and 30 pictures a second with a CPB_SIZE of 90,528 (1.5
 pictures), ``res`` is 27,424 and ``aim`` is half the CPB and half a picture, 75,443. A
-picture that starts there has ``G = 22,871`` of the 60,358 bits of a picture, and the rest
-of the rate is filler. With a SLICE_MAX of 1,173 at 1,906,752 bit/s and a CPB_SIZE of
-95,328, ``aim`` is 79,443, and a picture that starts there has ``Y = 52,962``, ``c = 58``
-and ``XS = 2 + 2 + 19 = 23``, so ``G = 19,650`` of the 63,558 bits of a picture.
-The floor ``fb_q >> 2`` applies last: when the guard leaves less than a quarter picture
-at ``aim``, its reserve of macroblocks in flight decides where a picture is forced,
+picture that starts there has ``G = 22,871`` and ``T = L = 17,154`` of the 60,358 bits
+of a picture, and the rest of the rate is filler. At 176x144 with 3,088,768 bit/s and a
+CPB_SIZE of 154,432, ``aim`` is 128,695, and there ``G = 58,372`` and ``T = L = 43,779``
+of the 102,958 bits of a picture. With a SLICE_MAX of 1,173 at 1,906,752 bit/s and a
+CPB_SIZE of 95,328, ``aim`` is 79,443, and a picture that starts there has ``Y =
+52,962``, ``c = 58`` and ``XS = 2 + 2 + 19 = 23``, so ``G = 19,650`` and ``L = 14,738``,
+and its target is the floor, 15,889, of the 63,558 bits of a picture.
+The floor ``fb_q >> 2`` applies last: when ``L`` is less than a quarter picture at
+``aim``, the guard's reserve of macroblocks in flight decides where a picture is forced,
 whatever its target.
 
 The picture QP is carried, not the average of the macroblock QPs. The macroblock loop

@@ -13,6 +13,8 @@ extern "C" {
 #define KUL_RC_LAG 8
 // Smallest SLICE_MAX at which the picture target bounds the restarts by the bits
 #define KUL_RC_RESTART_BOUND_MIN 800
+// The picture target stays a quarter of the guard's allowance below it
+#define KUL_RC_CAP_MARGIN_SHIFT 2
 
 static inline int kul_clip3(int lo, int hi, int v) { return v < lo ? lo : (v > hi ? hi : v); }
 static inline int kul_clip1(int v) { return kul_clip3(0, 255, v); }

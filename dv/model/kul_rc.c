@@ -63,12 +63,14 @@ long long kul_rc_slice_allowance(long long allowed, int mbs, int slice_max) {
   return 256 * (2 + early_closes(closes, mbs) + restarts);
 }
 
-// Picture target from its share T1, capped by what the underflow guard lets it commit
+// Picture target from its share T1, capped a quarter below what the underflow guard lets
+// it commit, so that a picture may end above its target without reaching the guard
 long long kul_rc_target(long long share_target, long long fullness, long long reserve,
                         long long fb_q, int mbs, int slice_max) {
   long long two_thirds = 2 * (fullness > 0 ? fullness : 0) / 3;
   long long allowed = two_thirds - reserve - kul_rc_slice_allowance(two_thirds, mbs, slice_max);
-  long long target = share_target < allowed ? share_target : allowed;
+  long long cap = allowed - ((allowed > 0 ? allowed : 0) >> KUL_RC_CAP_MARGIN_SHIFT);
+  long long target = share_target < cap ? share_target : cap;
   return target > (fb_q >> 2) ? target : fb_q >> 2;
 }
 

@@ -3,8 +3,8 @@
 // it across later IDR pictures, derives the target, QP and buffering delay of each
 // picture, and afterwards takes its bits, sizes the filler and averages the QP. The
 // filler holds the fullness at an aim level from which a picture's share of the rate
-// passes the underflow guard, and the target is capped at what the guard allows, the
-// slices that a slice limit can close included.
+// passes the underflow guard, and the target is capped a quarter below what the guard
+// allows, the slices that a slice limit can close included.
 // The macroblock QPs and the forcing rule come from kul_rc_mb. Wide products and
 // quotients share one sequential multiplier and one shift-subtract divider.
 module kul_rc
@@ -50,6 +50,9 @@ module kul_rc
   localparam int unsigned ReserveWidth = 18;
   // ceil(2^33 / 3): the high word of F times this is floor(2F / 3) for F below 2^32
   localparam logic [31:0] TwoThirds = 32'hAAAA_AAAB;
+  // The target cap leaves this shift of the guard's allowance below it, for a picture that
+  // ends above its target
+  localparam int unsigned CapMarginShift = 2;
 
   typedef logic signed [FullWidth-1:0] full_t;
   typedef logic [FrameBitsWidth-1:0] frame_bits_t;
@@ -83,6 +86,7 @@ module kul_rc
     RcSliceMin,
     RcSliceSum,
     RcSliceCut,
+    RcMargin,
     RcCap,
     RcFloor,
     RcMulTarget,
@@ -282,7 +286,7 @@ module kul_rc
         mul_b = 32'(recip_q);
       end
       RcIdle, RcWrap, RcRise, RcOffset, RcTarget, RcClamp, RcCap, RcFloor, RcPicQp, RcRun: ;
-      RcCloses, RcSliceMin, RcSliceSum, RcSliceCut: ;
+      RcCloses, RcSliceMin, RcSliceSum, RcSliceCut, RcMargin: ;
       RcReserve, RcAimSum, RcAimRaw, RcAimClimb, RcAimLow, RcAimTop, RcAimHalf: ;
       RcDrain, RcExcess, RcLimit, RcFiller, RcUpdate, RcReport: ;
       default: ;
@@ -570,8 +574,9 @@ module kul_rc
             state_q <= RcMulGuard;
           end
 
-          // Cap at the guard's allowance, floor last. With a slice limit the allowance
-          // leaves room for the slices that the guard counts at two thirds of the fullness.
+          // Cap a quarter below the guard's allowance, floor last. With a slice limit the
+          // allowance leaves room for the slices that the guard counts at two thirds of the
+          // fullness.
           RcMulGuard: begin
             if (op_done) begin
               guard_q <= full_t'(mul_product[63:32]) - full_t'(reserve_q);
@@ -596,6 +601,10 @@ module kul_rc
           end
           RcSliceCut: begin
             guard_q <= guard_q - full_t'({slice_count_q, 8'b0});
+            state_q <= RcMargin;
+          end
+          RcMargin: begin
+            guard_q <= guard_q - ((guard_q > 0) ? (guard_q >> CapMarginShift) : full_t'(0));
             state_q <= RcCap;
           end
           RcCap: begin
