@@ -203,6 +203,7 @@ module tb_kul_rc;
     longint k;
     longint init_delay;
     longint cap;
+    longint cap_g;
     longint cap_y;
     longint cap_c;
     longint cap_xs;
@@ -318,7 +319,8 @@ module tb_kul_rc;
         t1 = t0 << 1;
       end
       // Y = floor(2 * max(F, 0) / 3), G = Y - res - 256 * XS, with XS the slices that the
-      // guard can count at the last macroblock beyond those of res
+      // guard can count at the last macroblock beyond those of res, and the cap L a quarter
+      // of a positive G below G
       cap_y = (2 * max2(full, 0)) / 3;
       cap_c = 0;
       cap_xs = 0;
@@ -328,7 +330,8 @@ module tb_kul_rc;
           ((p.cmd.seq.slice_max_bytes >= 16'd800) ? min2(cap_c, longint'(p.num_mbs) - 1) :
                                                     longint'(p.num_mbs) - 1);
       end
-      cap = cap_y - reserve - 256 * cap_xs;
+      cap_g = cap_y - reserve - 256 * cap_xs;
+      cap = cap_g - (max2(cap_g, 0) >> 2);
       target = max2(min2(t1, cap), fb_q >> 2);
       mb_target = mul_shift24(target, recip);
 
@@ -1650,21 +1653,26 @@ module tb_kul_rc;
   endtask
 
   // A CPB of 1.5 pictures at 80x64: 1,810,752 bit/s and 30 pictures a second with a
-  // CPB_SIZE of 90,528 gives aim = 45,264 + 30,179 = 75,443, where the guard leaves 22,871
-  // bits of the 60,358 of a picture. Pictures of 20,300 bits must run on the capped target,
-  // the filler must hold the fullness at aim, and no macroblock may be forced.
+  // CPB_SIZE of 90,528 gives aim = 45,264 + 30,179 = 75,443, where the guard leaves
+  // G = 22,871 bits of the 60,358 of a picture and the target is L = 22,871 - 5,717 =
+  // 17,154 (16,578 in the intra build, from G = 22,103). Pictures of 18,300 bits lie
+  // between T and T + 2^11 in both builds, where steady content settles, so the picture QP
+  // holds. They must run on the capped target, the filler must hold the fullness at aim,
+  // and no macroblock may be forced.
   task automatic test_low_delay_cpb();
     int unsigned errors_before;
     int forced_before;
     seq_params_t s;
     longint full;
+    longint frame_cap;
+    longint intra_cap;
     errors_before = errors;
     forced_before = forced_seen;
     s = make_seq(1, 1_810_752, 90_528, 30, 1, 0, 51, 4);
     if (!seq_accepted(s, 5, 4, 0) || !seq_accepted(s, 5, 4, 1)) fail("low-delay CPB refused");
     bits_mode = 5;
     for (int i = 0; i < 24; i++) begin
-      force_bits = (i == 0) ? 100 : 1000;
+      force_bits = (i == 0) ? 100 : 900;
       full = frame_hrd.full_next(s);
       run_pic(make_pic(s, 5, 4, i == 0, 30), (i == 0) ? 800 : 300);
       if (i == 0) begin
@@ -1673,12 +1681,17 @@ module tb_kul_rc;
       end else begin
         if (full < 75_436 || full > 75_443)
           fail($sformatf("picture %0d starts from %0d bits, not at 75,443", i, full));
-        if (longint'(u_dut.target_q) != (2 * full) / 3 - 27_424 ||
-            longint'(u_intra.target_q) != (2 * full) / 3 - 28_192)
-          fail($sformatf("picture %0d target %0d and %0d in the intra build, not capped", i,
-                         u_dut.target_q, u_intra.target_q));
-        if (full == 75_443 && longint'(u_dut.target_q) != 22_871)
-          fail($sformatf("target %0d at aim, expected 22,871", u_dut.target_q));
+        frame_cap = (2 * full) / 3 - 27_424;
+        intra_cap = (2 * full) / 3 - 28_192;
+        frame_cap = frame_cap - (frame_cap >> 2);
+        intra_cap = intra_cap - (intra_cap >> 2);
+        if (longint'(u_dut.target_q) != frame_cap || longint'(u_intra.target_q) != intra_cap)
+          fail($sformatf("picture %0d target %0d and %0d in the intra build, expected the caps %0d and %0d",
+                         i, u_dut.target_q, u_intra.target_q, frame_cap, intra_cap));
+        if (full == 75_443 && (longint'(u_dut.target_q) != 17_154 ||
+                               longint'(u_intra.target_q) != 16_578))
+          fail($sformatf("targets %0d and %0d at aim, expected 17,154 and 16,578", u_dut.target_q,
+                         u_intra.target_q));
       end
       if (last_filler == 0 || last_intra_filler == 0 || underflow || intra_underflow)
         fail($sformatf("picture %0d filler %0d and %0d, underflow %0d and %0d", i, last_filler,
@@ -1949,10 +1962,12 @@ module tb_kul_rc;
   // A low-delay CPB with a slice limit: 80x64 (N = 20) at 1,906,752 bit/s and 30
   // pictures a second, CPB_SIZE 95,328 and SLICE_MAX 1,173, where aim is 79,443. The
   // picture bits are rounded so that the filler brings every P picture back to aim exactly,
-  // and there Y = 52,962, c = 58, XS = 2 + 2 + 19 = 23, G = 19,650 and t_mb = 982.
+  // and there Y = 52,962, c = 58, XS = 2 + 2 + 19 = 23, G = 19,650 and L = 19,650 - 4,912 =
+  // 14,738, so the floor 63,558 >> 2 = 15,889 sets the target and t_mb = 794.
   // Every macroblock commits the frame instance's t_mb, a picture on its target, with no
   // restart and with two, and no macroblock may be forced. The intra build has XS = 0 and
-  // its three row slices in res: 52,962 - 28,192.
+  // its three row slices in res: G = 52,962 - 28,192 = 24,770 and T = L = 24,770 - 6,192 =
+  // 18,578.
   task automatic test_slice_cap_low_delay();
     int unsigned errors_before;
     int forced_before;
@@ -1970,13 +1985,14 @@ module tb_kul_rc;
     bits_mode = 5;
     force_bits = 100;
     run_pic(make_pic(s, 5, 4, 1, 30), 800);
-    // The first picture from 47,664 bits: Y = 31,776, c = 34, XS = 23, G = -1,536, so the
-    // floor fb_q >> 2 sets the target
+    // The first picture from 47,664 bits: Y = 31,776, c = 34, XS = 23, G = L = -1,536, so
+    // the floor fb_q >> 2 sets the target
     if (frame_ref.aim != 79_443 || intra_ref.aim != 79_443)
       fail($sformatf("aim %0d and %0d, expected 79,443", frame_ref.aim, intra_ref.aim));
-    if (frame_ref.cap_xs != 23 || frame_ref.cap != -1_536 || longint'(u_dut.target_q) != 15_889)
-      fail($sformatf("first picture XS %0d cap %0d target %0d, expected 23, -1,536, 15,889",
-                     frame_ref.cap_xs, frame_ref.cap, u_dut.target_q));
+    if (frame_ref.cap_xs != 23 || frame_ref.cap_g != -1_536 || frame_ref.cap != -1_536 ||
+        longint'(u_dut.target_q) != 15_889)
+      fail($sformatf("first picture XS %0d G %0d L %0d target %0d, expected 23, -1,536, -1,536, 15,889",
+                     frame_ref.cap_xs, frame_ref.cap_g, frame_ref.cap, u_dut.target_q));
     bits_mode = 8;
     foreach (restart_counts[r]) begin
       for (int i = 0; i < 6; i++) begin
@@ -1992,15 +2008,16 @@ module tb_kul_rc;
           fail($sformatf("%0d restarts, picture %0d starts from %0d bits, not at aim",
                          restart_counts[r], i, full));
         if (frame_ref.cap_y != 52_962 || frame_ref.cap_c != 58 || frame_ref.cap_xs != 23 ||
-            frame_ref.cap != 19_650 || frame_ref.target != 19_650 || frame_ref.mb_target != 982)
-          fail($sformatf("reference Y %0d c %0d XS %0d G %0d T %0d t_mb %0d, expected 52,962 58 23 19,650 19,650 982",
-                         frame_ref.cap_y, frame_ref.cap_c, frame_ref.cap_xs, frame_ref.cap,
-                         frame_ref.target, frame_ref.mb_target));
-        if (longint'(u_dut.target_q) != 19_650 || longint'(u_dut.mb_target_q) != 982)
-          fail($sformatf("%0d restarts: target %0d t_mb %0d at aim, expected 19,650 and 982",
+            frame_ref.cap_g != 19_650 || frame_ref.cap != 14_738 || frame_ref.target != 15_889 ||
+            frame_ref.mb_target != 794)
+          fail($sformatf("reference Y %0d c %0d XS %0d G %0d L %0d T %0d t_mb %0d, expected 52,962 58 23 19,650 14,738 15,889 794",
+                         frame_ref.cap_y, frame_ref.cap_c, frame_ref.cap_xs, frame_ref.cap_g,
+                         frame_ref.cap, frame_ref.target, frame_ref.mb_target));
+        if (longint'(u_dut.target_q) != 15_889 || longint'(u_dut.mb_target_q) != 794)
+          fail($sformatf("%0d restarts: target %0d t_mb %0d at aim, expected 15,889 and 794",
                          restart_counts[r], u_dut.target_q, u_dut.mb_target_q));
-        if (longint'(u_intra.target_q) != 24_770)
-          fail($sformatf("intra build target %0d at aim, expected 24,770", u_intra.target_q));
+        if (longint'(u_intra.target_q) != 18_578)
+          fail($sformatf("intra build target %0d at aim, expected 18,578", u_intra.target_q));
         if (frame_ref.first_forced >= 0 || intra_ref.first_forced >= 0 || underflow ||
             intra_underflow || last_filler == 0)
           fail($sformatf("%0d restarts, picture %0d: reference forced from %0d and %0d, underflow %0d, filler %0d",
@@ -2016,22 +2033,23 @@ module tb_kul_rc;
     report("rc_slice_cap_low_delay", errors_before);
   endtask
 
-  // One sequence start whose target is the cap G = Y - res - 256 * XS, checked in the
-  // reference and at the frame instance's target, then P pictures on their target
+  // One sequence start with G = Y - res - 256 * XS whose target is the cap L, checked in
+  // the reference and at the frame instance's target, then P pictures on their target
   task automatic run_cap_case(input seq_params_t s, input int width_mbs, input int height_mbs,
-                              input longint exp_c, input longint exp_xs, input longint exp_cap,
-                              input longint exp_intra_target, input string name);
+                              input longint exp_c, input longint exp_xs, input longint exp_g,
+                              input longint exp_cap, input longint exp_intra_target,
+                              input string name);
     bits_mode = 5;
     force_bits = 20;
     run_pic(make_pic(s, width_mbs, height_mbs, 1, 30), 500);
-    $display("tb_kul_rc: %s: Y %0d c %0d XS %0d G %0d target %0d, intra build %0d", name,
-             frame_ref.cap_y, frame_ref.cap_c, frame_ref.cap_xs, frame_ref.cap,
+    $display("tb_kul_rc: %s: Y %0d c %0d XS %0d G %0d L %0d target %0d, intra build %0d", name,
+             frame_ref.cap_y, frame_ref.cap_c, frame_ref.cap_xs, frame_ref.cap_g, frame_ref.cap,
              u_dut.target_q, u_intra.target_q);
-    if (frame_ref.cap_c != exp_c || frame_ref.cap_xs != exp_xs || frame_ref.cap != exp_cap ||
-        frame_ref.target != exp_cap)
-      fail($sformatf("%s: reference c %0d XS %0d G %0d T %0d, expected %0d %0d %0d", name,
-                     frame_ref.cap_c, frame_ref.cap_xs, frame_ref.cap, frame_ref.target, exp_c,
-                     exp_xs, exp_cap));
+    if (frame_ref.cap_c != exp_c || frame_ref.cap_xs != exp_xs || frame_ref.cap_g != exp_g ||
+        frame_ref.cap != exp_cap || frame_ref.target != exp_cap)
+      fail($sformatf("%s: reference c %0d XS %0d G %0d L %0d T %0d, expected %0d %0d %0d %0d",
+                     name, frame_ref.cap_c, frame_ref.cap_xs, frame_ref.cap_g, frame_ref.cap,
+                     frame_ref.target, exp_c, exp_xs, exp_g, exp_cap));
     if (longint'(u_dut.target_q) != exp_cap)
       fail($sformatf("%s: target %0d, expected the cap %0d", name, u_dut.target_q, exp_cap));
     if (intra_ref.cap_xs != 0 || longint'(u_intra.target_q) != exp_intra_target)
@@ -2045,10 +2063,12 @@ module tb_kul_rc;
   // 20x10 (N = 200, (N - 1) / D = 24) with 300,000 bit/s and a CPB_SIZE of 270,000 the first
   // picture has Y = 90,000 and c = 197, between (N - 1) / D and N - 1 (a large picture at a
   // small fullness), and res = 27,680 with X0 = 1: SLICE_MAX 800 takes the restarts as
-  // min(c, N - 1) = 197 and 799 as N - 1 = 199. At 5x4 (N = 20, (N - 1) / D = 2) with
-  // 600,000 bit/s and a CPB_SIZE of 120,000 it has Y = 40,000 (a small picture at a large
-  // fullness): c = 87 with SLICE_MAX 799 and 800, c = 43 with 1,173, both above N - 1 = 19,
-  // and c = 1 with 65,535, below (N - 1) / D. Then the guard at 2,000 bits a macroblock on
+  // min(c, N - 1) = 197 and 799 as N - 1 = 199. The intra build's target stays T1 = 20,000,
+  // below its L of 45,204. At 5x4 (N = 20, (N - 1) / D = 2) with 600,000 bit/s and a
+  // CPB_SIZE of 120,000 it has Y = 40,000 (a small picture at a large fullness): c = 87
+  // with SLICE_MAX 799 and 800, c = 43 with 1,173, both above N - 1 = 19, and c = 1 with
+  // 65,535, below (N - 1) / D. There L = 5,016 with XS = 23 is just above the floor 5,000,
+  // and the intra build has G = 11,808 and L = 8,856. Then the guard at 2,000 bits a macroblock on
   // the same 5x4: c(13) = 42 above (N - 1) / D with 1,173 forces from 13 (c(n) alone gave
   // 9), c(13) = 1 below it with 65,535 also from 13.
   task automatic test_slice_cap_branches();
@@ -2062,25 +2082,25 @@ module tb_kul_rc;
 
     s = make_seq(1, 300_000, 270_000, 30, 1, 0, 51, 4);
     s.slice_max_bytes = 16'd800;
-    run_cap_case(s, 20, 10, 197, 2 + 24 + 197, 90_000 - 27_680 - 256 * 223, 20_000,
-                 "SLICE_MAX 800, c between (N - 1) / D and N - 1");
+    run_cap_case(s, 20, 10, 197, 2 + 24 + 197, 90_000 - 27_680 - 256 * 223, 5_232 - 1_308,
+                 20_000, "SLICE_MAX 800, c between (N - 1) / D and N - 1");
     s.slice_max_bytes = 16'd799;
-    run_cap_case(s, 20, 10, 197, 2 + 24 + 199, 90_000 - 27_680 - 256 * 225, 20_000,
-                 "SLICE_MAX 799, c between (N - 1) / D and N - 1");
+    run_cap_case(s, 20, 10, 197, 2 + 24 + 199, 90_000 - 27_680 - 256 * 225, 4_720 - 1_180,
+                 20_000, "SLICE_MAX 799, c between (N - 1) / D and N - 1");
 
     s = make_seq(1, 600_000, 120_000, 30, 1, 0, 51, 4);
     s.slice_max_bytes = 16'd800;
-    run_cap_case(s, 5, 4, 87, 2 + 2 + 19, 40_000 - 27_424 - 256 * 23, 11_808,
-                 "SLICE_MAX 800, c above N - 1");
+    run_cap_case(s, 5, 4, 87, 2 + 2 + 19, 40_000 - 27_424 - 256 * 23, 6_688 - 1_672,
+                 11_808 - 2_952, "SLICE_MAX 800, c above N - 1");
     s.slice_max_bytes = 16'd799;
-    run_cap_case(s, 5, 4, 87, 2 + 2 + 19, 40_000 - 27_424 - 256 * 23, 11_808,
-                 "SLICE_MAX 799, c above N - 1");
+    run_cap_case(s, 5, 4, 87, 2 + 2 + 19, 40_000 - 27_424 - 256 * 23, 6_688 - 1_672,
+                 11_808 - 2_952, "SLICE_MAX 799, c above N - 1");
     s.slice_max_bytes = 16'd1173;
-    run_cap_case(s, 5, 4, 43, 2 + 2 + 19, 40_000 - 27_424 - 256 * 23, 11_808,
-                 "SLICE_MAX 1,173, c above N - 1");
+    run_cap_case(s, 5, 4, 43, 2 + 2 + 19, 40_000 - 27_424 - 256 * 23, 6_688 - 1_672,
+                 11_808 - 2_952, "SLICE_MAX 1,173, c above N - 1");
     s.slice_max_bytes = 16'd65535;
-    run_cap_case(s, 5, 4, 1, 2 + 1 + 1, 40_000 - 27_424 - 256 * 4, 11_808,
-                 "SLICE_MAX 65,535, c below (N - 1) / D");
+    run_cap_case(s, 5, 4, 1, 2 + 1 + 1, 40_000 - 27_424 - 256 * 4, 11_552 - 2_888,
+                 11_808 - 2_952, "SLICE_MAX 65,535, c below (N - 1) / D");
 
     // The guard's early-close term on both sides of (N - 1) / D
     above_before = frame_ref.guard_c_above;
@@ -2102,10 +2122,11 @@ module tb_kul_rc;
     report("rc_slice_cap_branches", errors_before);
   endtask
 
-  // SLICE_MAX 0 and the intra build as before the change: XS = 0, G = Y - res. At 5x4 the
-  // cap sets both targets (12,576 and 11,808 with the intra build's three row slices), at
-  // 20x10 neither (62,576 and 60,272 above T1 = 20,000). The guard at 2,000 bits a
-  // macroblock forces from 14 in the frame encoder and from 13 in the intra build.
+  // SLICE_MAX 0 and the intra build, where XS = 0 and G = Y - res. At 5x4 the cap sets
+  // both targets (G = 12,576 and L = 9,432, and 11,808 and 8,856 with the intra build's three
+  // row slices), at 20x10 neither (L = 46,932 and 45,204 above T1 = 20,000). The guard at
+  // 2,000 bits a macroblock forces from 14 in the frame encoder and from 13 in the intra
+  // build.
   task automatic test_slice_cap_unchanged();
     int unsigned errors_before;
     seq_params_t s;
@@ -2113,7 +2134,8 @@ module tb_kul_rc;
     align_filler = 0;
     restart_mbs.delete();
     s = make_seq(1, 600_000, 120_000, 30, 1, 0, 51, 4);
-    run_cap_case(s, 5, 4, 0, 0, 40_000 - 27_424, 11_808, "SLICE_MAX 0 at 5x4");
+    run_cap_case(s, 5, 4, 0, 0, 40_000 - 27_424, 12_576 - 3_144, 11_808 - 2_952,
+                 "SLICE_MAX 0 at 5x4");
     bits_mode = 5;
     force_bits = 2000;
     run_pic(make_pic(s, 5, 4, 1, 30), 500);
@@ -2124,13 +2146,143 @@ module tb_kul_rc;
     bits_mode = 5;
     force_bits = 20;
     run_pic(make_pic(s, 20, 10, 1, 30), 500);
-    if (frame_ref.cap_xs != 0 || frame_ref.cap != 62_576 || intra_ref.cap != 60_272 ||
+    if (frame_ref.cap_xs != 0 || frame_ref.cap_g != 62_576 || intra_ref.cap_g != 60_272 ||
+        frame_ref.cap != 62_576 - 15_644 || intra_ref.cap != 60_272 - 15_068 ||
         longint'(u_dut.target_q) != 20_000 || longint'(u_intra.target_q) != 20_000)
       fail($sformatf("SLICE_MAX 0 at 20x10: caps %0d and %0d, targets %0d and %0d",
                      frame_ref.cap, intra_ref.cap, u_dut.target_q, u_intra.target_q));
     bits_mode = 8;
     for (int i = 0; i < 3; i++) run_pic(make_pic(s, 20, 10, 0, 30), 300);
     report("rc_slice_cap_unchanged", errors_before);
+  endtask
+
+  // A picture of a sequence at 176x144 (N = 99) against its cap and target, in both builds
+  task automatic check_cap(input string name, input longint exp_g, input longint exp_cap,
+                           input longint exp_target, input longint exp_mb_target,
+                           input longint exp_intra_g, input longint exp_intra_target);
+    $display("tb_kul_rc: %s: G %0d L %0d target %0d t_mb %0d, intra build G %0d target %0d",
+             name, frame_ref.cap_g, frame_ref.cap, u_dut.target_q, u_dut.mb_target_q,
+             intra_ref.cap_g, u_intra.target_q);
+    if (frame_ref.cap_g != exp_g || frame_ref.cap != exp_cap || frame_ref.target != exp_target ||
+        frame_ref.mb_target != exp_mb_target || intra_ref.cap_g != exp_intra_g ||
+        intra_ref.target != exp_intra_target)
+      fail($sformatf("%s: reference G %0d L %0d T %0d t_mb %0d, intra G %0d T %0d, expected %0d %0d %0d %0d, %0d %0d",
+                     name, frame_ref.cap_g, frame_ref.cap, frame_ref.target, frame_ref.mb_target,
+                     intra_ref.cap_g, intra_ref.target, exp_g, exp_cap, exp_target, exp_mb_target,
+                     exp_intra_g, exp_intra_target));
+    if (longint'(u_dut.target_q) != exp_target || longint'(u_dut.mb_target_q) != exp_mb_target)
+      fail($sformatf("%s: target %0d t_mb %0d, expected %0d and %0d", name, u_dut.target_q,
+                     u_dut.mb_target_q, exp_target, exp_mb_target));
+    if (longint'(u_intra.target_q) != exp_intra_target)
+      fail($sformatf("%s: intra build target %0d, expected %0d", name, u_intra.target_q,
+                     exp_intra_target));
+  endtask
+
+  // The cap L = G - (max(G, 0) >> 2) at 176x144 and 30 pictures a second. At 3,088,768
+  // bit/s and a CPB_SIZE of 154,432 (fb_q 102,958, recip 169,467) aim is 128,695, and a P
+  // picture that starts there has Y = 85,796, G = 85,796 - 27,424 = 58,372 and T = L =
+  // 58,372 - 14,593 = 43,779 with t_mb 442. The intra build's eight row slices give
+  // res = 29,472, G = 56,324 and T = L = 42,243 (t_mb 426). T1 = 102,958 lies above G here
+  // at every fullness, so T1 between L and G needs 900,000 bit/s and a CPB_SIZE of
+  // 180,000, where aim is half the CPB and the pictures at aim have T1 = 30,000, G = 32,576
+  // and L = 24,432 (G = 30,528 and L = 22,896 in the intra build).
+  task automatic test_cap_margin();
+    int unsigned errors_before;
+    int forced_before;
+    seq_params_t s;
+    longint full;
+    errors_before = errors;
+    restart_mbs.delete();
+    s = make_seq(1, 3_088_768, 154_432, 30, 1, 0, 51, 4);
+    if (!seq_accepted(s, 11, 9, 0) || !seq_accepted(s, 11, 9, 1)) fail("sequence refused");
+
+    // The first picture from 77,216 bits: G = 51,477 - 27,424 = 24,053 and L = 18,040 are
+    // below the floor 25,739 (t_mb 259), and the intra build's G is 22,005
+    align_filler = 1;
+    bits_mode = 5;
+    force_bits = 100;
+    run_pic(make_pic(s, 11, 9, 1, 30), 800);
+    if (frame_ref.aim != 128_695 || intra_ref.aim != 128_695)
+      fail($sformatf("aim %0d and %0d, expected 128,695", frame_ref.aim, intra_ref.aim));
+    check_cap("sequence start", 24_053, 24_053 - 6_013, 25_739, 259, 22_005, 25_739);
+
+    // P pictures on their target at aim
+    forced_before = forced_seen;
+    bits_mode = 7;
+    for (int i = 0; i < 3; i++) begin
+      full = frame_hrd.full_next(s);
+      run_pic(make_pic(s, 11, 9, 0, 30), 300);
+      if (full != 128_695 || intra_hrd.full_next(s) != 128_695)
+        fail($sformatf("P picture %0d starts from %0d bits, not at aim", i, full));
+      check_cap("P picture at aim", 58_372, 58_372 - 14_593, 43_779, 442, 56_324, 42_243);
+    end
+
+    // 600 bits a macroblock, 59,700 bits in all, is a third above the target, and its
+    // 91 macroblocks before the last D commit 54,600 bits, not above either G
+    bits_mode = 5;
+    force_bits = 600;
+    run_pic(make_pic(s, 11, 9, 0, 30), 300);
+    check_cap("P picture a third above its target", 58_372, 43_779, 43_779, 442, 56_324, 42_243);
+    if (frame_ref.first_forced >= 0 || intra_ref.first_forced >= 0 || forced_seen != forced_before)
+      fail($sformatf("pictures at aim forced from %0d and %0d, %0d macroblocks forced",
+                     frame_ref.first_forced, intra_ref.first_forced, forced_seen - forced_before));
+
+    // A picture of 200,000 bits underflows, and with the carry of the bit fraction the next
+    // starts from 128,695 - 200,000 + 102,959 = 31,654 bits: Y = 21,102 and G = L = -6,322
+    // (-8,370 in the intra build), so the target is the floor, 25,739
+    force_bits = 100;
+    run_pic(make_pic(s, 11, 9, 0, 30), 200_000 - 99 * 100);
+    if (!underflow || !intra_underflow) fail("no underflow after 200,000 bits");
+    full = frame_hrd.full_next(s);
+    run_pic(make_pic(s, 11, 9, 0, 30), 300);
+    if (full != 31_654) fail($sformatf("picture after the underflow from %0d bits, not 31,654", full));
+    check_cap("G below 0", -6_322, -6_322, 25_739, 259, -8_370, 25_739);
+
+    // SLICE_MAX 65,535 at aim: c = (9 x 85,796) >> 18 = 2, XS = 2 + 2 + 2 = 6, G = 56,836
+    // and T = L = 42,627 (t_mb 430). SLICE_MAX 1,500: c = 94, XS = 2 + 12 + 94 = 108,
+    // G = 30,724 and L = 23,043, below the floor 25,739. The intra build ignores SLICE_MAX.
+    s.slice_max_bytes = 16'd65535;
+    bits_mode = 5;
+    run_pic(make_pic(s, 11, 9, 1, 30), 800);
+    bits_mode = 7;
+    for (int i = 0; i < 2; i++) begin
+      run_pic(make_pic(s, 11, 9, 0, 30), 300);
+      if (frame_ref.cap_c != 2 || frame_ref.cap_xs != 6)
+        fail($sformatf("SLICE_MAX 65,535: c %0d XS %0d, expected 2 and 6", frame_ref.cap_c,
+                       frame_ref.cap_xs));
+      check_cap("SLICE_MAX 65,535 at aim", 58_372 - 256 * 6, 56_836 - 14_209, 42_627, 430, 56_324,
+                42_243);
+    end
+    s.slice_max_bytes = 16'd1500;
+    bits_mode = 5;
+    run_pic(make_pic(s, 11, 9, 1, 30), 800);
+    bits_mode = 7;
+    for (int i = 0; i < 2; i++) begin
+      run_pic(make_pic(s, 11, 9, 0, 30), 300);
+      if (frame_ref.cap_c != 94 || frame_ref.cap_xs != 108)
+        fail($sformatf("SLICE_MAX 1,500: c %0d XS %0d, expected 94 and 108", frame_ref.cap_c,
+                       frame_ref.cap_xs));
+      check_cap("SLICE_MAX 1,500 at aim", 58_372 - 256 * 108, 30_724 - 7_681, 25_739, 259, 56_324,
+                42_243);
+    end
+
+    // T1 between L and G. The sequence start at aim has T1 = 60,000, above G.
+    s = make_seq(1, 900_000, 180_000, 30, 1, 0, 51, 4);
+    if (!seq_accepted(s, 11, 9, 0) || !seq_accepted(s, 11, 9, 1)) fail("sequence refused");
+    bits_mode = 5;
+    run_pic(make_pic(s, 11, 9, 1, 30), 800);
+    if (frame_ref.aim != 90_000 || intra_ref.aim != 90_000)
+      fail($sformatf("aim %0d and %0d, expected 90,000", frame_ref.aim, intra_ref.aim));
+    check_cap("sequence start at aim", 32_576, 32_576 - 8_144, 24_432, 246, 30_528, 30_528 - 7_632);
+    bits_mode = 7;
+    for (int i = 0; i < 3; i++) begin
+      full = frame_hrd.full_next(s);
+      run_pic(make_pic(s, 11, 9, 0, 30), 300);
+      if (full != 90_000) fail($sformatf("P picture %0d starts from %0d bits, not at aim", i, full));
+      check_cap("T1 between L and G", 32_576, 24_432, 24_432, 246, 30_528, 22_896);
+    end
+    align_filler = 0;
+    report("rc_cap_margin", errors_before);
   endtask
 
   initial begin
@@ -2201,6 +2353,7 @@ module tb_kul_rc;
     test_slice_cap_low_delay();
     test_slice_cap_branches();
     test_slice_cap_unchanged();
+    test_cap_margin();
 
     $display("%0d values cross-checked against the C model", c_model_checks);
     $display("%0d delays of the instances checked on the HRD timeline",
