@@ -681,12 +681,12 @@ macroblocks in P pictures (``p_intra_*``) are given in their own section below.
        ``no_forced_from 1`` asks that no macroblock after picture 0 be forced.
    * - ``rc_slice_low_delay``
      - The same fractal at 1,906,752 bit/s with a CPB of 95,328 bits (1.5 pictures) and
-       SLICE_MAX 1,173. The cap leaves room for 23 slice headers (``G`` 19,650 at
-       ``aim``), and ``no_forced_from 1`` asks that the guard force no picture on its
-       target.
+       SLICE_MAX 1,173. ``G`` leaves room for 23 slice headers (19,650 at ``aim``, where
+       the target is the floor, 15,889), and ``no_forced_from 1`` asks that the guard
+       force no picture on its target.
    * - ``rc_slice_two_pictures``
      - The same at 1,592,960 bit/s with a CPB of two pictures, 106,192 bits, and
-       SLICE_MAX 1,349 (``G`` 19,784), with ``no_forced_from 1``
+       SLICE_MAX 1,349 (``G`` 19,784 and ``L`` 14,838), with ``no_forced_from 1``
    * - ``rc_slice_700_low_delay``
      - The same at 1,810,752 bit/s with a CPB of 108,640 bits (1.8 pictures) and
        SLICE_MAX 700, where the cap counts ``N - 1`` restarts because SLICE_MAX is below

@@ -56,8 +56,8 @@ decoder.
   buffering-period and picture-timing SEI on the HRD timeline, filler at sixteen bytes a
   cycle, and an underflow guard that codes the rest of a picture at its cheapest once its
   bit reserve is reached. The filler holds the fullness where a picture's share of the
-  rate passes the guard, and the target is capped at what the guard allows, so CPBs of
-  under two pictures work too. An IDR command is refused when the CPB is too small for a
+  rate passes the guard, and the target is capped a quarter below what the guard allows,
+  so CPBs of under two pictures work too. An IDR command is refused when the CPB is too small for a
   picture forced from its start, cannot hold one picture's bits with the margin of the
   rounded-up removal delay, or takes more than 2^24 - 1 ticks of 90 kHz to fill.
 - Abort and AXI error handling, which drop the macroblocks in flight by epoch, close the
@@ -135,7 +135,6 @@ frame encoder).
 - At 61,440 bit/s with a CPB of one second or less the underflow guard forces about 98% of the macroblocks (`rc_61440_pan`), because eight macroblocks in flight at 3,300 bits each exceed two thirds of the fullness.
 - Pictures with many slices cannot come near the smallest CPB that an IDR command accepts, because the underflow guard also reserves the macroblocks in flight and the slice allowance.
 - Small pictures at a CPB of a few pictures' bits are forced from a few macroblocks in, with or without SLICE_MAX: at 80x64 with 3 to 8 bits a pixel and a CPB of 1.5 to 2.5 pictures, the reserve of eight macroblocks in flight (26,400 bits) leaves less than a quarter picture at `aim`, so the target's floor decides (model runs of the zooming fractal and five other contents).
-- With SLICE_MAX 0 and a CPB under about three pictures' bits the target equals the guard's allowance, so a picture that ends a few bits over its target has its last macroblocks forced: 10 to 15 of 23 pictures of the zooming fractal at 352x288, 3 bits a pixel and a CPB of 1.5 pictures (model runs).
 - A picture on its target whose last part is skipped can still be forced before its end, because the underflow guard counts 16 bits for every later macroblock (encoder specification, Picture target and QP).
 - `intra_width2_slow` misses the intra-only latency by 44 cycles (1,624 of 1,580), because a picture starts only once the previous one has been written and reported.
 - `intra_back_to_back_w2` and `intra_back_to_back_one_row` miss the intra-only latency with narrow pictures sent back to back (1,885 and 1,786 of 1,580), for the same reason.
