@@ -68,6 +68,25 @@ check_decoded() {
   fi
 }
 
+# No macroblock of the model's trace may be forced from the picture that no_forced_from names
+check_forced() {
+  local quiet_from forced
+  quiet_from=$(value no_forced_from)
+  [ -n "$quiet_from" ] || return 0
+  if [ ! -s "$dir/model/trace.txt" ]; then
+    problem "no trace to check no_forced_from against"
+    return
+  fi
+  forced=$(awk -v from="$quiet_from" '{ pic = substr($1, 5) + 0 }
+    pic >= from && / forced=1( |$)/ && !seen[pic]++ { split($2, mb, "="); printf " %d (from %d)", pic, mb[2] }' \
+    "$dir/model/trace.txt")
+  if [ -n "$forced" ]; then
+    problem "macroblocks forced from picture $quiet_from on, in pictures$forced"
+  else
+    echo "  $name: no macroblock forced from picture $quiet_from on"
+  fi
+}
+
 # The intra-only build: AXI4-Stream in and out, every picture IDR with one slice a row, and no
 # reconstruction output, so the decoder is checked against the model's reconstruction
 run_intra_case() {
@@ -210,6 +229,8 @@ run_intra_case() {
   if [ -s "$dir/rtl/stream.264" ]; then
     check_decoded "$recon" "$pictures" "the model's reconstruction"
   fi
+
+  check_forced
 
   # Framing, start code emulation, SPS and CPB, with every picture an IDR picture
   if [ ! -x "$checker" ]; then
@@ -489,22 +510,7 @@ while read -r pic least; do
   [ "$slices" -ge "$least" ] || problem "picture $pic has $slices slices, fewer than $least"
 done < <(sed -e 's/#.*//' "$case_file" | awk '$1 == "expect_slices" { print $2, $3 }')
 
-# No macroblock of the model's trace may be forced from the picture that no_forced_from names
-quiet_from=$(value no_forced_from)
-if [ -n "$quiet_from" ]; then
-  if [ ! -s "$dir/model/trace.txt" ]; then
-    problem "no trace to check no_forced_from against"
-  else
-    forced=$(awk -v from="$quiet_from" '{ pic = substr($1, 5) + 0 }
-      pic >= from && / forced=1( |$)/ && !seen[pic]++ { split($2, mb, "="); printf " %d (from %d)", pic, mb[2] }' \
-      "$dir/model/trace.txt")
-    if [ -n "$forced" ]; then
-      problem "macroblocks forced from picture $quiet_from on, in pictures$forced"
-    else
-      echo "  $name: no macroblock forced from picture $quiet_from on"
-    fi
-  fi
-fi
+check_forced
 
 if [ -n "$error_picture" ]; then
   # Pictures before the error match the model; the IDR sequence after it matches a
