@@ -691,6 +691,12 @@ macroblocks in P pictures (``p_intra_*``) are given in their own section below.
      - The same at 1,810,752 bit/s with a CPB of 108,640 bits (1.8 pictures) and
        SLICE_MAX 700, where the cap counts ``N - 1`` restarts because SLICE_MAX is below
        800. A picture restarts up to five slices, and ``no_forced_from 1`` holds as above.
+   * - ``rc_low_delay_pan``
+     - A texture panning by a fraction of a sample a picture, at 176x144 and 3,088,768 bit/s
+       with a CPB of 154,432 bits (1.5 pictures) and SLICE_MAX 0. At ``aim`` (128,695) the
+       target is ``L``, 43,779, a quarter below ``G`` (58,372), and the bits of a picture
+       move by more than a QP step from picture to picture. ``no_forced_from 1`` asks that
+       the guard force no picture under the QP control.
    * - ``rc_forced_after_pcm``
      - Noise at 64x48 with QP_MIN and QP_MAX 6 and a CPB of 60,000 bits at 320,000 bit/s.
        In the first P picture macroblock 4 falls back to I_PCM after an inter decision and
@@ -829,6 +835,11 @@ macroblocks in P pictures (``p_intra_*``) are given in their own section below.
      - QP 51
    * - ``intra_rc_low``
      - 1 Mbit/s with a CPB of 120,000 bits, for the underflow guard
+   * - ``intra_rc_low_delay``
+     - A zooming fractal at 3,041,280 bit/s with a CPB of two pictures, 202,752 bits. At
+       ``aim`` (152,064) ``G`` is 71,904 and the target is ``L``, 53,928, and the pictures
+       settle at about 60,000 bits. ``no_forced_from 0`` asks that no macroblock be forced.
+       The rate is above the build's top rate, so ``latency_check`` is 0.
    * - ``intra_rc_high``
      - 4 Mbit/s with filler after the slices and rows at 4,345 cycles
    * - ``intra_abort``
