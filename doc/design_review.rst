@@ -47,7 +47,8 @@ First review
 
 One claim was rejected: that rate control could need an mb_qp_delta outside -26 to +25
 after a run of skipped macroblocks. mb_qp_delta wraps modulo 52, so any QP follows any
-other. ``qp_jump`` still codes a jump of more than 26 across skipped macroblocks.
+other. ``qp_jump`` codes QP changes across skipped macroblocks, but none of more than 3 QP,
+so no top-level case codes a jump that wraps.
 
 Second review
 -------------

@@ -421,7 +421,7 @@ The frame encoder's testbench reads these keys as well:
        16 instead. The write-one-to-clear of ERROR and IRQ_STATUS is checked after each.
    * - ``no_forced_from``
      - No macroblock of the model's trace from this picture on may be forced. The stream
-       equals the model's, so the RTL forced none either.
+       equals the model's, so the RTL forced none either. The intra-only cases read it too.
    * - ``ring_rebase``
      - Before this picture is pushed, a RING_SIZE write while the previous picture is
        coded must be refused with RING_BUSY. Once the encoder is idle the ring moves to a
@@ -689,8 +689,8 @@ macroblocks in P pictures (``p_intra_*``) are given in their own section below.
        SLICE_MAX 1,349 (``G`` 19,784 and ``L`` 14,838), with ``no_forced_from 1``
    * - ``rc_slice_700_low_delay``
      - The same at 1,810,752 bit/s with a CPB of 108,640 bits (1.8 pictures) and
-       SLICE_MAX 700, where the cap counts ``N - 1`` restarts because SLICE_MAX is below
-       800. A picture restarts up to five slices, and ``no_forced_from 1`` holds as above.
+       SLICE_MAX 700, where ``G`` counts ``N - 1`` restarts because SLICE_MAX is below
+       800. A picture restarts up to four slices, and ``no_forced_from 1`` holds as above.
    * - ``rc_low_delay_pan``
      - A texture panning by a fraction of a sample a picture, at 176x144 and 3,088,768 bit/s
        with a CPB of 154,432 bits (1.5 pictures) and SLICE_MAX 0. At ``aim`` (128,695) the
@@ -1004,8 +1004,8 @@ Case                           Content and counts
 ``p_intra_qp51``               QP 51: 143 of 198 intra
 ``p_intra_slice_640``          QP 16, SLICE_MAX 640: 3 restarts and 4 slice starts next to an intra
                                macroblock
-``p_intra_cut_1mbps``          1 Mbit/s, CPB 176,000 bits, cut after picture 1. Picture 2: 91 intra,
-                               then the underflow guard forces the last 7
+``p_intra_cut_1mbps``          1 Mbit/s, CPB 176,000 bits, cut after picture 1. Picture 2: all 99
+                               intra, none forced
 ``p_intra_abort``              Abort of picture 1, the cut picture (all 99 macroblocks intra in the
                                attempt), while it waits on its source rows. ``run_case.sh`` prints the
                                type of the first macroblock dropped after the cut (with seed 1 the cut
@@ -1355,8 +1355,8 @@ bits a macroblock that 1, 20 and 100 Mbit/s give at 3840x2160 (3,072, 61,440 and
    ``rc_1mbps``, 1 Mbit/s, "+0.35%, +0.11%", ``make ci``, e567d53
    "``static_1mbps``, ``rc_20mbps``, ``rc_100mbps``", "1, 20 and 100 Mbit/s", "0.00%, 0.00% each", ``make regress``, e567d53
    "``rc_61440_pan``, ``rc_61440_cut``", "61,440 bit/s", "-1.67%, 0.00% each", ``make regress``, e567d53
-   ``rc_306048_pan``, "306,048 bit/s", "+0.71%, +0.27%", ``make regress``, e567d53
-   ``rc_306048_cut``, "306,048 bit/s", "+1.36%, -0.48%", ``make regress``, e567d53
+   ``rc_306048_pan``, "306,048 bit/s", "+0.79%, +0.01%", ``make regress``, RTL of d89fad6
+   ``rc_306048_cut``, "306,048 bit/s", "+1.46%, -0.82%", ``make regress``, RTL of d89fad6
    "``rc_3072_pan`` and ``rc_3072_cut`` (known)", "3,072 bit/s", "+134.11%, +95.31% each, missed", ``make regress``, e567d53
    "``intra_rc_733k``, ``intra_rc_122k`` (intra-only build)", "733,312 and 122,880 bit/s", "+0.96%, -0.15% and -1.67%, 0.00%", ``make regress``, e567d53
    "Pan at 3840x2160 (model)", "100, 20 and 1 Mbit/s", "+0.94%, -0.40%; +0.90%, +0.05%; 0.00%, 0.00%", "``make regress`` (``model uhd``)", 81e325c

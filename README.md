@@ -148,6 +148,7 @@ frame encoder).
 - A command pushed in the last cycle of a stop, once the encoder has found the queue empty, stays queued and is coded after RESUME, although the specification says that a stop empties the queue.
 - An IDR command pushed between the stopped picture's record and the halt clears IDR_REQUIRED and is then discarded with status 3, so IDR_REQUIRED can read clear after ABORTED.
 - A stop once the filler has started ends the filler with its trailing byte, so the stopped picture ends in a whole but shorter filler NAL unit, because filler bytes already written to the ring cannot be taken back. With the ring full at the stop, the drop rule can still cut the filler header or the last slice.
+- No top-level case codes a QP change of more than 26 across skipped macroblocks, where `mb_qp_delta` wraps modulo 52: `qp_jump` changes QP by at most 3 there (model trace).
 - `intra_abort_rc_setup` reaches the rate-control set-up by a fixed count of 28 cycles after the push, so a longer or shorter set-up could stop it reaching its corner unnoticed.
 - The height check against `max_height_mbs` cannot be shown by a case, because every configuration's height limit equals the general limit of 2,304 rows.
 - The specification does not state the outcome of an abort written together with PUSH, or of an abort in the cycle the encoder takes a command, so no case tests them.
