@@ -554,32 +554,39 @@ picture whose last part is skipped. We accept that rather than reserve 16 bits a
 macroblock in ``G``, which at 3840x2160 would take 518,272 bits from every picture.
 
 The cap ``L`` lies a quarter of ``G`` below it, because the QP control holds a picture
-around its target, not under it. The picture QP moves only when a picture misses ``T``
-by at least ``2^s``, between a sixteenth and an eighth of ``T``, so pictures settle
-between ``T`` and ``T + 2^s``. One QP step changes a picture's bits by about an eighth,
-and the bits of a pan by a fraction of a pixel at one QP change by more than that from
-picture to picture. Under the cap a picture may spend a third more than its target
-before the guard forces its last macroblocks, which leaves room for all three. So the
-guard forces a picture of steady content only when it spends more than a third beyond
-its target, when the floor below lifts its target above ``L``, or when its last part is
-skipped as above. The cap matters at a CPB of less than about four pictures' bits. Below
-about three, ``aim`` lies above half the CPB, toward the fullness where ``G`` reaches
-``fb_q``. The fullness climbs to ``aim`` from half the CPB by spending less than the
-rate, so ``aim`` is at most about half a picture's bits above half the CPB, and the first
-window of 30 pictures then misses the rate by about a sixtieth at most. It is never below ``fb_q + 48``
-either, so that a filler always fits (After the picture), nor above ``top``. For example,
-at 80x64 with 1,810,752 bit/s and 30 pictures a second with a CPB_SIZE of 90,528 (1.5
-pictures), ``res`` is 27,424 and ``aim`` is half the CPB and half a picture, 75,443. A
-picture that starts there has ``G = 22,871`` and ``T = L = 17,154`` of the 60,358 bits
-of a picture, and the rest of the rate is filler. At 176x144 with 3,088,768 bit/s and a
-CPB_SIZE of 154,432, ``aim`` is 128,695, and there ``G = 58,372`` and ``T = L = 43,779``
-of the 102,958 bits of a picture. With a SLICE_MAX of 1,173 at 1,906,752 bit/s and a
-CPB_SIZE of 95,328, ``aim`` is 79,443, and a picture that starts there has ``Y =
-52,962``, ``c = 58`` and ``XS = 2 + 2 + 19 = 23``, so ``G = 19,650`` and ``L = 14,738``,
-and its target is the floor, 15,889, of the 63,558 bits of a picture.
-The floor ``fb_q >> 2`` applies last: when ``L`` is less than a quarter picture at
-``aim``, the guard's reserve of macroblocks in flight decides where a picture is forced,
-whatever its target.
+around its target, not under it. The picture QP holds only while a picture ends between
+``T`` and ``T + 2^s``, with ``2^s`` between a sixteenth and an eighth of ``T``. A picture
+below ``T`` lowers it by one, and each further ``2^s`` above ``T`` raises it by one, so
+pictures of steady content settle in that band and often end above ``T``. One QP step
+also changes a picture's bits by about an eighth, and the bits of a pan by a fraction of
+a pixel at one QP can change by more than that from picture to picture. With ``T = L`` a
+picture can commit a third more than ``T`` before its last ``D`` macroblocks and still
+pass the guard at its last macroblock. So the guard forces a picture of steady content
+only when it spends more than a third beyond its target, when the floor below lifts its
+target above ``L``, or when its last part is skipped as above.
+
+At ``aim`` the cap decides below about ``4 + 3 * (res + 256 * XS) / fb_q`` pictures' bits
+of CPB, which is four pictures for large pictures and more for small ones. Below about ``3
++ 3 * res / fb_q`` pictures, ``aim`` lies above half the CPB, toward the fullness where
+``G`` reaches ``fb_q``, and there the target is at most about three quarters of a
+picture's share, with the rest of the rate spent as filler. The fullness climbs to ``aim``
+from half the CPB by spending less than the rate, so ``aim`` is at most about half a
+picture's bits above half the CPB, and the first window of 30 pictures then misses the
+rate by about a sixtieth at most. ``aim`` is never below ``fb_q + 48`` either, so that a
+filler always fits (After the picture), nor above ``top``.
+
+For example, at 80x64 with 1,810,752 bit/s and 30 pictures a second with a CPB_SIZE of
+90,528 (1.5 pictures), ``res`` is 27,424 and ``aim`` is half the CPB and half a picture,
+75,443. A picture that starts there has ``G = 22,871`` and ``T = L = 17,154`` of the
+60,358 bits of a picture, and the rest of the rate is filler. At 176x144 with 3,088,768
+bit/s and a CPB_SIZE of 154,432, ``aim`` is 128,695, and there ``G = 58,372`` and ``T = L
+= 43,779`` of the 102,958 bits of a picture. At 80x64 with a SLICE_MAX of 1,173 at
+1,906,752 bit/s and a CPB_SIZE of 95,328, ``aim`` is 79,443, and a picture that starts
+there has ``Y = 52,962``, ``c = 58`` and ``XS = 2 + 2 + 19 = 23``, so ``G = 19,650`` and
+``L = 14,738``, and its target is the floor, 15,889, of the 63,558 bits of a picture. The
+floor ``fb_q >> 2`` applies last: when ``L`` is less than a quarter picture at ``aim``,
+the guard's reserve of macroblocks in flight decides where a picture is forced, whatever
+its target.
 
 The picture QP is carried, not the average of the macroblock QPs. The macroblock loop
 below lowers QP over the cheap part of a picture and raises it over the expensive part,

@@ -135,6 +135,7 @@ frame encoder).
 - At 61,440 bit/s with a CPB of one second or less the underflow guard forces about 98% of the macroblocks (`rc_61440_pan`), because eight macroblocks in flight at 3,300 bits each exceed two thirds of the fullness.
 - Pictures with many slices cannot come near the smallest CPB that an IDR command accepts, because the underflow guard also reserves the macroblocks in flight and the slice allowance.
 - Small pictures at a CPB of a few pictures' bits are forced from a few macroblocks in, with or without SLICE_MAX: at 80x64 with 3 to 8 bits a pixel and a CPB of 1.5 to 2.5 pictures, the reserve of eight macroblocks in flight (26,400 bits) leaves less than a quarter picture at `aim`, so the target's floor decides (model runs of the zooming fractal and five other contents).
+- In the intra-only build at about 1.5 bits a pixel and a CPB under about three pictures' bits, content with fine detail can spend more than its target even at QP_MAX, because the target lies a quarter below the guard's allowance, so budget forcing codes the last part of most pictures (a noisy zone plate at 176x144 from macroblock 50 to 57 of 99, model runs).
 - A picture on its target whose last part is skipped can still be forced before its end, because the underflow guard counts 16 bits for every later macroblock (encoder specification, Picture target and QP).
 - `intra_width2_slow` misses the intra-only latency by 44 cycles (1,624 of 1,580), because a picture starts only once the previous one has been written and reported.
 - `intra_back_to_back_w2` and `intra_back_to_back_one_row` miss the intra-only latency with narrow pictures sent back to back (1,885 and 1,786 of 1,580), for the same reason.
