@@ -1329,7 +1329,8 @@ the 720p cases the memory model returns read data 200 cycles after the address. 
    ``p720_1mbps``, "1280x720 at 1 Mbit/s with backpressure", "332.0, 332.0", ``make regress``, d98b007
    ``hd_1080``, "1920x1080, one P picture", "328.1", ``make regress``, d98b007
    ``rc_1mbps``, "176x144 at 1 Mbit/s, average only", 369.1, ``make ci``, 8cbd41d
-   "``static_1mbps``, ``rc_20mbps``, ``rc_61440_pan``, ``rc_306048_pan``", "176x144, average only (filler included at 20 Mbit/s)", "370.9, 439.3, 367.7, 368.4", ``make regress``, d98b007
+   "``static_1mbps``, ``rc_20mbps``, ``rc_61440_pan``", "176x144, average only (filler included at 20 Mbit/s)", "370.9, 439.3, 367.7", ``make regress``, d98b007
+   ``rc_306048_pan``, "176x144, average only", 369.3, ``make regress``, 445b43f
 
 A slice restart costs the time of the macroblocks in flight. At 176x144 with SLICE_MAX
 640 and 700 (``slice_640``, ``slice_700``) that is about 2,500 to 3,200 cycles, taken as
@@ -1355,8 +1356,8 @@ bits a macroblock that 1, 20 and 100 Mbit/s give at 3840x2160 (3,072, 61,440 and
    ``rc_1mbps``, 1 Mbit/s, "+0.35%, +0.11%", ``make ci``, e567d53
    "``static_1mbps``, ``rc_20mbps``, ``rc_100mbps``", "1, 20 and 100 Mbit/s", "0.00%, 0.00% each", ``make regress``, e567d53
    "``rc_61440_pan``, ``rc_61440_cut``", "61,440 bit/s", "-1.67%, 0.00% each", ``make regress``, e567d53
-   ``rc_306048_pan``, "306,048 bit/s", "+0.79%, +0.01%", ``make regress``, RTL of d89fad6
-   ``rc_306048_cut``, "306,048 bit/s", "+1.46%, -0.82%", ``make regress``, RTL of d89fad6
+   ``rc_306048_pan``, "306,048 bit/s", "+0.79%, +0.01%", ``make regress``, 445b43f
+   ``rc_306048_cut``, "306,048 bit/s", "+1.46%, -0.82%", ``make regress``, 445b43f
    "``rc_3072_pan`` and ``rc_3072_cut`` (known)", "3,072 bit/s", "+134.11%, +95.31% each, missed", ``make regress``, e567d53
    "``intra_rc_733k``, ``intra_rc_122k`` (intra-only build)", "733,312 and 122,880 bit/s", "+0.96%, -0.15% and -1.67%, 0.00%", ``make regress``, e567d53
    "Pan at 3840x2160 (model)", "100, 20 and 1 Mbit/s", "+0.94%, -0.40%; +0.90%, +0.05%; 0.00%, 0.00%", "``make regress`` (``model uhd``)", 81e325c
