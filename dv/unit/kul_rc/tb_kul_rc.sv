@@ -2178,6 +2178,26 @@ module tb_kul_rc;
                      exp_intra_target));
   endtask
 
+  // A sequence start and two P pictures at aim of the 176x144 settings of rc_cap_margin
+  // with a nonzero SLICE_MAX, where G = 58,372 - 256 * XS
+  task automatic run_slice_cap(input seq_params_t s, input logic [15:0] slice_max,
+                               input longint exp_c, input longint exp_xs, input longint exp_cap,
+                               input longint exp_target, input longint exp_mb_target);
+    string name;
+    name = $sformatf("SLICE_MAX %0d at aim", slice_max);
+    s.slice_max_bytes = slice_max;
+    bits_mode = 5;
+    run_pic(make_pic(s, 11, 9, 1, 30), 800);
+    bits_mode = 7;
+    for (int i = 0; i < 2; i++) begin
+      run_pic(make_pic(s, 11, 9, 0, 30), 300);
+      if (frame_ref.cap_c != exp_c || frame_ref.cap_xs != exp_xs)
+        fail($sformatf("%s: c %0d XS %0d, expected %0d and %0d", name, frame_ref.cap_c,
+                       frame_ref.cap_xs, exp_c, exp_xs));
+      check_cap(name, 58_372 - 256 * exp_xs, exp_cap, exp_target, exp_mb_target, 56_324, 42_243);
+    end
+  endtask
+
   // The cap L = G - (max(G, 0) >> 2) at 176x144 and 30 pictures a second. At 3,088,768
   // bit/s and a CPB_SIZE of 154,432 (fb_q 102,958, recip 169,467) aim is 128,695, and a P
   // picture that starts there has Y = 85,796, G = 85,796 - 27,424 = 58,372 and T = L =
@@ -2241,30 +2261,8 @@ module tb_kul_rc;
     // SLICE_MAX 65,535 at aim: c = (9 x 85,796) >> 18 = 2, XS = 2 + 2 + 2 = 6, G = 56,836
     // and T = L = 42,627 (t_mb 430). SLICE_MAX 1,500: c = 94, XS = 2 + 12 + 94 = 108,
     // G = 30,724 and L = 23,043, below the floor 25,739. The intra build ignores SLICE_MAX.
-    s.slice_max_bytes = 16'd65535;
-    bits_mode = 5;
-    run_pic(make_pic(s, 11, 9, 1, 30), 800);
-    bits_mode = 7;
-    for (int i = 0; i < 2; i++) begin
-      run_pic(make_pic(s, 11, 9, 0, 30), 300);
-      if (frame_ref.cap_c != 2 || frame_ref.cap_xs != 6)
-        fail($sformatf("SLICE_MAX 65,535: c %0d XS %0d, expected 2 and 6", frame_ref.cap_c,
-                       frame_ref.cap_xs));
-      check_cap("SLICE_MAX 65,535 at aim", 58_372 - 256 * 6, 56_836 - 14_209, 42_627, 430, 56_324,
-                42_243);
-    end
-    s.slice_max_bytes = 16'd1500;
-    bits_mode = 5;
-    run_pic(make_pic(s, 11, 9, 1, 30), 800);
-    bits_mode = 7;
-    for (int i = 0; i < 2; i++) begin
-      run_pic(make_pic(s, 11, 9, 0, 30), 300);
-      if (frame_ref.cap_c != 94 || frame_ref.cap_xs != 108)
-        fail($sformatf("SLICE_MAX 1,500: c %0d XS %0d, expected 94 and 108", frame_ref.cap_c,
-                       frame_ref.cap_xs));
-      check_cap("SLICE_MAX 1,500 at aim", 58_372 - 256 * 108, 30_724 - 7_681, 25_739, 259, 56_324,
-                42_243);
-    end
+    run_slice_cap(s, 16'd65535, 2, 6, 56_836 - 14_209, 42_627, 430);
+    run_slice_cap(s, 16'd1500, 94, 108, 30_724 - 7_681, 25_739, 259);
 
     // T1 between L and G. The sequence start at aim has T1 = 60,000, above G.
     s = make_seq(1, 900_000, 180_000, 30, 1, 0, 51, 4);
