@@ -1304,7 +1304,7 @@ Measured figures
 
 The cases measure the targets as they check the stream. Every figure below comes from
 the fixed seeds of the test list. The ``make ci`` figures are from one run of ``.ci/run``
-on a clean clone of 8cbd41d. The ``make regress`` figures come from single runs of their
+on a clean clone of 77fef94. The ``make regress`` figures come from single runs of their
 cases with ``scripts/run_case.sh`` at the commit given, and "model" marks a figure taken
 from the reference model's stream of the case, which the stream of the RTL must equal
 byte for byte.
@@ -1321,14 +1321,14 @@ the 720p cases the memory model returns read data 200 cycles after the address. 
    :header-rows: 1
 
    Case, Content, "Worst, average", Make target, Commit
-   ``p720_fixed_qp``, "1280x720, fixed QP", "331.2, 331.2", ``make ci``, 8cbd41d
-   ``p_intra_cut_720p``, "1280x720, P picture after a cut, 3,590 of 3,600 macroblocks intra", "331.2, 331.2", ``make ci``, 8cbd41d
+   ``p720_fixed_qp``, "1280x720, fixed QP", "331.2, 331.2", ``make ci``, 77fef94
+   ``p_intra_cut_720p``, "1280x720, P picture after a cut, 3,590 of 3,600 macroblocks intra", "331.2, 331.2", ``make ci``, 77fef94
    ``p_intra_cut_720p_perf``, "The same with two more P pictures of the new scene", "331.2, 331.2", ``make regress``, d98b007
    ``p720_perf``, "1280x720 at 100 Mbit/s", "337.6, 337.5", ``make regress``, d98b007
    ``p720_pan_limits``, "1280x720, vectors at the search limits, backpressure on every AXI channel", "332.0, 332.0", ``make regress``, d98b007
    ``p720_1mbps``, "1280x720 at 1 Mbit/s with backpressure", "332.0, 332.0", ``make regress``, d98b007
    ``hd_1080``, "1920x1080, one P picture", "328.1", ``make regress``, d98b007
-   ``rc_1mbps``, "176x144 at 1 Mbit/s, average only", 369.1, ``make ci``, 8cbd41d
+   ``rc_1mbps``, "176x144 at 1 Mbit/s, average only", 368.6, ``make ci``, 77fef94
    "``static_1mbps``, ``rc_20mbps``, ``rc_61440_pan``", "176x144, average only (filler included at 20 Mbit/s)", "370.9, 439.3, 367.7", ``make regress``, d98b007
    ``rc_306048_pan``, "176x144, average only", 369.3, ``make regress``, 445b43f
 
@@ -1353,7 +1353,7 @@ bits a macroblock that 1, 20 and 100 Mbit/s give at 3840x2160 (3,072, 61,440 and
    :header-rows: 1
 
    Case, Rate, Windows, Make target, Commit
-   ``rc_1mbps``, 1 Mbit/s, "+0.35%, +0.11%", ``make ci``, e567d53
+   ``rc_1mbps``, 1 Mbit/s, "+0.35%, +0.11%", ``make ci``, 77fef94
    "``static_1mbps``, ``rc_20mbps``, ``rc_100mbps``", "1, 20 and 100 Mbit/s", "0.00%, 0.00% each", ``make regress``, e567d53
    "``rc_61440_pan``, ``rc_61440_cut``", "61,440 bit/s", "-1.67%, 0.00% each", ``make regress``, e567d53
    ``rc_306048_pan``, "306,048 bit/s", "+0.79%, +0.01%", ``make regress``, 445b43f
@@ -1384,16 +1384,16 @@ come 117,315 cycles after the first.
    :header-rows: 1
 
    Case, "Picture, sink", Worst (cycles), Bound, Make target, Commit
-   ``intra_rc_low``, "176x144 with rate control", "5,161", "8,690", ``make ci``, d15f343
-   ``intra_rc_high``, "176x144 with rate control", "5,358", "8,690", ``make ci``, d15f343
-   ``intra_one_row``, "32x16, one macroblock row", "1,388", "1,580", ``make ci``, d15f343
-   ``intra_width3``, "48x48", "2,032", "2,370", ``make ci``, d15f343
-   "``intra_latency_w2_sink25``, ``_w3_``, ``_qcif_``", "32x48, 48x48 and 176x144, ready in 25% of cycles", "809, 1,178, 4,348", "1,580, 2,370, 8,690", ``make ci``, d15f343
-   "The same at ``sink30``", "ready in 30% of cycles", "755, 1,056, 3,811", "1,580, 2,370, 8,690", ``make ci``, d15f343
-   "The same at ``sink50``", "ready in 50% of cycles", "744, 1,013, 3,811", "1,580, 2,370, 8,690", ``make ci``, d15f343
+   ``intra_rc_low``, "176x144 with rate control", "5,075", "8,690", ``make ci``, 77fef94
+   ``intra_rc_high``, "176x144 with rate control", "5,360", "8,690", ``make ci``, 77fef94
+   ``intra_one_row``, "32x16, one macroblock row", "1,388", "1,580", ``make ci``, 77fef94
+   ``intra_width3``, "48x48", "2,032", "2,370", ``make ci``, 77fef94
+   "``intra_latency_w2_sink25``, ``_w3_``, ``_qcif_``", "32x48, 48x48 and 176x144, ready in 25% of cycles", "809, 1,178, 4,348", "1,580, 2,370, 8,690", ``make ci``, 77fef94
+   "The same at ``sink30``", "ready in 30% of cycles", "755, 1,056, 3,811", "1,580, 2,370, 8,690", ``make ci``, 77fef94
+   "The same at ``sink50``", "ready in 50% of cycles", "744, 1,013, 3,811", "1,580, 2,370, 8,690", ``make ci``, 77fef94
    "``intra_rc_733k``, ``intra_rc_122k``", "176x144, 60 pictures", "5,906, 4,587", "8,690", ``make regress``, 4019ff6
-   "The same at ``sink2`` (known)", "ready in 2% of cycles, the bound's sink", "6,906, 10,152, 119,872, missed", "1,580, 2,370, 8,690", ``make ci``, d15f343
-   ``intra_width2_slow`` (known), "32x48 at QP 22, ready in 30% of cycles", "1,624, missed", "1,580", ``make ci``, d15f343
+   "The same at ``sink2`` (known)", "ready in 2% of cycles, the bound's sink", "6,906, 10,152, 119,872, missed", "1,580, 2,370, 8,690", ``make ci``, 77fef94
+   ``intra_width2_slow`` (known), "32x48 at QP 22, ready in 30% of cycles", "1,624, missed", "1,580", ``make ci``, 77fef94
 
 Stage figures
 ~~~~~~~~~~~~~
@@ -1606,7 +1606,7 @@ from a list in ``dv/mutants``:
    M67, placed by hand in ``kul_regs_params``, 1, none, none
 
 Every row runs in ``make ci`` once the test of its row has passed, and in the ``make ci``
-of d15f343 the 65 rows gave 51 kills, 12 proved equivalent and 2 waived. A survivor with
+of 77fef94 the 65 rows gave 51 kills, 12 proved equivalent and 2 waived. A survivor with
 a proof in ``dv/mutants/equivalent.tsv`` or a reason in ``dv/mutants/waivers.tsv`` is
 reported as a note, neither passed nor failed. Of the 65 rows, 31 are on control lines and
 34 on data lines.
@@ -1741,19 +1741,19 @@ design under ``+stop_on_fail``, where it ends at its first mismatch, as well as 
 normal run. Both pass.
 
 A copy compiles again only the files that its fault changes (see Checks that run in CI).
-Each copy is built with the coverage counters. In the ``make ci`` of d15f343 the 65 rows
-took 3,276 of its 8,902 CPU-seconds:
+Each copy is built with the coverage counters. In the ``make ci`` of 77fef94 the 65 rows
+took 3,741 of its 10,267 CPU-seconds:
 
 .. csv-table::
    :header-rows: 1
 
    Rows, CPU-seconds a copy, CPU-seconds in all
-   ``kul_rec`` (13 rows), 76 to 479, "1,606"
-   ``kul_fme`` (11 rows), 13 to 38, 194
-   ``kul_dbf`` (5 rows), 32 to 156, 343
-   ``kul_nal`` (9 rows), 18 to 60, 327
-   ``kul_ime`` (2 rows), 71 and 142, 213
-   The other units (25 rows), 6 to 81, 593
+   ``kul_rec`` (13 rows), 84 to 564, "1,842"
+   ``kul_fme`` (11 rows), 13 to 46, 212
+   ``kul_dbf`` (5 rows), 31 to 187, 383
+   ``kul_nal`` (9 rows), 20 to 65, 359
+   ``kul_ime`` (2 rows), 72 and 165, 237
+   The other units (25 rows), 5 to 91, 708
 
 Faults placed by hand
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1767,7 +1767,7 @@ row, they are applied by ``scripts/mutants.sh`` to copies only. All 21 faults pl
 hand in these modules were killed by the unit tests when run by hand (commit not
 recorded). The table took the six that are killed in about a minute of CPU or less, and
 left out the faults of ``kul_rec_nbr`` and ``kul_rec_xform``, because a ``kul_rec`` copy
-takes 76 to 479 CPU-seconds (table above). M62 has left the table with its line (see above), and the 15 faults
+takes 84 to 564 CPU-seconds (table above). M62 has left the table with its line (see above), and the 15 faults
 outside the table are not run again.
 
 .. list-table::
@@ -1819,8 +1819,8 @@ early lets a 4x4 block overwrite the op that tags the residual of the 8x8 block 
 it. The transform test of the ``kul_rec`` testbench checks that each residual carries the
 op it was issued with, so it kills that fault without the assertions.
 
-In the ``make ci`` of d15f343 the five rows took 146 CPU-seconds (M58 38, M59 31, M60 10,
-M61 8, M63 59) and M67 took 30. ``block_length_escapes`` and ``filler_behind_full_ring`` add about 4
+In the ``make ci`` of 77fef94 the five rows took 159 CPU-seconds (M58 42, M59 36, M60 10,
+M61 7, M63 64) and M67 took 46. ``block_length_escapes`` and ``filler_behind_full_ring`` add about 4
 CPU-seconds to the ``kul_ec`` and ``kul_nal`` entries (commit not recorded). The tag check
 of the transform test was not timed on its own.
 
@@ -1960,10 +1960,10 @@ points of ``dv/cover/known.tsv``, which are reported as known failures with thei
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The ``coverage`` entry of the ``make ci`` of 8cbd41d passed with 98.9% of 7,356 lines
-and 96.7% of 3,014 branches of the whole RTL and 105 of 105 cover points. It merged 59
+The ``coverage`` entry of the ``make ci`` of 77fef94 passed with 98.9% of 7,571 lines
+and 96.8% of 3,122 branches of the whole RTL and 105 of 105 cover points. It merged 99
 data files: the 17 unit testbenches, the 18 frame encoder cases of ``dv/cover/cases.txt``
-(with the first run of ``abort_restart``, which finds its restart cycle) and the 23
+(with the first run of ``abort_restart``, which finds its restart cycle) and the 63
 intra-only cases that passed. The cases of ``dv/cover/cases.txt`` are small frame encoder
 cases that, with the unit testbenches and the intra-only cases, hit every cover point.
 ``hd_1080_i`` runs on the plain build, because ``nal.hd_1080_cropped`` is hit by the
@@ -1974,24 +1974,24 @@ macroblocks.
    :header-rows: 1
 
    Unit, Lines, Branches
-   "``kul_fifo``, the RAM wrappers and ``kul_reset_sync``", 93 of 93 (100.0%), 43 of 43 (100.0%)
-   ``kul_dbf``, 504 of 509 (99.0%), 184 of 193 (95.3%)
+   "``kul_fifo``, the RAM wrappers and ``kul_reset_sync``", 104 of 104 (100.0%), 46 of 46 (100.0%)
+   ``kul_dbf``, 506 of 511 (99.0%), 187 of 197 (94.9%)
    ``kul_dma``, 102 of 102 (100.0%), 52 of 52 (100.0%)
    ``kul_ec`` (with the CAVLC scan and length stage), 631 of 644 (98.0%), 228 of 239 (95.4%)
    ``kul_fetch``, 308 of 308 (100.0%), 121 of 121 (100.0%)
-   ``kul_fme``, 667 of 672 (99.3%), 214 of 221 (96.8%)
+   ``kul_fme``, 658 of 663 (99.2%), 212 of 219 (96.8%)
    ``kul_ime`` (with its search lanes), 327 of 327 (100.0%), 96 of 96 (100.0%)
    ``kul_ipe``, 542 of 543 (99.8%), 179 of 180 (99.4%)
-   ``kul_mb_ctrl`` (with ``kul_mb_slice``), 281 of 282 (99.6%), 138 of 140 (98.6%)
-   ``kul_nal`` (with its stream writer), 740 of 740 (100.0%), 401 of 411 (97.6%)
-   ``kul_rc``, 454 of 462 (98.3%), 168 of 176 (95.5%)
-   ``kul_rec``, "1,838 of 1,876 (98.0%)", 749 of 792 (94.6%)
+   ``kul_mb_ctrl`` (with ``kul_mb_slice``), 295 of 296 (99.7%), 147 of 148 (99.3%)
+   ``kul_nal`` (with its stream writer), 747 of 747 (100.0%), 408 of 417 (97.8%)
+   ``kul_rc``, 573 of 581 (98.6%), 229 of 238 (96.2%)
+   ``kul_rec``, "1,826 of 1,868 (97.8%)", 744 of 787 (94.5%)
    ``kul_refwin``, 275 of 277 (99.3%), 94 of 97 (96.9%)
-   ``kul_regs``, 324 of 324 (100.0%), 160 of 160 (100.0%)
-   ``kul_stream_in`` (with ``kul_stream_pass``), 190 of 197 (96.4%), 88 of 93 (94.6%)
-   Intra-only build (``rtl/kul_enc_intra.f``), "5,093 of 5,161 (98.7%)", "2,154 of 2,234 (96.4%)"
-   Frame encoder build (``rtl/kul_enc.f``), "7,086 of 7,159 (99.0%)", "2,827 of 2,921 (96.8%)"
-   Whole RTL, "7,276 of 7,356 (98.9%)", "2,915 of 3,014 (96.7%)"
+   ``kul_regs``, 339 of 339 (100.0%), 161 of 161 (100.0%)
+   ``kul_stream_in`` (with ``kul_stream_pass``), 254 of 261 (97.3%), 119 of 124 (96.0%)
+   Intra-only build (``rtl/kul_enc_intra.f``), "5,311 of 5,383 (98.7%)", "2,261 of 2,340 (96.6%)"
+   Frame encoder build (``rtl/kul_enc.f``), "7,233 of 7,310 (98.9%)", "2,904 of 2,998 (96.9%)"
+   Whole RTL, "7,487 of 7,571 (98.9%)", "3,023 of 3,122 (96.8%)"
 
 Every one of the 105 cover points is hit, so ``dv/cover/known.tsv`` is empty. The table
 groups the points as the list above does, with the lowest count of each group:
@@ -2000,17 +2000,17 @@ groups the points as the list above does, with the lowest count of each group:
    :header-rows: 1
 
    Cover point, Points, Hit, Fewest hits
-   ``cavlc.sixteen_coefficients``, 1, 1, "4,578"
-   ``cavlc.level_prefix_14_suffix_0``, 1, 1, "3,365"
-   ``cavlc.level_prefix_15_suffix_0``, 1, 1, "6,151"
-   ``cavlc.first_level_ones_N``, 3, 3, "3,285"
-   ``cavlc.nc_*`` (five coeff_token tables), 5, 5, "12,478"
-   ``mb.nbr_X_picture_edge``, 4, 4, "1,087"
+   ``cavlc.sixteen_coefficients``, 1, 1, "5,447"
+   ``cavlc.level_prefix_14_suffix_0``, 1, 1, "8,116"
+   ``cavlc.level_prefix_15_suffix_0``, 1, 1, "9,502"
+   ``cavlc.first_level_ones_N``, 3, 3, "11,170"
+   ``cavlc.nc_*`` (five coeff_token tables), 5, 5, "31,182"
+   ``mb.nbr_X_picture_edge``, 4, 4, "1,921"
    ``mb.g_slice.nbr_X_slice_edge``, 4, 4, 194
-   ``mb.g_row_slice.nbr_X_row_slice``, 4, 4, 373
-   ``mb.g_intra4x4[M].in_i_picture``, 9, 9, 404
+   ``mb.g_row_slice.nbr_X_row_slice``, 4, 4, "1,216"
+   ``mb.g_intra4x4[M].in_i_picture``, 9, 9, "1,110"
    ``mb.g_intra4x4[M].in_p_picture``, 9, 9, 118
-   ``mb.g_intra8x8[M].in_i_picture``, 9, 9, 6
+   ``mb.g_intra8x8[M].in_i_picture``, 9, 9, 15
    ``mb.g_intra8x8[M].in_p_picture``, 9, 9, 6
    ``mb.g_intra16x16[M].in_i_picture``, 4, 4, 168
    ``mb.g_intra16x16[M].in_p_picture``, 4, 4, 22
@@ -2021,16 +2021,16 @@ groups the points as the list above does, with the lowest count of each group:
    ``mb.i_pcm_in_i_picture``, 1, 1, 118
    ``mb.i_pcm_in_p_picture``, 1, 1, 83
    ``mb.qp_0``, 1, 1, 396
-   ``mb.qp_51``, 1, 1, 579
+   ``mb.qp_51``, 1, 1, 639
    ``mb.skip_run_picture_end``, 1, 1, 36
    ``mb.skip_run_slice_end``, 1, 1, 55
    ``nal.skip_run_restart``, 1, 1, 11
-   ``nal.hd_1080_cropped``, 1, 1, 1
-   ``ring.ring_full``, 1, 1, "48,476"
-   ``ring.ring_full_after_stop``, 1, 1, 2
+   ``nal.hd_1080_cropped``, 1, 1, 14
+   ``ring.ring_full``, 1, 1, "66,970"
+   ``ring.ring_full_after_stop``, 1, 1, 4
    "``regs.abort_while_busy``, ``_idle``, ``_stopping``", 3, 3, 1
    ``regs.error_stop``, 1, 1, 5
-   ``regs.irq_*`` (seven IRQ_STATUS events), 7, 7, 1
+   ``regs.irq_*`` (seven IRQ_STATUS events), 7, 7, 4
    "``dma.read_slverr``, ``read_decerr``, ``write_slverr``, ``write_decerr``", 4, 4, 3
 
 Netlist checks

@@ -105,24 +105,24 @@ netlist checks.
 ## Measured results
 
 Each row is a target of the requirements. The `make ci` figures come from one run of
-`.ci/run` on a clean clone of d15f343 on eight cores, with the fixed seeds of the test
-list, in which 696 entries passed and none failed apart from the six known intra-only
+`.ci/run` on a clean clone of 77fef94 on eight cores, with the fixed seeds of the test
+list, in which 699 entries passed and none failed apart from the six known intra-only
 cases. The verification plan gives the figures of every case and unit, and the
 synthesis notes those of every unit, part, layout and netlist check.
 
 | Target | Required | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Throughput | At most 370 cycles per macroblock on average over every 1280x720 P picture with full search, at 384 MHz | 331.2 on average and in the worst picture (`p720_fixed_qp`, read data 200 cycles after the address), and the same after a scene cut (`p_intra_cut_720p`) | `make ci` | d15f343 |
-| Exact reconstruction | Decoder output equal to the reconstruction on every picture at every QP from 0 to 51 | In every top-level case of both builds the stream equals the model's byte for byte and ffmpeg's output equals the reconstruction (the model's, for the intra-only build), with no emulated start code, and every rate-controlled stream passes the stream checker's Annex C HRD (no underflow or overflow, increasing removal times, and every later buffering period's delay within the range of H.264 C.3). Fixed QPs 0, 10, 22, 30, 40 and 51 are run in `qp_sweep_qp*`, and the `kul_rec` testbench checks the transforms and reconstruction at every QP from 0 to 51 against its own implementation of the standard (`xform_*_all_qp`). | `make ci`, `make unit U=kul_rec` | d15f343 |
-| Rate control | Within 3% of the set rate over each 30-picture window of 60 pictures | +0.35% and +0.11% (`rc_1mbps`, 176x144 at 1 Mbit/s). Nine more cases and six 3840x2160 model runs are within 3%, and the two cases at 3,072 bit/s miss (known issue). | `make ci`, `make regress` | 508cd4e, the others in the verification plan |
-| Intra-only latency | At most two macroblock rows' time from a row's last pixel in to its slice's last byte out, at a sink that takes the top rate (`tready` high in 2% of cycles) | Missed at that sink: 6,906, 10,152 and 119,872 cycles against 1,580, 2,370 and 8,690 at 32x48, 48x48 and 176x144 (`intra_latency_*_sink2`, known issue). With the sink ready in 25% of cycles or more the same cases stay within the limit (4,348 of 8,690 at 176x144), and so does every other intra-only case apart from the known ones, the closest being `intra_one_row` (1,388 of 1,580) and `intra_width3` (2,032 of 2,370). | `make ci` | d15f343 |
-| Coverage | 90% of lines and branches, every exclusion with a reason, every cover point | 98.9% of 7,568 lines, 96.8% of 3,121 branches, 105 of 105 cover points, 9 exclusions | `make ci` | d15f343 |
-| Proofs | Ordering, ownership, nothing lost or duplicated and progress, proved at small sizes | 44 of 44 entries pass: 24 unbounded proofs, 2 bounded at 12 cycles, 12 covers, 4 netlist comparisons, one eqy proof and a simulation of the DMA properties | `make formal` | d15f343 |
-| Planted faults | 30 one-line faults, each killed or proved equivalent, at most two waived | 65 rows: 51 killed, 12 proved equivalent, 2 waived (M36, M38) | `make mutants` | d15f343 |
+| Throughput | At most 370 cycles per macroblock on average over every 1280x720 P picture with full search, at 384 MHz | 331.2 on average and in the worst picture (`p720_fixed_qp`, read data 200 cycles after the address), and the same after a scene cut (`p_intra_cut_720p`) | `make ci` | 77fef94 |
+| Exact reconstruction | Decoder output equal to the reconstruction on every picture at every QP from 0 to 51 | In every top-level case of both builds the stream equals the model's byte for byte and ffmpeg's output equals the reconstruction (the model's, for the intra-only build), with no emulated start code, and every rate-controlled stream passes the stream checker's Annex C HRD (no underflow or overflow, increasing removal times, and every later buffering period's delay within the range of H.264 C.3). Fixed QPs 0, 10, 22, 30, 40 and 51 are run in `qp_sweep_qp*`, and the `kul_rec` testbench checks the transforms and reconstruction at every QP from 0 to 51 against its own implementation of the standard (`xform_*_all_qp`). | `make ci`, `make unit U=kul_rec` | 77fef94 |
+| Rate control | Within 3% of the set rate over each 30-picture window of 60 pictures | +0.35% and +0.11% (`rc_1mbps`, 176x144 at 1 Mbit/s). Nine more cases and six 3840x2160 model runs are within 3%, and the two cases at 3,072 bit/s miss (known issue). | `make ci`, `make regress` | 77fef94, the others in the verification plan |
+| Intra-only latency | At most two macroblock rows' time from a row's last pixel in to its slice's last byte out, at a sink that takes the top rate (`tready` high in 2% of cycles) | Missed at that sink: 6,906, 10,152 and 119,872 cycles against 1,580, 2,370 and 8,690 at 32x48, 48x48 and 176x144 (`intra_latency_*_sink2`, known issue). With the sink ready in 25% of cycles or more the same cases stay within the limit (4,348 of 8,690 at 176x144), and so does every other intra-only case apart from the known ones, the closest being `intra_one_row` (1,388 of 1,580) and `intra_width3` (2,032 of 2,370). | `make ci` | 77fef94 |
+| Coverage | 90% of lines and branches, every exclusion with a reason, every cover point | 98.9% of 7,571 lines, 96.8% of 3,122 branches, 105 of 105 cover points, 9 exclusions | `make ci` | 77fef94 |
+| Proofs | Ordering, ownership, nothing lost or duplicated and progress, proved at small sizes | 44 of 44 entries pass: 24 unbounded proofs, 2 bounded at 12 cycles, 12 covers, 4 netlist comparisons, one eqy proof and a simulation of the DMA properties | `make formal` | 77fef94 |
+| Planted faults | 30 one-line faults, each killed or proved equivalent, at most two waived | 65 rows: 51 killed, 12 proved equivalent, 2 waived (M36, M38) | `make mutants` | 77fef94 |
 | Timing | No negative setup slack at 2,604 ps at the slow corner | Under port budgets that add up to one cycle across every net between units, with port loads and driving cells, and with the reset's recovery and removal timed at both corners, every unit and part meets setup after buffering, `kul_nal` also at `IntraCfg`. The thinnest are `kul_refwin` (+8.8 ps), `kul_rec` and its part `kul_rec_xform` (+15.2 ps) and `kul_fme` (+16.8 ps). Neither top is timed (known issue). | `make synth U=<unit>` | each row's own (synthesis notes), on RTL equal to that of the final commit |
 | Layouts | Every net routed, no router DRC violation, no negative setup or hold slack at both corners | Under the present budgets `kul_regs`, `kul_mb_ctrl`, `kul_rc`, `kul_ec`, `kul_stream_pass` and the parts `kul_rec_in`, `kul_rec_dc`, `kul_rec_tsize`, `kul_ipe_decide`, `kul_ipe_satd`, `kul_rec_mvp` and `kul_fme_address` meet sign-off, recovery and removal included (thinnest: `kul_mb_ctrl` +37.2 ps setup, `kul_ec` +12.3 ps hold and `kul_ipe_decide` +28.6 ps removal). `kul_rc`, `kul_mb_ctrl`, `kul_regs` and `kul_rec_in` are laid out on their present RTL. The other units and parts have no layout under these budgets (known issue). | `make pnr U=<unit>` | d89fad6, 4019ff6, e54d8e9, 9c69262, 0218481, 5bd3b38, 973cec3 |
 | Netlist checks | Netlist passes one top-level test, and every control output is known after reset from X | Both builds leave reset with every control output known, and `intra_gate` and `width2_short` pass on the netlists against the model and ffmpeg | `make gate` | netlists of 669997d |
-| CI time | Half an hour, and at most 120 minutes on two cores | Eight cores: 19.5 minutes (8,902 CPU-seconds in the test pool, at d15f343). Two cores: 79.2 minutes, measured with `.ci/run` under `taskset -c 0,1` on a clean clone of d15f343, with 696 entries passed. | `make ci` | d15f343 |
+| CI time | Half an hour, and at most 120 minutes on two cores | Eight cores: 22.7 minutes (10,267 CPU-seconds in the test pool, at 77fef94). Two cores: 79.2 minutes, measured with `.ci/run` under `taskset -c 0,1` on a clean clone of d15f343, with 696 entries passed. | `make ci` | d15f343 |
 
 Both tops are past 40,000 cells, so they are laid out unit by unit, and `kul_fme`,
 `kul_ipe` and `kul_rec` part by part. The netlist checks run on the whole tops at the
