@@ -2130,7 +2130,7 @@ These have not been run: a layout of the units and parts listed there without on
 timing run of either top, the netlist checks on netlists of the RTL after the timing
 fixes of ``kul_ipe_decide``, ``kul_fme`` and ``kul_rec``, ``width2`` on the frame
 encoder's netlist and one whole ``make regress``. ``.ci/run`` on two cores (``taskset -c
-0,1``, on a clean clone of d15f343) took 79.2 minutes and passed 696 entries.
+0,1``, on a clean clone of e1574c7) took 82.6 minutes and passed 699 entries.
 The figures of the ``regress`` cases come from single runs of those cases with
 ``scripts/run_case.sh``. One 3840x2160 model run of ``make regress`` (``selfcheck.sh BUILD
 uhd``) takes 25 to 30 CPU-minutes of the model. At 1 Mbit/s the underflow guard forces

@@ -122,7 +122,7 @@ synthesis notes those of every unit, part, layout and netlist check.
 | Timing | No negative setup slack at 2,604 ps at the slow corner | Under port budgets that add up to one cycle across every net between units, with port loads and driving cells, and with the reset's recovery and removal timed at both corners, every unit and part meets setup after buffering, `kul_nal` also at `IntraCfg`. The thinnest are `kul_refwin` (+8.8 ps), `kul_rec` and its part `kul_rec_xform` (+15.2 ps) and `kul_fme` (+16.8 ps). Neither top is timed (known issue). | `make synth U=<unit>` | each row's own (synthesis notes), on RTL equal to that of the final commit |
 | Layouts | Every net routed, no router DRC violation, no negative setup or hold slack at both corners | Under the present budgets `kul_regs`, `kul_mb_ctrl`, `kul_rc`, `kul_ec`, `kul_stream_pass` and the parts `kul_rec_in`, `kul_rec_dc`, `kul_rec_tsize`, `kul_ipe_decide`, `kul_ipe_satd`, `kul_rec_mvp` and `kul_fme_address` meet sign-off, recovery and removal included (thinnest: `kul_mb_ctrl` +37.2 ps setup, `kul_ec` +12.3 ps hold and `kul_ipe_decide` +28.6 ps removal). `kul_rc`, `kul_mb_ctrl`, `kul_regs` and `kul_rec_in` are laid out on their present RTL. The other units and parts have no layout under these budgets (known issue). | `make pnr U=<unit>` | d89fad6, 4019ff6, e54d8e9, 9c69262, 0218481, 5bd3b38, 973cec3 |
 | Netlist checks | Netlist passes one top-level test, and every control output is known after reset from X | Both builds leave reset with every control output known, and `intra_gate` and `width2_short` pass on the netlists against the model and ffmpeg | `make gate` | netlists of 669997d |
-| CI time | Half an hour, and at most 120 minutes on two cores | Eight cores: 22.7 minutes (10,267 CPU-seconds in the test pool, at 77fef94). Two cores: 79.2 minutes, measured with `.ci/run` under `taskset -c 0,1` on a clean clone of d15f343, with 696 entries passed. | `make ci` | d15f343 |
+| CI time | Half an hour, and at most 120 minutes on two cores | Eight cores: 22.7 minutes (10,267 CPU-seconds in the test pool, at 77fef94). Two cores: 82.6 minutes, measured with `.ci/run` under `taskset -c 0,1` on a clean clone of e1574c7, with 699 entries passed. | `make ci` | 77fef94, e1574c7 |
 
 Both tops are past 40,000 cells, so they are laid out unit by unit, and `kul_fme`,
 `kul_ipe` and `kul_rec` part by part. The netlist checks run on the whole tops at the
